@@ -1,0 +1,42 @@
+// Two-port RAM wrapper, one write and one read a cycle, read data one cycle later
+
+`include "cll_assert.svh"
+
+module cll_ram_1r1w #(
+    parameter int unsigned WIDTH  = 64,
+    parameter int unsigned DEPTH  = 256,
+    parameter int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
+) (
+    input  logic              clk_i,
+    input  logic              rst_ni,
+    input  logic              we_i,
+    input  logic [ADDR_W-1:0] waddr_i,
+    input  logic [ WIDTH-1:0] wdata_i,
+    input  logic              re_i,
+    input  logic [ADDR_W-1:0] raddr_i,
+    output logic [ WIDTH-1:0] rdata_o
+);
+
+  logic [WIDTH-1:0] mem[DEPTH];
+  logic [WIDTH-1:0] rdata_q;
+
+  always_ff @(posedge clk_i) begin
+    if (we_i) begin
+      mem[waddr_i] <= wdata_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (re_i) begin
+      rdata_q <= mem[raddr_i];
+    end
+  end
+
+  assign rdata_o = rdata_q;
+
+  // The macro gives undefined data when one row is read and written together
+  `CLL_ASSERT_NEVER(read_write_collision_a, we_i && re_i && (waddr_i == raddr_i), clk_i, rst_ni)
+  `CLL_ASSERT(waddr_in_range_a, !we_i || (32'(waddr_i) < DEPTH), clk_i, rst_ni)
+  `CLL_ASSERT(raddr_in_range_a, !re_i || (32'(raddr_i) < DEPTH), clk_i, rst_ni)
+
+endmodule

@@ -1,0 +1,34 @@
+# Caddis-LL build and test entry points
+
+SHELL := /bin/bash
+BUILD ?= build
+
+.PHONY: all ci lint elab test model mutants synth pnr clean
+
+all: lint elab test
+
+ci: lint elab test
+
+lint:
+	@bash scripts/lint.sh
+
+elab:
+	@bash scripts/elab.sh $(BUILD)/elab
+
+test:
+	@bash scripts/test.sh $(BUILD)
+
+model:
+	@bash scripts/model.sh $(BUILD)/model
+
+mutants:
+	@bash scripts/mutants.sh run $(BUILD)/mutants
+
+synth:
+	@bash syn/run.sh synth $(BUILD)/synth
+
+pnr:
+	@bash syn/run.sh pnr $(BUILD)/pnr
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,350 @@
+======================
+Caddis-LL architecture
+======================
+
+Caddis-LL sits between NUM_VC AXI4-Stream message channels and a PHY of
+MAX_LANES lanes. On transmit we pack messages into 256-byte flits, give each
+data flit a sequence number, keep it in a replay buffer, add a CRC-64 and four
+Reed-Solomon codewords, and stripe the flit over the lanes through
+asynchronous FIFOs. On receive we deskew the lanes, rebuild the flits, correct
+what the FEC can, let the CRC decide whether a flit is good, put good flits
+back in sequence and unpack them onto the master ports. Acks, NAKs and
+credits ride in the link control word of each flit going the other way, so
+feedback costs no link bandwidth.
+
+The formats and the protocol are fixed in the interface specification. This
+page explains how the units produce them.
+
+Block diagram
+=============
+
+::
+
+     s_axis[NUM_VC]                                   m_axis[NUM_VC]
+          |                                                 ^
+          v                                                 |
+  +---------------+ avail/take +----------------+ freed +-----------------+
+  | cll_tx_packer |<---------->| cll_credit_mgr |<------| cll_rx_unpacker |
+  +---------------+            +----------------+       |  channel bufs   |
+          | flit                  ^ credit field        +-----------------+
+          v                       | and feedback                 ^
+  +---------------+               |                     +-----------------+
+  |  cll_tx_seq   |<--------------+---------------------| cll_rx_reorder  |
+  |  replay RAM   |    ack, NAK queue, feedback         |   reorder RAM   |
+  +---------------+                                     +-----------------+
+          | beats                                                ^
+          v                                                      |
+  +---------------+                                     +-----------------+
+  | cll_crc64_gen |                                     |  cll_rx_decode  |
+  +---------------+                                     | fec_dec crc_chk |
+          |                                             +-----------------+
+          v                                                      ^
+  +---------------+                                     +-----------------+
+  |  cll_fec_enc  |                                     |cll_lane_destripe|
+  +---------------+                                     +-----------------+
+          |                                                      ^
+          v                                             +-----------------+
+  +-------------------+ training  +-----------+   ts    | cll_rx_aligner  |
+  |cll_lane_adapter_tx|<----------| cll_ltssm |<--------+-----------------+
+  |    lane FIFOs     |           +-----------+                  ^
+  +-------------------+                                 +-------------------+
+          |                                             |cll_lane_adapter_rx|
+          v                                             |    lane FIFOs     |
+     phy_tx[MAX_LANES]                                  +-------------------+
+                                                                 ^
+     cll_regs: APB4, configuration, counters,                    |
+     error log and interrupt                            phy_rx[MAX_LANES]
+
+Units
+=====
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Module
+     - Job
+   * - cll_tx_packer
+     - One packing lane per channel that shifts the kept slots of each word
+       into that channel's flit buffers, messages spanning flits, and the
+       per-flit round robin over the channels
+   * - cll_credit_mgr
+     - Transmit credit per channel from the partner's cumulative credit,
+       receive buffer accounting, and the rotating credit field
+   * - cll_tx_seq
+     - Flit mux (replay, new, idle), sequence numbers, replay RAM, ack
+       retirement, selective and go-back-N replay, replay timer and count, LCW
+       fill
+   * - cll_crc64_gen, cll_crc64_chk
+     - CRC-64 over one beat a cycle, accumulated over the beats of a flit
+   * - cll_fec_enc
+     - Parity of the four codewords, accumulated over the beats
+   * - cll_rx_decode
+     - Receive decode section. It wraps cll_fec_dec (syndromes, pipelined
+       two-error Peterson solver, parallel Chien search, Forney correction,
+       uncorrectable flag) and cll_crc64_chk, and attaches the LCW and status
+       to each beat
+   * - cll_lane_adapter_tx
+     - Striping, logical to physical lane map, transmit lane FIFOs
+   * - cll_lane_adapter_rx
+     - Receive lane FIFOs into the core clock
+   * - cll_rx_aligner
+     - Training word lock per lane, deskew of up to 16 words, flit boundary
+   * - cll_lane_destripe
+     - Physical to logical lane map and beat assembly
+   * - cll_ltssm
+     - Training, parameter exchange, active, retrain, width degrade, and the
+       link control broadcast to the other units
+   * - cll_rx_reorder
+     - Sequence check, duplicate discard, NAK and re-NAK generation, reorder
+       RAM, in-order release, ack value
+   * - cll_rx_unpacker
+     - Channel buffers, message words onto the master ports, freed and used
+       slot counts
+   * - cll_regs
+     - APB4 registers, counters, error log and interrupt
+
+Shared types, field widths and states are in ``cll_pkg``, and the GF(2^8) and
+CRC functions in ``cll_gf_pkg``. RAMs, synchronizers and clock gates are
+only used through the ``cll_ram_sp``, ``cll_ram_1r1w``, ``cll_sync`` and
+``cll_clock_gate`` wrappers, so that synthesis can map them to the PDK's cells
+and macros.
+
+Transmit path
+=============
+
+Each channel has its own packing lane. A lane takes one AXI word a cycle from
+its port, drops the null slots and places the kept ones at the next free slot
+of the channel's open flit buffer. The buffer is written as a per-slot mux
+(slot k of the buffer takes word slot k minus the fill level) rather than a
+wide barrel shift, to keep it to a few gate levels at 360 MHz. Credit is taken
+as the slots enter the buffer. With four lanes the packer can take four words
+a cycle, which keeps a channel of 16-byte messages (one slot per word) filling
+whole flits while the others run. The last slot of a message whose TLAST has
+not arrived is held in the lane until the next word, because a later empty
+word with TLAST must still be able to set its end bit.
+
+A flit buffer joins the round robin when it is full or can no longer grow in
+that cycle, but it keeps taking slots until the sequencer takes it. Under
+backlog this means each flit taken is full, and under light traffic a message
+waits at most one flit time.
+
+The sequencer chooses, once per flit slot, a replay, then a new flit if the
+window has room, then an idle flit. A new flit is written into the replay RAM
+one beat a cycle as it goes out, and a replayed flit is read from it. The RAM
+is touched at this one stage only, so a single-port RAM is enough. The LCW is
+filled at send time from the reorder engine's ack, the head of the NAK queue
+and the credit manager's rotating credit field. The CRC generator and FEC
+encoder then fill bytes 232 to 255 of the last beat, and the lane adapter
+stripes the beats into the lane FIFOs.
+
+Receive path
+============
+
+The receive lane FIFOs bring each lane's words into the core clock. The
+aligner locks each lane on training words, measures the skew from the running
+index and delays early lanes by up to 16 words, then finds the first flit word
+after the start marker and counts columns per flit from there. The destriper
+applies the lane map and assembles beats.
+
+In the decode section the CRC checker runs on the raw beats alongside the
+syndrome computation. When all 16 syndromes of a flit are zero the raw CRC
+result stands and the flit takes the short path, unless an older flit is still
+being corrected, in which case it waits behind it. A flit with errors goes
+through the solver, Chien search and Forney correction, and its corrected
+bytes are checked again. Flits leave in arrival order, and a flit's first beat
+leaves only once its status is known. Bad flits are passed on with good at 0
+for counting and for the training state machine, and no unit uses their
+fields.
+
+The reorder engine passes a good in-order flit straight to the unpacker when
+nothing is buffered, and otherwise stores it and releases the run that became
+complete. The reorder RAM takes one beat written and one beat read every
+cycle. The unpacker writes a flit's slots into the buffer of its channel and
+reads message words of up to four slots, stopping at a message end. A channel
+whose buffer is empty and whose master port is ready passes slots straight
+from the incoming beat to the output register, which the latency target needs.
+
+Beat stream
+===========
+
+Units pass flits as beats of 256 bits per physical lane, 1,024 bits at the
+default build, with first and last markers and a valid but no ready. The beat
+holds the same bytes at all link widths, so only the lane adapter and the
+destriper know the width. The transmit path after the flit mux never stalls,
+and the receive path never pushes back on the PHY. Instead, the sequencer
+issues a flit only when it holds a lane credit. It starts with TX_FLIT_CREDITS
+(3), and the lane adapter returns one each time it has moved a whole flit from
+its input buffer into the lane FIFOs. Where a receive unit can fall
+behind (a corrected flit, a reorder release), it holds flits in a small
+elastic buffer and catches up with the core's headroom.
+
+Latency
+=======
+
+The target is at most 12 core cycles from the last lane word of a clean flit
+at the PHY receive port to its first message word on a master port, at x4. We
+budget 10.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 80 20
+
+   * - Step
+     - Core cycles
+   * - Lane FIFO, pointer synchronizer and read, at the worst clock phase
+     - 4
+   * - Deskew and destriping
+     - 1
+   * - Last beat into the syndromes and the raw CRC
+     - 1
+   * - Zero-syndrome check, CRC compare, LCW decode
+     - 1
+   * - Reorder decision and pass-through
+     - 1
+   * - Slot extraction into the channel buffer bypass
+     - 1
+   * - Master port register
+     - 1
+   * - Total (2 cycles spare against the target)
+     - 10
+
+The budget only holds because the CRC runs beside the syndromes on the raw
+beats. Checking it after the decoder would put four steps in series for a
+clean flit.
+
+Memories
+========
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 20 56
+
+   * - Memory
+     - Default size
+     - Organization
+   * - Replay buffer
+     - 128 flits, 32 KiB
+     - ``cll_ram_sp``, one beat per row, one access a cycle
+   * - Reorder buffer
+     - 128 flits, 32 KiB
+     - ``cll_ram_1r1w``, one beat per row, a beat written and a beat read
+       every cycle
+   * - Channel buffers
+     - 4 x 512 slots, 32 KiB
+     - ``cll_ram_1r1w`` banks of 128 bits per channel, bank = slot index mod
+       B, where B is the payload slots of a beat rounded up to a power of two
+       (8 at the default)
+   * - Packer flit buffers
+     - two or more per channel, 14 slots each
+     - flops
+   * - Lane FIFOs
+     - up to 16 words per lane and direction
+     - flops, gray-coded pointers through ``cll_sync``
+   * - Deskew buffers
+     - 16 words per lane
+     - flops
+
+The banks let a beat's slots go to distinct banks in one cycle while a word's
+four slots come out of four banks, so one channel can run at the full line
+rate at each MAX_LANES.
+
+Clocks and resets
+=================
+
+The core domain (``clk_i``, 360 MHz) holds everything except the lane side of
+the lane FIFOs, and the APB port runs on it. The lane domain (``lane_clk_i``,
+250 MHz) holds the PHY ports. ``cll_link`` synchronizes both resets with
+``cll_rst_sync`` and hands the released resets to the units. PHY lock, signal
+detect and reset acknowledge pass through ``cll_sync`` into the core, and the
+core sees a lane reset through a synchronizer as well, which the training
+state machine treats as a retrain cause. A lane FIFO is emptied on both
+sides when either side is reset, so no stale word crosses.
+
+A lane reset costs a retrain and nothing else. A core reset loses what that
+side had in flight and makes the next training fresh, and the partner then
+restarts its state so the two ends agree again.
+
+Flow control and rates
+======================
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 22 22 40
+
+   * - Width
+     - Flit time
+     - Core cycles
+     - Flit rate
+   * - x4
+     - 8 ns
+     - 2.88
+     - 125 M flits/s
+   * - x2
+     - 16 ns
+     - 5.76
+     - 62.5 M flits/s
+   * - x1
+     - 32 ns
+     - 11.52
+     - 31.25 M flits/s
+
+The core datapath moves 1,024 bits a cycle at 360 MHz, 368.6 Gb/s against
+256 Gb/s on the line at x4, so the core can handle a flit every 2 cycles while
+the line brings one every 2.88. We use this headroom in three places: the
+transmit path waits for lane FIFO space instead of stalling, the receive path
+drains its elastic buffers after a corrected flit, and the reorder buffer
+empties after a replay while new flits keep arriving.
+
+The replay loop sets the window. A 400 ns round trip is 50 flits at x4, and
+recovering one lost flit takes about two round trips plus the pipelines at
+both ends, which by hand comes close to the 128-flit window. That is why the
+flits queued between the mux and the PHY are kept to what avoids underrun
+(about four or five at x4) instead of the full lane FIFOs, and why the receive
+pipeline is kept short. The goodput test measures the real margin.
+
+Credits are cumulative and counted in slots. The receiver advertises
+(RX_VC_SLOTS + freed) / 4 modulo 256, one channel per flit in rotation, and
+the sender compares limit minus sent as an unsigned number between 0 and 512.
+A corrupted flit costs nothing beyond a short delay because the next field
+for the same channel carries the full count.
+
+Parameters and scaling
+======================
+
+MAX_LANES and NUM_VC are set as macros because they change the shared struct
+widths. REPLAY_DEPTH, REORDER_DEPTH and RX_VC_SLOTS are parameters of
+``cll_link``. The core beat is 256 bits per lane, so the flit rate the core
+can handle scales with MAX_LANES.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 16 16 16 36
+
+   * - MAX_LANES
+     - Beat bits
+     - Beats per flit
+     - Banks B
+     - Core against line, at full width
+   * - 2
+     - 512
+     - 4
+     - 4
+     - a flit every 4 cycles against one every 5.76
+   * - 4
+     - 1,024
+     - 2
+     - 8
+     - a flit every 2 cycles against one every 2.88
+   * - 8
+     - 2,048
+     - 1
+     - 16
+     - a flit every cycle against one every 1.44
+
+At MAX_LANES = 8 a whole flit is one beat and each receive unit must take a
+flit per cycle, which is why the reorder RAM and channel banks are 1R1W.
+NUM_VC goes from 2 to 8, limited by the 3-bit channel fields of the LCW.
+REPLAY_DEPTH and REORDER_DEPTH go from 32 to 256 and must stay below half the
+sequence space. RX_VC_SLOTS goes from 32 to 512, because the available credit
+must fit between 0 and 512 and a fresh link must offer a whole flit.

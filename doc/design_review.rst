@@ -1,0 +1,162 @@
+=======================
+Caddis-LL design review
+=======================
+
+Before design work started, the architecture was checked by working concrete
+cases through it by hand, at limits, under errors and across resets, and by
+recomputing its budgets. Each row below is a fault shown that way, with its
+failing case, its severity, the change made to the architecture and the test
+or run that must show the change holds. DR-1 to DR-9 come from the first pass
+over the architecture and DR-10 to DR-14 from the second. None of the covering
+tests has been run yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 33 10 30 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-1
+     - E = R = 100, flit 100 lost, 101 to 140 stored. The replay of 100 went
+       straight through, E moved to 101 only, and 101 to 140 stayed
+       stored. Later copies of them were discarded as duplicates
+     - deadlock
+     - A flit equal to E passes straight through only when nothing is stored
+       or being released. Otherwise it is stored and E moves past the whole
+       stored run. Idle flits NAK only numbers neither stored nor NAKed
+     - lost_flit_run, ``dv/unit/reorder`` (not yet run)
+   * - DR-2
+     - At RX_VC_SLOTS = 512, limit minus sent is 512 modulo 1024 at start-up
+       and after each drain. Read as a signed serial difference it is -512,
+       so no channel could send. At RX_VC_SLOTS = 2 the first credit was 0
+     - deadlock
+     - The difference is compared unsigned and always lies between 0 and 512.
+       RX_VC_SLOTS is at least 32
+     - credit_start, ``dv/unit/packer`` credit checks, build with RX_VC_SLOTS
+       = 32 (not yet run)
+   * - DR-3
+     - A message sent as one word of four slots without TLAST, then after a
+       pause a word with no kept slot and TLAST. The flit with the four slots
+       had already gone without an end bit, so this message and the next one
+       were delivered as one
+     - corruption
+     - The packer holds back the last slot of an open message until the next
+       word shows whether it ends there. A message with no kept slot is
+       dropped and logged
+     - empty_tlast, ``dv/unit/packer`` (not yet run)
+   * - DR-4
+     - Channel 0 carrying 16-byte messages (one slot per word) and channels 1
+       to 3 carrying 256-byte messages. A central packer reading two words a
+       cycle with per-flit round robin filled channel 0's flits with 6 to 11.5
+       slots, for 86% to 95.5% fill
+     - target missed
+     - One packing lane per channel fills that channel's flit buffers ahead
+       of the arbiter, which grants eligible flits first. The lanes together
+       take up to four words a cycle
+     - fill, ``dv/unit/packer`` (not yet run)
+   * - DR-5
+     - Flits 200 to 203 lost forward and their four NAKs lost backward. The
+       timer resent one flit per period, the window filled and about 370
+       flit times were lost for 4 flits. With 8-flit bursts both ways the
+       estimate put goodput at 96.8% to 97.0%
+     - target missed
+     - The receiver NAKs a number again when it is still missing one re-NAK
+       interval later, so lost NAKs and replays recover together. The
+       sender's timer stays as the backstop
+     - goodput, nak_train_lost (not yet run)
+   * - DR-6
+     - A's core resets while B holds 400 undelivered slots and a
+       half-delivered message. A restarts with nothing sent and a 512-slot
+       limit, overruns B's buffer, and its first message is joined to B's
+       open one. B's packer sends the tail of a message whose head was
+       discarded
+     - corruption
+     - The partner closes a partly delivered message with TLAST and logs it,
+       its packer drops the rest of a message whose head was discarded, the
+       fresh side waits for a credit field, and the partner rebases its
+       receive accounting to its real free space
+     - reset_core_a, reset_core_b (not yet run)
+   * - DR-7
+     - At MAX_LANES = 8 a flit arrives every 1.44 core cycles. Eight banks took
+       14 slots in two cycles and a flit-wide single-port reorder RAM wrote a
+       flit every two cycles, so the receive path overflowed with no way to
+       push back
+     - data loss
+     - The bank count is the beat's payload slots rounded up to a power of two
+       (16 at MAX_LANES = 8), and the reorder RAM takes a beat written and a
+       beat read every cycle
+     - rate_x8 (not yet run)
+   * - DR-8
+     - A payload whose 32 bytes form a valid training word for lane 0 made the
+       receiver retrain while active. The replay after retrain carried the
+       same bytes, so the link retrained forever
+     - livelock
+     - While active, a lane word counts as a training word only inside a flit
+       that failed its CRC, and retrain needs several such flits in a row
+     - training_payload (not yet run)
+   * - DR-9
+     - The CRC sat after the decoder, so a clean flit paid the zero check, the
+       CRC of each beat and the compare in series. With the synchronizer at 4
+       cycles for the worst phase the path came to 13 cycles
+     - target missed
+     - The CRC runs on the raw beats beside the syndromes and stands for a
+       clean flit. Only corrected flits are checked again. The budget counts
+       4 cycles for the synchronizer and totals 10
+     - latency (not yet run)
+   * - DR-10
+     - After A's core reset, B's packer still held flits with the tail of a
+       message whose head had gone out before the reset and was lost at A.
+       Sent after the restart, the tail reached A as a message of its own
+     - corruption
+     - At a partner restart the packer empties all flit buffers and drops the
+       rest of any message whose TLAST it has not accepted, counted and
+       logged
+     - reset_core_a, reset_core_b (not yet run)
+   * - DR-11
+     - A reset side set fresh only for the first training after the reset.
+       When that training failed before the partner saw the flag, the next
+       attempt went without it, and the partner resumed with sequence and
+       replay state that the reset side no longer had
+     - corruption
+     - The reset side holds fresh across failed trainings until it sees
+       fresh_ack. The partner restarts on fresh, which is harmless to repeat,
+       and answers with fresh_ack. No start marker is sent before the fresh
+       side has seen fresh_ack
+     - fresh_retry (not yet run)
+   * - DR-12
+     - At a partner restart the credit manager set sent to zero while the
+       packer still held slots taken under the old count. Once those went
+       out, sent no longer matched the slots at the partner, which could
+       overrun its channel buffer
+     - data loss
+     - Since DR-10 empties the flit buffers, sent restarts at zero with
+       nothing outstanding, and a channel packs nothing until its first new
+       credit field arrives
+     - reset_core_a, reset_core_b with backlog (not yet run)
+   * - DR-13
+     - A source pausing for one cycle made its partly filled flit close and
+       be granted. With sources offering a word every other cycle, flits left
+       with four slots and the fill fell far below 97%
+     - target missed
+     - A flit that can no longer grow joins the round robin but keeps taking
+       slots until it is granted, so under backlog each granted flit is full
+     - fill with sources every other cycle, ``dv/unit/packer`` (not yet run)
+   * - DR-14
+     - With the lane FIFOs allowed to fill (16 words per lane, 8 flits at x4)
+       the queue after the flit mux added to the ack round trip, and the
+       replay loop after a loss no longer fit the 128-flit window at a 400 ns
+       round trip
+     - target missed
+     - The flits between the mux and the PHY are limited to what prevents
+       underrun at each width, about four or five at x4
+     - goodput, peak unacknowledged flits (not yet run)
+
+Two margins were noted that are not faults. The replay window after a loss
+comes close to 128 flits once the pipelines are added to the 400 ns channel,
+so the transmit and receive pipelines must stay short, and the goodput test
+will show the real peak. The FEC decoder stages and the slot shifters close
+timing at 360 MHz with little margin by hand estimate, so they should be split
+further where synthesis shows it.

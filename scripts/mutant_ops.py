@@ -42,10 +42,16 @@ def fault(line):
 
 def candidates(paths):
     for path in paths:
+        depth = 0
         with open(path) as source:
             for number, line in enumerate(source, 1):
                 text = line.rstrip("\n")
-                if SKIP.match(text) or "CLL_ASSERT" in text or "CLL_COVER" in text:
+                code = text.split("//")[0]
+                # Skip assertion macros, including their continuation lines
+                if depth > 0 or "`CLL_" in code:
+                    depth += code.count("(") - code.count(")")
+                    continue
+                if SKIP.match(text) or re.match(r"\s*for \(", text):
                     continue
                 if fault(text) is None:
                     continue

@@ -15,7 +15,7 @@ draw() {
     grep '^control' <<< "$list" | shuf -n "$control" --random-source=<(yes "$seed$unit")
     grep '^data' <<< "$list" | shuf -n "$data" --random-source=<(yes "$seed$unit")
   } | while IFS=$'\t' read -r kind file line; do
-    id=$(( $(grep -vc '^#' "$table") + 1 ))
+    id=$(( $(grep -vc '^#' "$table" || true) + 1 ))
     pair=$(python3 scripts/mutant_ops.py fault "$file" "$line")
     printf 'm%02d\t%s\t%s\t%s\t%s\t%s\t%s\n' "$id" "$unit" "$kind" "$file" "$line" "$pair" "$test" >> "$table"
   done
@@ -45,8 +45,11 @@ lines = open(path).read().split("\n")
 lines[number - 1] = lines[number - 1].replace(old, new, 1)
 open(path, "w").write("\n".join(lines))
 PY
-    if ! verilator --lint-only -Wno-fatal -Wno-lint -Wno-style --top-module cll_link \
-        -f <(sed "s#rtl/#$dir/rtl/#g" rtl/cll_link.f) > "$dir/lint.log" 2>&1; then
+    local module
+    module=$(basename "$file" .sv)
+    if ! verilator --lint-only -Wno-fatal -Wno-lint -Wno-style --top-module "$module" \
+        -I"$dir/rtl" "$dir/rtl/cll_pkg.sv" "$dir/rtl/cll_gf_pkg.sv" "$dir/$file" -y "$dir/rtl" \
+        > "$dir/lint.log" 2>&1; then
       echo "mutant $id: does not build"
       invalid=$((invalid + 1))
       continue

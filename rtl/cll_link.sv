@@ -374,7 +374,10 @@ module cll_link
   );
 
   // Training
-  cll_ltssm u_ltssm (
+  cll_ltssm #(
+      .REPLAY_DEPTH (REPLAY_DEPTH),
+      .REORDER_DEPTH(REORDER_DEPTH)
+  ) u_ltssm (
       .clk_i           (clk_i),
       .rst_ni          (core_rst_n),
       .cfg_i           (cfg),
@@ -409,7 +412,11 @@ module cll_link
   assign status.rx_expected = rx_expected;
 
   // Registers
-  cll_regs u_regs (
+  cll_regs #(
+      .REPLAY_DEPTH (REPLAY_DEPTH),
+      .REORDER_DEPTH(REORDER_DEPTH),
+      .RX_VC_SLOTS  (RX_VC_SLOTS)
+  ) u_regs (
       .clk_i       (clk_i),
       .rst_ni      (core_rst_n),
       .psel_i      (psel_i),

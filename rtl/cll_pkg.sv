@@ -47,8 +47,10 @@ package cll_pkg;
   // Receive deskew
   localparam int unsigned MAX_SKEW_WORDS = 16;
 
-  // Flits the transmit lane adapter can hold ahead of the lane FIFOs
-  localparam int unsigned TX_FLIT_CREDITS = 3;
+  // Flits in flight between the mux and the lane FIFOs. At MAX_LANES = 8 a
+  // flit is one lane word per lane, so the loop needs more of them to keep
+  // the lanes busy.
+  localparam int unsigned TX_FLIT_CREDITS = (MAX_LANES == 8) ? 5 : 3;
 
   // AXI4-Stream message ports
   localparam int unsigned AXIS_DATA_W = 512;

@@ -1,0 +1,221 @@
+Link training
+=============
+
+Both ends of a link run the same training procedure. It resets the PHY lanes,
+locks and deskews every receive lane on training words, exchanges lane masks
+and parameters, agrees on a width and lane maps, and ends with a start marker
+after which flits flow. Training runs again, keeping the protocol state, after
+any retrain cause. Register ``link_enable`` low holds the link in reset state,
+and lanes set in ``lane_disable`` take no part.
+
+States
+------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 28 22 38
+
+   * - State
+     - Entered
+     - Lanes send
+     - Left for
+   * - reset
+     - after a core reset, or whenever ``link_enable`` is low
+     - nothing
+     - detect when ``link_enable`` is high
+   * - detect
+     - from reset or retrain
+     - nothing
+     - lock when the lanes are up (see below)
+   * - lock
+     - from detect
+     - TS_LOCK
+     - configure when every lane being trained is locked and deskewed
+   * - configure
+     - from lock
+     - TS_CONFIG, then TS_START
+     - active after the first start column is written
+   * - active
+     - from configure
+     - flits (the start marker is finished first)
+     - retrain on any retrain cause
+   * - retrain
+     - from active, or after a training step timed out above x1
+     - nothing
+     - detect after 24 core cycles, once no lane domain is in reset
+   * - down
+     - after a training step timed out at x1
+     - nothing
+     - reset when ``link_enable`` goes low
+
+In lock and configure every lane that is not disabled sends a training word in
+each lane clock cycle, whatever the width. A disabled lane sends nothing
+(valid low) in every state.
+
+Detect
+------
+
+Detect asks the PHY to reset every enabled lane. The request of a lane is held
+until its acknowledge is seen, then dropped. A lane is up once its acknowledge
+has dropped again and both lock and signal detect are high. Training moves to
+lock when every enabled lane is up, or when one eighth of ``train_timeout``
+has passed and at least one lane is up. In the second case the lanes that are
+not up are left out of this training. With no lane up, detect starts over
+with new reset requests, without counting a failure, because the partner may
+not be there yet.
+
+Lock
+----
+
+Lock sends TS_LOCK with the running index and the physical lane number, and
+restarts the receive aligner on the lanes that came up in detect.
+
+The aligner locks a lane after four good training words in a row with
+consecutive indices. A word is good when its sync pattern and check are right,
+and any type counts. Once every lane being trained is locked, the aligner
+compares the indices of the oldest word held on each lane and drops words on
+the lanes that are behind until all lanes agree. From then on a column of
+words leaves the aligner only when every lane has a word, so words with equal
+index leave together. An early lane can be held back by up to 16 words. The
+aligner holds 20 words per lane, and a larger skew fails the step.
+
+The step ends when every lane is locked, the lanes are deskewed and each lane
+has delivered a deskewed training word, which gives the partner lane number
+that the lane carries. If ``train_timeout`` passes first and some but not all
+lanes are locked, the lanes that did not lock are left out and the timeout
+starts once more. Otherwise the step has failed.
+
+Configure
+---------
+
+Configure sends TS_CONFIG carrying the receive lanes locked in lock
+(``rx_lane_mask``), the sender's MAX_LANES, NUM_VC, the log2 of its
+REPLAY_DEPTH and REORDER_DEPTH, the flags and its E. Before this side has
+chosen its configuration, the width byte carries the width cap (see `Width
+and degrade`_) and rx_ready is clear. We take the partner's parameters from
+its TS_CONFIG and TS_START words only, because its mask is final once it has
+left lock.
+
+On the first partner TS_CONFIG, each side works out its usable lanes, the
+width and both lane maps as described below. The configuration is refused if
+the partner's NUM_VC differs, its width byte is not 1, 2, 4 or 8, no lane is
+usable, or two usable lanes report the same partner lane. Otherwise the side
+narrows the aligner to the receive lanes of the width, writes the width into
+its training words and sets rx_ready.
+
+A side starts the marker when all of these hold:
+
+- it has set rx_ready and the partner's words show rx_ready,
+- the partner's width byte equals its own,
+- its own fresh flag is clear and the partner's words show fresh clear.
+
+The start marker is four TS_START columns whose indices run from a multiple
+of four, so a side that is ready waits up to three columns for that index.
+A receiver that sees any one of the four columns as good TS_START on every
+lane of the width knows where the marker ends, and the column after the one
+with index 3 mod 4 is the first column of the first flit. So a marker survives
+up to three corrupted columns. The other lanes carry TS_START too but are not
+looked at.
+
+The side enters active as the first start column is written. ``active`` rises,
+``resume`` pulses with ``resume_seq`` set to the partner's E, and
+``partner_fresh`` pulses with it when this side restarted for a fresh partner.
+The sequencer may issue flits at once, and they wait in the lane adapter
+until the rest of the marker is written. Lanes outside the width then send
+nothing.
+
+A partner that still sends TS_LOCK restarts the configure timeout, since it is
+making progress. If ``train_timeout`` passes otherwise, the step has failed.
+
+Lane numbering and reversal
+---------------------------
+
+Lanes are numbered physically at each end, and the two directions of a
+physical lane run beside each other. When lane i of one end is wired to lane j
+of the other, it is so in both directions. A lane received on our lane p
+carries partner lane P(p), read from the lane field of its training words.
+
+Our lane p is usable when we locked it in lock, and the partner's
+``rx_lane_mask`` has bit P(p) set, meaning the partner locked the other
+direction of the same lane. Both ends therefore find the same number of usable
+lanes.
+
+Each sender uses its lowest-numbered usable lanes in order, so our transmit
+logical lane l is our l-th usable lane (``tx_lane_map``). The partner does the
+same in its own numbering, so its logical lane l arrives on the usable lane
+whose P(p) is the l-th smallest (``rx_lane_map``). ``lanes_reversed`` is set
+when the partner's logical lanes 0 and 1 arrive in descending order.
+
+For example, at MAX_LANES = 4 with lane i wired to lane 3 - i and our lane 1
+lost in the receive direction, our usable lanes are 0, 2 and 3, and the width
+is x2. We send logical lanes 0 and 1 on lanes 0 and 2. The partner's usable
+lanes are 3, 1 and 0, it sends on its lanes 0 and 1, and those arrive on our
+lanes 3 and 2, so ``rx_lane_map`` = (3, 2) and ``lanes_reversed`` is set.
+
+Width and degrade
+-----------------
+
+Each side proposes the largest power of two that is not above its usable lane
+count and not above its width cap. The agreed width is the smaller of its own
+proposal and the partner's width byte, which both sides compute alike.
+
+The width cap starts at MAX_LANES after reset and whenever ``link_enable``
+goes low. A failed lock or configure step lowers the cap one step and goes
+through retrain to detect. A failed step at a cap of x1 goes to down and
+raises the link down and training failure events, and the interrupt comes from
+the registers. A lane that fails to come up or to lock lowers the width
+through the usable lane count instead. The degrade event pulses when the link
+enters active at a width below the one it last ran at, counting MAX_LANES as
+the width before the first training.
+
+Deskew failures are not tied to a lane, so a skew above 16 words on one lane
+fails every width and ends in down.
+
+Retrain
+-------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Cause (while active)
+     - Note
+   * - Replay count over ``replay_limit``
+     - from the sequencer
+   * - Lock or signal detect low on a receive lane of the width
+     - also raises the lock loss event
+   * - ``retrain_req`` written
+     -
+   * - A lane domain reset
+     - retrain waits until it has ended
+   * - ``retrain_bad_flits`` bad flits in a row, each with a training word
+     - a good flit or a bad flit without a training word restarts the count,
+       and zero turns this cause off
+
+Retrain pulses ``flush``, clears ``active`` and raises the retrain event. The
+flush empties the lane FIFOs at both ends, the transmit pipeline after the
+flit mux and the receive pipeline up to the reorder engine, and restarts the
+aligner. Nothing else is reset, as described in `Retrain and resume`_.
+
+A partner that retrains is seen from active as bad flits holding training
+words, which ends in a retrain here too. Note that while active, a lane word
+counts as a training word only inside a flit that failed its CRC, so payload
+that happens to look like a training word causes nothing.
+
+Fresh handshake
+---------------
+
+The rule is given in `Restart after a core reset`_. In training words the
+fresh side sets flag fresh until it sees fresh_ack, and the partner sets
+fresh_ack from the first word with fresh it sees until it has entered active
+and written its marker. While it sets fresh_ack, the partner advertises E = 0,
+because it restarts its receiver on entering active. Both flags are kept
+across failed trainings. After a core reset of both ends, each end is the
+other's fresh partner, and ``partner_fresh`` pulses at both.
+
+Timeouts
+--------
+
+``train_timeout`` is in core cycles and applies to each step as described
+above. Zero turns every training timeout off, and training then waits in its
+current step.

@@ -1,0 +1,446 @@
+// Two link ends trained against each other through a lane model with skew,
+// lane reversal, PHY reset handshakes and lane loss
+
+#include <array>
+#include <cstdint>
+#include <cstdio>
+#include <cstdlib>
+#include <deque>
+#include <memory>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "Vcll_train_side_tb.h"
+#include "verilated.h"
+
+#ifndef MAX_LANES
+#define MAX_LANES 4
+#endif
+
+namespace {
+
+constexpr int kLanes = MAX_LANES;
+constexpr int kWordsPerLane = 8;  // 32-bit words in a lane word
+constexpr int kBeatWords = kWordsPerLane * kLanes;
+constexpr int kBeatsPerFlit = 8 / kLanes;
+constexpr int64_t kCorePs = 2778;
+constexpr int64_t kLanePs = 4000;
+constexpr int kChannelWords = 12;
+
+enum State { kReset = 0, kDetect, kLock, kConfigure, kActive, kRetrain, kDown };
+enum Event { kEvRetrain = 0, kEvDegrade, kEvLinkDown, kEvTrainFail, kEvLockLoss, kEvPartnerFresh };
+
+struct Checks {
+  int passed = 0;
+  int failed = 0;
+  void check(bool ok, const std::string& name, const std::string& detail = "") {
+    std::printf("%s %s %s\n", ok ? "pass" : "FAIL", name.c_str(), detail.c_str());
+    if (ok) {
+      passed++;
+    } else {
+      failed++;
+    }
+  }
+};
+
+struct LaneWord {
+  int64_t due;
+  std::array<uint32_t, kWordsPerLane> data;
+};
+
+struct Phy {
+  // Reset handshake and lock per lane, lane clock
+  std::array<int, kLanes> count{};
+  std::array<bool, kLanes> ack{};
+  std::array<bool, kLanes> lock{};
+  std::array<bool, kLanes> lost{};
+};
+
+// Receive check of one end: flit numbers increase, data matches the pattern
+struct FlitCheck {
+  std::vector<uint32_t> words;
+  int beat = 0;
+  bool have_last = false;
+  uint32_t last = 0;
+  int flits = 0;
+  int bad_data = 0;
+  int bad_order = 0;
+  int gaps = 0;
+  int restarts = 0;
+
+  static uint32_t expect(uint32_t flit, uint32_t index) {
+    return index == 0 ? flit : (flit * 0x9E3779B1u) ^ (index * 0x85EBCA6Bu);
+  }
+
+  int dropped = 0;
+
+  void beat_in(const uint32_t* data, bool first, bool last_beat, bool bad) {
+    if (first) {
+      words.clear();
+      beat = 0;
+    }
+    for (int j = 0; j < kBeatWords; j++) words.push_back(data[j]);
+    beat++;
+    if (!last_beat) return;
+    // Training words from a partner that is retraining make a bad flit, which
+    // the decode section drops
+    if (bad) {
+      dropped++;
+      return;
+    }
+    if (beat != kBeatsPerFlit) {
+      bad_data++;
+      return;
+    }
+    uint32_t n = words[0];
+    for (uint32_t j = 1; j < words.size(); j++) {
+      if (words[j] != expect(n, j)) {
+        bad_data++;
+        break;
+      }
+    }
+    if (have_last) {
+      if (n == 0 && last != 0) {
+        restarts++;
+      } else if (n <= last) {
+        bad_order++;
+      } else if (n != last + 1) {
+        gaps++;
+      }
+    }
+    have_last = true;
+    last = n;
+    flits++;
+  }
+};
+
+class Bench {
+ public:
+  explicit Bench(uint32_t seed) : rng_(seed) {
+    ctx_ = std::make_unique<VerilatedContext>();
+    ctx_->randReset(2);
+    ctx_->randSeed(int(seed));
+    end_[0] = std::make_unique<Vcll_train_side_tb>(ctx_.get(), "a");
+    end_[1] = std::make_unique<Vcll_train_side_tb>(ctx_.get(), "b");
+    for (int s = 0; s < 2; s++) {
+      core_phase_[s] = int64_t(rng_() % kCorePs);
+      lane_phase_[s] = int64_t(rng_() % kLanePs);
+    }
+    for (int i = 0; i < kLanes; i++) cross_[i] = i;
+    for (int i = 0; i < kLanes; i++) skew_[0][i] = skew_[1][i] = 0;
+  }
+
+  Vcll_train_side_tb& end(int s) { return *end_[s]; }
+
+  void set_cross_reversed() {
+    for (int i = 0; i < kLanes; i++) cross_[i] = kLanes - 1 - i;
+  }
+
+  void set_random_skew() {
+    for (int d = 0; d < 2; d++) {
+      for (int i = 0; i < kLanes; i++) skew_[d][i] = int(rng_() % 17);
+    }
+  }
+
+  void reset(int s, bool core, bool lane) {
+    if (core) core_rst_[s] = true;
+    if (lane) lane_rst_[s] = true;
+  }
+
+  void release(int s) {
+    core_rst_[s] = false;
+    lane_rst_[s] = false;
+  }
+
+  // Lane loss in the direction from end s on its transmit lane
+  void lose_lane(int s, int lane) { phy_[1 - s].lost[cross_[lane]] = true; }
+
+  void init() {
+    for (int s = 0; s < 2; s++) {
+      auto& e = end(s);
+      e.clk_i = 0;
+      e.lane_clk_i = 0;
+      e.rst_ni = 1;
+      e.lane_rst_ni = 1;
+      e.eval();
+      // A falling reset edge starts every asynchronous reset from random state
+      e.rst_ni = 0;
+      e.lane_rst_ni = 0;
+      e.link_enable_i = 0;
+      e.lane_disable_i = 0;
+      e.train_timeout_i = 20000;
+      e.retrain_req_i = 0;
+      e.phy_rx_valid_i = 0;
+      e.phy_lock_i = 0;
+      e.phy_sig_det_i = 0;
+      e.phy_rst_ack_i = 0;
+      e.eval();
+      core_rst_[s] = true;
+      lane_rst_[s] = true;
+    }
+  }
+
+  // Runs for a number of core cycles of end A
+  void run(int64_t cycles) {
+    const int64_t stop = now_ + cycles * kCorePs;
+    while (now_ < stop) step();
+  }
+
+  template <typename F>
+  bool run_until(int64_t cycles, F done) {
+    const int64_t stop = now_ + cycles * kCorePs;
+    while (now_ < stop) {
+      step();
+      if (done()) return true;
+    }
+    return false;
+  }
+
+  std::array<FlitCheck, 2> rx;
+  std::array<std::array<int, 6>, 2> events{};
+  std::array<int, 2> partner_fresh{};
+  std::array<int64_t, 2> lane_cycles{};
+  std::array<int64_t, 2> lane0_valid{};
+
+ private:
+  void step() {
+    // Next clock edge over the four clocks
+    int64_t next = INT64_MAX;
+    for (int s = 0; s < 2; s++) {
+      next = std::min(next, next_edge(core_phase_[s], kCorePs / 2));
+      next = std::min(next, next_edge(lane_phase_[s], kLanePs / 2));
+    }
+    now_ = next;
+    for (int s = 0; s < 2; s++) {
+      auto& e = end(s);
+      bool core_edge = on_edge(core_phase_[s], kCorePs / 2);
+      bool lane_edge = on_edge(lane_phase_[s], kLanePs / 2);
+      if (!core_edge && !lane_edge) continue;
+      bool core_rise = core_edge && !e.clk_i;
+      bool lane_rise = lane_edge && !e.lane_clk_i;
+      if (lane_rise) lane_inputs(s);
+      if (core_edge) e.clk_i = !e.clk_i;
+      if (lane_edge) e.lane_clk_i = !e.lane_clk_i;
+      e.rst_ni = !core_rst_[s];
+      e.lane_rst_ni = !lane_rst_[s];
+      e.eval();
+      if (lane_rise) lane_outputs(s);
+      if (core_rise) core_outputs(s);
+    }
+  }
+
+  int64_t next_edge(int64_t phase, int64_t half) const {
+    int64_t k = (now_ - phase) / half + 1;
+    return phase + k * half;
+  }
+
+  bool on_edge(int64_t phase, int64_t half) const { return now_ >= phase && (now_ - phase) % half == 0; }
+
+  void lane_inputs(int s) {
+    auto& e = end(s);
+    auto& phy = phy_[s];
+    uint32_t valid = 0;
+    for (int j = 0; j < kLanes; j++) {
+      auto& q = channel_[s][j];
+      if (!q.empty() && q.front().due <= now_) {
+        if (!phy.lost[j]) {
+          valid |= 1u << j;
+          for (int w = 0; w < kWordsPerLane; w++) e.phy_rx_data_i[j * kWordsPerLane + w] = q.front().data[w];
+        }
+        q.pop_front();
+      }
+    }
+    e.phy_rx_valid_i = valid;
+
+    // PHY reset handshake: acknowledge after 5 cycles, lock 10 cycles after release
+    uint32_t req = e.phy_rst_req_o;
+    uint32_t ack = 0;
+    uint32_t lock = 0;
+    uint32_t sig = 0;
+    for (int j = 0; j < kLanes; j++) {
+      bool r = (req >> j) & 1;
+      if (r && !phy.ack[j]) {
+        phy.lock[j] = false;
+        if (++phy.count[j] >= 5) {
+          phy.ack[j] = true;
+          phy.count[j] = 0;
+        }
+      } else if (!r && phy.ack[j]) {
+        if (++phy.count[j] >= 3) {
+          phy.ack[j] = false;
+          phy.count[j] = 0;
+        }
+      } else if (!r && !phy.lock[j]) {
+        if (++phy.count[j] >= 10) {
+          phy.lock[j] = true;
+          phy.count[j] = 0;
+        }
+      }
+      ack |= uint32_t(phy.ack[j]) << j;
+      lock |= uint32_t(phy.lock[j] && !phy.lost[j]) << j;
+      sig |= uint32_t(!phy.lost[j]) << j;
+    }
+    e.phy_rst_ack_i = ack;
+    e.phy_lock_i = lock;
+    e.phy_sig_det_i = sig;
+  }
+
+  void lane_outputs(int s) {
+    auto& e = end(s);
+    uint32_t valid = e.phy_tx_valid_o;
+    lane_cycles[s]++;
+    if (valid & 1) lane0_valid[s]++;
+    for (int i = 0; i < kLanes; i++) {
+      if (!((valid >> i) & 1)) continue;
+      LaneWord w{};
+      w.due = now_ + (kChannelWords + skew_[s][i]) * kLanePs;
+      for (int k = 0; k < kWordsPerLane; k++) w.data[k] = e.phy_tx_data_o[i * kWordsPerLane + k];
+      channel_[1 - s][cross_[i]].push_back(w);
+    }
+  }
+
+  void core_outputs(int s) {
+    auto& e = end(s);
+    if (e.rx_beat_valid_o) rx[s].beat_in(&e.rx_beat_data_o[0], e.rx_beat_first_o, e.rx_beat_last_o, e.rx_beat_bad_o);
+    for (int k = 0; k < 6; k++) {
+      if ((e.events_o >> k) & 1) events[s][k]++;
+    }
+    if (e.partner_fresh_o) partner_fresh[s]++;
+  }
+
+  std::mt19937 rng_;
+  std::unique_ptr<VerilatedContext> ctx_;
+  std::array<std::unique_ptr<Vcll_train_side_tb>, 2> end_;
+  std::array<int64_t, 2> core_phase_{};
+  std::array<int64_t, 2> lane_phase_{};
+  std::array<bool, 2> core_rst_{};
+  std::array<bool, 2> lane_rst_{};
+  std::array<int, kLanes> cross_{};
+  std::array<std::array<int, kLanes>, 2> skew_{};
+  std::array<Phy, 2> phy_{};
+  std::array<std::array<std::deque<LaneWord>, kLanes>, 2> channel_{};
+  int64_t now_ = 0;
+};
+
+bool both_active(Bench& b) { return b.end(0).state_o == kActive && b.end(1).state_o == kActive; }
+
+// Events are counted from the bench's output bits, in the struct's order
+int event_bit(Event e) { return 5 - int(e); }
+
+void scenario(uint32_t seed, bool reversed, bool skewed, Checks& checks) {
+  const std::string tag = std::string(reversed ? "reversed" : "straight") + (skewed ? " skewed" : "") + ":";
+  Bench b(seed);
+  if (reversed) b.set_cross_reversed();
+  if (skewed) b.set_random_skew();
+  b.init();
+  b.run(20);
+  b.release(0);
+  b.release(1);
+  b.run(20);
+  b.end(0).link_enable_i = 1;
+  b.end(1).link_enable_i = 1;
+
+  bool trained = b.run_until(40000, [&] { return both_active(b); });
+  checks.check(trained, tag + " both ends reach active");
+  if (!trained) return;
+  checks.check(b.end(0).width_log2_o == b.end(1).width_log2_o && (1 << b.end(0).width_log2_o) == kLanes,
+               tag + " full width", "x" + std::to_string(1 << b.end(0).width_log2_o));
+  checks.check(b.end(0).reversed_o == reversed && b.end(1).reversed_o == reversed, tag + " reversal seen");
+  checks.check(b.partner_fresh[0] == 1 && b.partner_fresh[1] == 1, tag + " fresh handshake at first training");
+
+  // Traffic at full width
+  b.run(600);
+  int64_t cycles0 = b.lane_cycles[0];
+  int64_t valid0 = b.lane0_valid[0];
+  b.run(3000);
+  double busy = double(b.lane0_valid[0] - valid0) / double(b.lane_cycles[0] - cycles0);
+  checks.check(busy > 0.999, tag + " transmit lane never idle under backlog",
+               std::to_string(busy * 100.0) + "% busy");
+  for (int s = 0; s < 2; s++) {
+    auto& r = b.rx[s];
+    checks.check(r.flits > 300 && r.bad_data == 0 && r.bad_order == 0 && r.gaps == 0,
+                 tag + " flits intact and in order at end " + std::string(1, char('A' + s)),
+                 std::to_string(r.flits) + " flits, " + std::to_string(r.bad_data) + " bad, " +
+                     std::to_string(r.gaps) + " gaps");
+  }
+
+  // Lane loss from A to B on lane 1: retrain and degrade
+  b.lose_lane(0, 1);
+  bool retrained = b.run_until(60000, [&] {
+    return both_active(b) && b.events[1][event_bit(kEvRetrain)] > 0 && b.events[0][event_bit(kEvRetrain)] > 0;
+  });
+  checks.check(retrained, tag + " retrain after lane loss reaches active");
+  if (retrained) {
+    checks.check((1 << b.end(0).width_log2_o) == kLanes / 2 && b.end(0).width_log2_o == b.end(1).width_log2_o,
+                 tag + " degraded one step", "x" + std::to_string(1 << b.end(0).width_log2_o));
+    checks.check(b.events[0][event_bit(kEvDegrade)] == 1 && b.events[1][event_bit(kEvDegrade)] == 1,
+                 tag + " degrade event at both ends");
+    checks.check(b.events[1][event_bit(kEvLockLoss)] == 1, tag + " lock loss seen at the receiving end");
+    int before[2] = {b.rx[0].flits, b.rx[1].flits};
+    b.run(600);
+    int64_t cycles = b.lane_cycles[0];
+    int64_t valid = b.lane0_valid[0];
+    b.run(3000);
+    double narrow_busy = double(b.lane0_valid[0] - valid) / double(b.lane_cycles[0] - cycles);
+    checks.check(narrow_busy > 0.999, tag + " transmit lane never idle after degrade",
+                 std::to_string(narrow_busy * 100.0) + "% busy");
+    for (int s = 0; s < 2; s++) {
+      auto& r = b.rx[s];
+      checks.check(r.flits > before[s] + 100 && r.bad_data == 0 && r.bad_order == 0,
+                   tag + " flits after degrade at end " + std::string(1, char('A' + s)),
+                   std::to_string(r.flits - before[s]) + " flits, " + std::to_string(r.bad_data) + " bad, " +
+                       std::to_string(r.bad_order) + " out of order");
+    }
+  }
+
+  // Core reset of end A alone: A trains fresh, B restarts for it
+  int fresh_before = b.partner_fresh[1];
+  b.reset(0, true, false);
+  b.run(30);
+  b.release(0);
+  bool after_reset = b.run_until(80000, [&] { return both_active(b) && b.partner_fresh[1] > fresh_before; });
+  checks.check(after_reset, tag + " core reset of one end retrains with partner_fresh at the other");
+  if (after_reset) {
+    int before = b.rx[1].flits;
+    b.run(3000);
+    auto& r = b.rx[1];
+    checks.check(r.flits > before + 100 && r.bad_data == 0 && r.restarts >= 1,
+                 tag + " flits from the reset end restart at 0", std::to_string(r.restarts) + " restarts");
+  }
+
+  // Lane domain reset of end B alone: both retrain, nobody restarts fresh
+  int retrains = b.events[1][event_bit(kEvRetrain)];
+  int fresh_counts[2] = {b.partner_fresh[0], b.partner_fresh[1]};
+  b.reset(1, false, true);
+  b.run(30);
+  b.release(1);
+  bool after_lane_reset = b.run_until(80000, [&] {
+    return both_active(b) && b.events[1][event_bit(kEvRetrain)] > retrains;
+  });
+  checks.check(after_lane_reset, tag + " lane reset of one end retrains");
+  if (after_lane_reset) {
+    checks.check(b.partner_fresh[0] == fresh_counts[0] && b.partner_fresh[1] == fresh_counts[1],
+                 tag + " no fresh restart after a lane reset");
+    int before[2] = {b.rx[0].flits, b.rx[1].flits};
+    b.run(3000);
+    for (int s = 0; s < 2; s++) {
+      auto& r = b.rx[s];
+      checks.check(r.flits > before[s] + 100 && r.bad_data == 0 && r.bad_order == 0,
+                   tag + " flits after the lane reset at end " + std::string(1, char('A' + s)),
+                   std::to_string(r.flits - before[s]) + " flits");
+    }
+  }
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  Verilated::commandArgs(argc, argv);
+  uint32_t seed = argc > 1 ? uint32_t(std::strtoul(argv[1], nullptr, 0)) : 1;
+  Checks checks;
+  scenario(seed, false, false, checks);
+  scenario(seed + 1, true, true, checks);
+  std::printf("%d passed, %d failed\n", checks.passed, checks.failed);
+  return checks.failed == 0 ? 0 : 1;
+}

@@ -1,0 +1,249 @@
+// Asynchronous FIFO with Gray-coded pointers and a two-sided clear.
+// Either side can request a clear (flush or its own reset). The request is
+// acknowledged by the other side once it has zeroed its pointer, and neither
+// side moves data until the four-phase handshake has finished, so both ends
+// restart from an empty FIFO and nothing is accepted while one side is in reset.
+
+`include "cll_assert.svh"
+
+module cll_async_fifo #(
+    parameter int unsigned WIDTH  = 256,
+    parameter int unsigned DEPTH  = 16,
+    parameter int unsigned ADDR_W = $clog2(DEPTH),
+    parameter int unsigned PTR_W  = ADDR_W + 1
+) (
+    // Write side
+    input  logic             wclk_i,
+    input  logic             wrst_ni,
+    input  logic             wflush_i,
+    input  logic             wvalid_i,
+    input  logic [WIDTH-1:0] wdata_i,
+    output logic             wready_o,
+    output logic [PTR_W-1:0] wfill_o,
+
+    // Read side
+    input  logic             rclk_i,
+    input  logic             rrst_ni,
+    input  logic             rflush_i,
+    output logic             rvalid_o,
+    output logic [WIDTH-1:0] rdata_o,
+    input  logic             rready_i
+);
+
+  typedef enum logic [1:0] {
+    CLEAR_IDLE,
+    CLEAR_REQ,
+    CLEAR_DROP
+  } clear_state_e;
+
+  function automatic logic [PTR_W-1:0] bin_to_gray(logic [PTR_W-1:0] bin);
+    return bin ^ (bin >> 1);
+  endfunction
+
+  function automatic logic [PTR_W-1:0] gray_to_bin(logic [PTR_W-1:0] gray);
+    logic [PTR_W-1:0] bin;
+    bin[PTR_W-1] = gray[PTR_W-1];
+    for (int i = PTR_W - 2; i >= 0; i--) begin
+      bin[i] = bin[i+1] ^ gray[i];
+    end
+    return bin;
+  endfunction
+
+  logic [WIDTH-1:0] mem[DEPTH];
+
+  // Cross-domain handshake and pointer signals
+  logic w_req;
+  logic w_ack_q;
+  logic r_req;
+  logic r_ack_q;
+  logic [PTR_W-1:0] wgray_q;
+  logic [PTR_W-1:0] rgray_q;
+
+  logic r_req_in_w;
+  logic r_ack_in_w;
+  logic [PTR_W-1:0] rgray_in_w;
+  logic w_req_in_r;
+  logic w_ack_in_r;
+  logic [PTR_W-1:0] wgray_in_r;
+
+  cll_sync #(
+      .WIDTH(PTR_W + 2)
+  ) u_to_write_sync (
+      .clk_i (wclk_i),
+      .rst_ni(wrst_ni),
+      .d_i   ({r_req, r_ack_q, rgray_q}),
+      .q_o   ({r_req_in_w, r_ack_in_w, rgray_in_w})
+  );
+
+  cll_sync #(
+      .WIDTH(PTR_W + 2)
+  ) u_to_read_sync (
+      .clk_i (rclk_i),
+      .rst_ni(rrst_ni),
+      .d_i   ({w_req, w_ack_q, wgray_q}),
+      .q_o   ({w_req_in_r, w_ack_in_r, wgray_in_r})
+  );
+
+  // Write side clear
+  clear_state_e w_state_q;
+  clear_state_e w_state_d;
+  logic w_pending_q;
+  logic w_pending_d;
+  logic w_hold;
+
+  always_comb begin
+    w_state_d   = w_state_q;
+    w_pending_d = w_pending_q;
+    unique case (w_state_q)
+      CLEAR_IDLE: begin
+        if (wflush_i) begin
+          w_state_d = CLEAR_REQ;
+        end
+      end
+      CLEAR_REQ: begin
+        if (r_ack_in_w) begin
+          w_state_d = CLEAR_DROP;
+        end
+      end
+      CLEAR_DROP: begin
+        if (!r_ack_in_w) begin
+          w_state_d   = (w_pending_q || wflush_i) ? CLEAR_REQ : CLEAR_IDLE;
+          w_pending_d = 1'b0;
+        end else if (wflush_i) begin
+          w_pending_d = 1'b1;
+        end
+      end
+      default: w_state_d = CLEAR_REQ;
+    endcase
+  end
+
+  assign w_req  = (w_state_q == CLEAR_REQ);
+  assign w_hold = (w_state_q != CLEAR_IDLE) || r_req_in_w || w_ack_q;
+
+  // Write pointer
+  logic [PTR_W-1:0] wbin_q;
+  logic [PTR_W-1:0] wbin_d;
+  logic [PTR_W-1:0] wfill;
+  logic wfull;
+  logic wpush;
+
+  assign wfill = wbin_q - gray_to_bin(rgray_in_w);
+  assign wfull = wfill[PTR_W-1];
+  assign wready_o = !w_hold && !wfull;
+  assign wpush = wvalid_i && wready_o;
+  assign wfill_o = wfill;
+
+  always_comb begin
+    wbin_d = wbin_q;
+    if (w_hold) begin
+      wbin_d = '0;
+    end else if (wpush) begin
+      wbin_d = wbin_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge wclk_i or negedge wrst_ni) begin
+    if (!wrst_ni) begin
+      w_state_q   <= CLEAR_REQ;
+      w_pending_q <= 1'b0;
+      w_ack_q     <= 1'b0;
+      wbin_q      <= '0;
+      wgray_q     <= '0;
+    end else begin
+      w_state_q   <= w_state_d;
+      w_pending_q <= w_pending_d;
+      w_ack_q     <= r_req_in_w && (wgray_q == '0);
+      wbin_q      <= wbin_d;
+      wgray_q     <= bin_to_gray(wbin_d);
+    end
+  end
+
+  always_ff @(posedge wclk_i) begin
+    if (wpush) begin
+      mem[wbin_q[ADDR_W-1:0]] <= wdata_i;
+    end
+  end
+
+  // Read side clear
+  clear_state_e r_state_q;
+  clear_state_e r_state_d;
+  logic r_pending_q;
+  logic r_pending_d;
+  logic r_hold;
+
+  always_comb begin
+    r_state_d   = r_state_q;
+    r_pending_d = r_pending_q;
+    unique case (r_state_q)
+      CLEAR_IDLE: begin
+        if (rflush_i) begin
+          r_state_d = CLEAR_REQ;
+        end
+      end
+      CLEAR_REQ: begin
+        if (w_ack_in_r) begin
+          r_state_d = CLEAR_DROP;
+        end
+      end
+      CLEAR_DROP: begin
+        if (!w_ack_in_r) begin
+          r_state_d   = (r_pending_q || rflush_i) ? CLEAR_REQ : CLEAR_IDLE;
+          r_pending_d = 1'b0;
+        end else if (rflush_i) begin
+          r_pending_d = 1'b1;
+        end
+      end
+      default: r_state_d = CLEAR_REQ;
+    endcase
+  end
+
+  assign r_req  = (r_state_q == CLEAR_REQ);
+  assign r_hold = (r_state_q != CLEAR_IDLE) || w_req_in_r || r_ack_q;
+
+  // Read pointer
+  logic [PTR_W-1:0] rbin_q;
+  logic [PTR_W-1:0] rbin_d;
+  logic rempty;
+  logic rpop;
+
+  assign rempty = (rgray_q == wgray_in_r);
+  assign rvalid_o = !r_hold && !rempty;
+  assign rpop = rready_i && rvalid_o;
+  assign rdata_o = mem[rbin_q[ADDR_W-1:0]];
+
+  always_comb begin
+    rbin_d = rbin_q;
+    if (r_hold) begin
+      rbin_d = '0;
+    end else if (rpop) begin
+      rbin_d = rbin_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge rclk_i or negedge rrst_ni) begin
+    if (!rrst_ni) begin
+      r_state_q   <= CLEAR_REQ;
+      r_pending_q <= 1'b0;
+      r_ack_q     <= 1'b0;
+      rbin_q      <= '0;
+      rgray_q     <= '0;
+    end else begin
+      r_state_q   <= r_state_d;
+      r_pending_q <= r_pending_d;
+      r_ack_q     <= w_req_in_r && (rgray_q == '0);
+      rbin_q      <= rbin_d;
+      rgray_q     <= bin_to_gray(rbin_d);
+    end
+  end
+
+  // Checks
+  `CLL_ASSERT_INIT(depth_pow2_a, (DEPTH >= 4) && ((DEPTH & (DEPTH - 1)) == 0))
+  `CLL_ASSERT_NEVER(write_overflow_a, wvalid_i && !w_hold && wfull, wclk_i, wrst_ni)
+  `CLL_ASSERT_NEVER(read_underflow_a, rready_i && !rvalid_o, rclk_i, rrst_ni)
+  `CLL_ASSERT(fill_in_range_a, w_hold || (wfill <= PTR_W'(DEPTH)), wclk_i, wrst_ni)
+  `CLL_ASSERT(hold_keeps_empty_w_a, !w_hold || (wbin_d == '0), wclk_i, wrst_ni)
+  `CLL_ASSERT(hold_keeps_empty_r_a, !r_hold || (rbin_d == '0), rclk_i, rrst_ni)
+  `CLL_ASSERT(ack_only_when_empty_w_a, !w_ack_q || (wgray_q == '0), wclk_i, wrst_ni)
+  `CLL_ASSERT(ack_only_when_empty_r_a, !r_ack_q || (rgray_q == '0), rclk_i, rrst_ni)
+
+endmodule

@@ -1,0 +1,509 @@
+Registers
+=========
+
+The registers sit on the APB4 port in the core clock domain. Every register is
+32 bits wide at a word-aligned byte offset, and the C header ``sw/cll_regs.h``
+gives the same offsets, masks and shifts as the tables below.
+
+APB transfers
+-------------
+
+A transfer takes no wait state. The block captures the read data and the
+slave error at the end of the setup phase and drives them with PREADY high in
+the access phase, so a read returns the value the register held during the
+setup phase. A write takes effect at the end of the access phase.
+
+PSLVERR is set, and the transfer has no other effect, in these cases:
+
+- the address is not listed in the map or is not a multiple of four,
+- the transfer writes a read-only register.
+
+A read with PSLVERR returns zero. PSTRB selects the bytes a write changes, and
+a byte with its strobe clear keeps its value, including write-1 bits in that
+byte. Reads ignore PSTRB. PPROT is ignored.
+
+PREADY is low while the core is in reset, so no transfer completes then. A
+transfer whose setup phase falls in reset completes with one wait state after
+the reset ends, and a transfer that starts in the first cycle after reset
+completes without one.
+
+Register map
+------------
+
+Access types are RO (read only), RW (read and write), W1C (write 1 to clear)
+and W1P (write 1 for a one-cycle pulse, reads as zero).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 22 10 14 44
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Contents
+   * - 0x000
+     - ID
+     - RO
+     - 0x434C4C01
+     - Block identifier ("CLL") and version 1
+   * - 0x004
+     - PARAM
+     - RO
+     - build
+     - MAX_LANES and NUM_VC of this build
+   * - 0x008
+     - DEPTH
+     - RO
+     - build
+     - REPLAY_DEPTH, REORDER_DEPTH and RX_VC_SLOTS of this instance
+   * - 0x00C
+     - TIME
+     - RO
+     - 0
+     - Core cycles since the end of reset, wrapping at 2^32
+   * - 0x010
+     - CONTROL
+     - RW, W1P
+     - 0x00000001
+     - Link enable, retrain request, counter clear, lane disables
+   * - 0x014
+     - REPLAY_TIMEOUT
+     - RW
+     - 1024
+     - Replay timer period in core cycles, bits 15:0
+   * - 0x018
+     - REPLAY_LIMIT
+     - RW
+     - 8
+     - Replays of the oldest unacknowledged flit before retrain, bits 7:0
+   * - 0x01C
+     - RENAK_INTERVAL
+     - RW
+     - 512
+     - Core cycles before a still-missing number is NAKed again, bits 15:0
+   * - 0x020
+     - TRAIN_TIMEOUT
+     - RW
+     - 100000
+     - Core cycles allowed for each training step, bits 19:0
+   * - 0x024
+     - RETRAIN_BAD_FLITS
+     - RW
+     - 4
+     - Bad flits in a row with training words that start a retrain, bits 3:0
+   * - 0x030
+     - STATUS
+     - RO
+     - 0
+     - Training state, width, lane lock and reversal
+   * - 0x034
+     - SEQ_STATUS
+     - RO
+     - 0
+     - Sequence numbers of both directions
+   * - 0x040
+     - IRQ_STATUS
+     - W1C
+     - 0
+     - Interrupt causes
+   * - 0x044
+     - IRQ_ENABLE
+     - RW
+     - 0
+     - Interrupt enables, same bits as IRQ_STATUS
+   * - 0x048
+     - LOG_STATUS
+     - RO, W1C
+     - 0
+     - Error log fill and overflow flag
+   * - 0x04C
+     - LOG_DATA
+     - RO
+     - 0
+     - Oldest error log entry, removed by the read
+   * - 0x100 to 0x18C
+     - counters
+     - RW
+     - 0
+     - 36 event counters, see `Counters`_
+
+Unused bits read as zero and ignore writes. Offsets that the table does not
+list are unmapped.
+
+Fields
+------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 12 12 56
+
+   * - Register
+     - Bits
+     - Name
+     - Meaning
+   * - PARAM
+     - 7:0
+     - MAX_LANES
+     - Lanes of the build (2, 4 or 8)
+   * - PARAM
+     - 15:8
+     - NUM_VC
+     - Channels of the build (2 to 8)
+   * - DEPTH
+     - 9:0
+     - REPLAY
+     - REPLAY_DEPTH in flits
+   * - DEPTH
+     - 19:10
+     - REORDER
+     - REORDER_DEPTH in flits
+   * - DEPTH
+     - 29:20
+     - RX_VC_SLOTS
+     - Receive buffer of each channel in slots
+   * - CONTROL
+     - 0
+     - LINK_ENABLE
+     - RW. Clearing it holds link training in its reset state
+   * - CONTROL
+     - 1
+     - RETRAIN
+     - W1P. Requests a retrain of an active link
+   * - CONTROL
+     - 2
+     - CLEAR_COUNTERS
+     - W1P. Clears every counter
+   * - CONTROL
+     - 15:8
+     - LANE_DISABLE
+     - RW. One bit per physical lane, and a set bit keeps that lane out of
+       training. Bits at and above MAX_LANES read as zero
+   * - STATUS
+     - 2:0
+     - STATE
+     - Training state: 0 reset, 1 detect, 2 lock, 3 configure, 4 active,
+       5 retrain, 6 down
+   * - STATUS
+     - 5:4
+     - WIDTH_LOG2
+     - The link runs on 2^WIDTH_LOG2 lanes
+   * - STATUS
+     - 6
+     - LANES_REVERSED
+     - The partner's lanes arrive in reverse order
+   * - STATUS
+     - 15:8
+     - LANE_LOCKED
+     - One bit per physical receive lane that the aligner has locked
+   * - SEQ_STATUS
+     - 9:0
+     - TX_NEXT
+     - Sequence number the sender assigns to its next new flit
+   * - SEQ_STATUS
+     - 19:10
+     - TX_ACKED
+     - Last sequence number acknowledged by the partner
+   * - SEQ_STATUS
+     - 29:20
+     - RX_EXPECTED
+     - E, the next sequence number the receiver expects
+   * - LOG_STATUS
+     - 3:0
+     - COUNT
+     - RO. Entries in the error log, 0 to 8
+   * - LOG_STATUS
+     - 8
+     - OVERFLOW
+     - W1C. An entry was dropped because the log was full
+
+STATUS and SEQ_STATUS lag the units by one core cycle.
+
+Interrupt
+---------
+
+An event sets its bit in IRQ_STATUS, and the bit stays set until software
+writes 1 to it. The interrupt output is high while any bit is set in both
+IRQ_STATUS and IRQ_ENABLE. IRQ_ENABLE does not stop a bit from being set.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 22 68
+
+   * - Bit
+     - Name
+     - Set by
+   * - 0
+     - ERROR
+     - Any event that the error log records, also when the log drops it
+   * - 1
+     - LOG_OVERFLOW
+     - An entry dropped because the log was full
+   * - 2
+     - LINK_DOWN
+     - Training failed at x1 and the link went down
+   * - 3
+     - RETRAIN
+     - A retrain started
+   * - 4
+     - DEGRADE
+     - The link dropped to a narrower width
+   * - 5
+     - PARTNER_FRESH
+     - The partner restarted after a core reset and the link resumed fresh
+   * - 6
+     - LINK_UP
+     - The training state entered active
+
+Error log
+---------
+
+The error log is a FIFO of eight entries for the serious events. Reading
+LOG_DATA returns the oldest entry and removes it. A read of an empty log
+returns zero and removes nothing. When several serious events occur in one
+cycle, they are written one per cycle in the order of their codes, and lower
+channel numbers first within a code. An event that occurs again while its
+earlier occurrence is still waiting to be written is merged with it (the
+counters still count both). An entry that finds the log full is dropped, sets
+LOG_STATUS.OVERFLOW and raises IRQ_STATUS.LOG_OVERFLOW. The oldest entries are
+kept.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 16 72
+
+   * - Bits
+     - Name
+     - Meaning
+   * - 4:0
+     - CODE
+     - Event code from the table below, zero for an empty log
+   * - 7:5
+     - CHANNEL
+     - Channel of a buffer overflow or truncated message, zero otherwise
+   * - 31:8
+     - TIME
+     - TIME bits 23:0 in the cycle the entry was written
+
+An entry is written two core cycles after the unit reports the event, or later
+when other entries are waiting.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Code
+     - Event
+   * - 1
+     - Replay count of the oldest unacknowledged flit over REPLAY_LIMIT
+   * - 2
+     - Transmit protocol error (ack, NAK or resume number outside the window)
+   * - 3
+     - Replay buffer discarded at a partner restart
+   * - 4
+     - Message with no kept slot dropped at a slave port
+   * - 5
+     - Message over 256 bytes at a slave port
+   * - 6
+     - Rest of a message dropped at a partner restart
+   * - 7
+     - Receive protocol error
+   * - 8
+     - Reorder buffer discarded at a partner restart
+   * - 9
+     - Receive channel buffer overflow (with channel)
+   * - 10
+     - Message truncated at a master port after a partner restart (with channel)
+   * - 11
+     - Training failure
+   * - 12
+     - Link down
+   * - 13
+     - Lock or signal loss on an active lane
+
+Counters
+--------
+
+Every counter is 32 bits and saturates at 0xFFFFFFFF. A write loads the
+counter with the written bytes, so writing zero clears it, and
+CONTROL.CLEAR_COUNTERS clears them all. A counter shows an event two core cycles
+after the unit reports it, so a read whose setup phase is at least two cycles
+after the event sees it. Counters at offset 0x100 + 4 * index:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 10 30 52
+
+   * - Index
+     - Offset
+     - Name
+     - Counts
+   * - 0
+     - 0x100
+     - TX_DATA_FLITS
+     - New data flits sent
+   * - 1
+     - 0x104
+     - TX_IDLE_FLITS
+     - Idle flits sent
+   * - 2
+     - 0x108
+     - TX_REPLAY_FLITS
+     - Flits resent from the replay buffer
+   * - 3
+     - 0x10C
+     - TX_SLOTS
+     - Payload slots in sent data flits, as the sequencer reports them
+   * - 4
+     - 0x110
+     - TX_NAKS_RECEIVED
+     - Selective NAKs received
+   * - 5
+     - 0x114
+     - TX_GBN_RECEIVED
+     - Go-back-N NAKs received
+   * - 6
+     - 0x118
+     - TX_REPLAY_TIMEOUTS
+     - Replay timer expiries
+   * - 7
+     - 0x11C
+     - TX_PROTOCOL_ERRORS
+     - Ack, NAK or resume numbers outside the window
+   * - 8
+     - 0x120
+     - TX_REPLAY_LIMIT
+     - Replay count over REPLAY_LIMIT
+   * - 9
+     - 0x124
+     - TX_FRESH_DISCARDS
+     - Flits discarded from the replay buffer at partner restarts
+   * - 10
+     - 0x128
+     - TX_CREDIT_STALLS
+     - Cycles a slave port waited for credit, summed over channels
+   * - 11
+     - 0x12C
+     - TX_EMPTY_MESSAGES
+     - Messages with no kept slot, dropped
+   * - 12
+     - 0x130
+     - TX_LONG_MESSAGES
+     - Messages over 256 bytes
+   * - 13
+     - 0x134
+     - TX_FRESH_DROPPED
+     - Partner restarts that dropped the rest of a message at the packer
+   * - 14
+     - 0x138
+     - RX_FLITS
+     - Flits out of the decode section, good or bad
+   * - 15
+     - 0x13C
+     - RX_CRC_FAILURES
+     - Flits that failed the CRC
+   * - 16
+     - 0x140
+     - RX_UNCORRECTABLE
+     - Flits the FEC decoder flagged uncorrectable
+   * - 17
+     - 0x144
+     - RX_CORRECTED_SYMBOLS
+     - Symbols corrected by the FEC decoder
+   * - 18
+     - 0x148
+     - RX_GOOD_FLITS
+     - Good flits, duplicates included
+   * - 19
+     - 0x14C
+     - RX_DATA_FLITS
+     - Good data flits
+   * - 20
+     - 0x150
+     - RX_IDLE_FLITS
+     - Good idle flits
+   * - 21
+     - 0x154
+     - RX_DUPLICATES
+     - Duplicate flits discarded
+   * - 22
+     - 0x158
+     - RX_REORDER_OVERFLOWS
+     - Flits beyond the reorder buffer, answered with go-back-N
+   * - 23
+     - 0x15C
+     - RX_NAKS_SENT
+     - NAKs queued for sending
+   * - 24
+     - 0x160
+     - RX_RENAKS
+     - Numbers NAKed again after the re-NAK interval
+   * - 25
+     - 0x164
+     - RX_PROTOCOL_ERRORS
+     - Receive protocol errors
+   * - 26
+     - 0x168
+     - RX_FRESH_DISCARDS
+     - Partner restarts that discarded the reorder buffer
+   * - 27
+     - 0x16C
+     - RX_BUFFER_OVERFLOWS
+     - Beats that lost slots to a full channel buffer, summed over channels
+   * - 28
+     - 0x170
+     - RX_TRUNCATED
+     - Messages truncated at partner restarts, summed over channels
+   * - 29
+     - 0x174
+     - RX_MESSAGES
+     - Message ends (TLAST transfers) at the master ports, summed over channels
+   * - 30
+     - 0x178
+     - LT_RETRAINS
+     - Retrains started
+   * - 31
+     - 0x17C
+     - LT_DEGRADES
+     - Drops to a narrower width
+   * - 32
+     - 0x180
+     - LT_LINK_DOWN
+     - Entries to the down state
+   * - 33
+     - 0x184
+     - LT_TRAIN_FAILURES
+     - Training failures at any width
+   * - 34
+     - 0x188
+     - LT_LOCK_LOSSES
+     - Lock or signal losses on active lanes
+   * - 35
+     - 0x18C
+     - LT_PARTNER_FRESH
+     - Partner restarts after a core reset
+
+When requests meet
+------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Case
+     - Outcome
+   * - APB write to a counter in the cycle the counter increments
+     - The write wins and that increment is lost
+   * - CLEAR_COUNTERS in the cycle a counter increments
+     - The clear wins
+   * - APB read of a counter in the cycle it increments
+     - The read returns the value held in the setup phase
+   * - Several events for one counter in one cycle
+     - All are added, up to 0xFFFFFFFF
+   * - W1C of an IRQ_STATUS bit in the cycle its event occurs
+     - The bit stays set
+   * - W1C of LOG_STATUS.OVERFLOW in the cycle an entry is dropped
+     - The flag stays set
+   * - LOG_DATA read and a new entry in one cycle
+     - Both take effect. The read returns the oldest entry, and a full log
+       keeps the new entry because the read makes room

@@ -23,10 +23,13 @@ draw() {
 
 run() {
   local out=$1
+  shift
+  local only=" $* "
   mkdir -p "$out"
   local killed=0 survived=0 invalid=0
   while IFS=$'\t' read -r id unit kind file line old new test; do
     [[ $id == \#* || -z $id ]] && continue
+    [[ $only != "  " && $only != *" $id "* ]] && continue
     local dir="$out/$id"
     rm -rf "$dir"
     mkdir -p "$dir"
@@ -84,6 +87,6 @@ PY
 
 case $1 in
   draw) shift; draw "$@" ;;
-  run) shift; run "${1:-build/mutants}" ;;
+  run) shift; run "${1:-build/mutants}" "${@:2}" ;;
   *) echo "usage: mutants.sh draw UNIT COUNT SEED TEST FILES... | run [DIR]"; exit 2 ;;
 esac

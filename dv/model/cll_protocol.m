@@ -1,0 +1,582 @@
+-- Ack, NAK and replay protocol of one link direction at 3-bit sequence numbers.
+-- Left out: the reverse data direction (feedback flits carry no data), credits,
+-- core reset and fresh restart, and timer values (expiry and re-NAK ticks are
+-- free choices). Corruption is modeled as loss because a bad flit is dropped whole.
+
+const
+  SEQ_SPACE : 8;
+  SEQ_HALF : 4;
+  REPLAY_DEPTH : 4;
+  WINDOW : 3;            -- unacked flits, below SEQ_HALF as 511 is below 512
+  REORDER_DEPTH : 2;
+  ITEMS : 5;
+  FIRST_SEQ : 6;         -- start near the top so the numbers wrap
+  CHANNEL_DEPTH : 2;
+  LOSS_BUDGET : 2;
+  RETRAIN_BUDGET : 1;    -- retrains from lane failure, besides the replay limit
+  REPLAY_LIMIT : 1;
+  TX_NAK_DEPTH : 2;
+  USE_TIMER : true;
+
+type
+  seq_t : 0..SEQ_SPACE-1;
+  item_t : 0..ITEMS-1;
+  count_t : 0..ITEMS;
+
+  fwd_flit_t : record
+    is_data : boolean;
+    seq : seq_t;
+    item : item_t;       -- payload, undefined for an idle flit
+  end;
+
+  bwd_flit_t : record
+    ack : seq_t;
+    nak_seq : seq_t;
+    nak_gbn : boolean;
+  end;
+
+  ro_entry_t : record
+    valid : boolean;
+    item : item_t;
+    due : boolean;       -- NAK waiting to be sent
+    naked : boolean;     -- NAK sent, number still missing
+    aged : boolean;      -- one re-NAK tick has passed since the NAK
+  end;
+
+var
+  -- channels, oldest at index 0
+  fwd : array [0..CHANNEL_DEPTH-1] of fwd_flit_t;
+  fwd_count : 0..CHANNEL_DEPTH;
+  bwd : array [0..CHANNEL_DEPTH-1] of bwd_flit_t;
+  bwd_count : 0..CHANNEL_DEPTH;
+  losses : 0..LOSS_BUDGET;
+  retrains : 0..RETRAIN_BUDGET;
+
+  -- sender
+  tx_next : seq_t;
+  tx_acked : seq_t;
+  tx_item : count_t;
+  tx_buf : array [0..REPLAY_DEPTH-1] of item_t;
+  tx_naks : array [0..TX_NAK_DEPTH-1] of seq_t;
+  tx_nak_count : 0..TX_NAK_DEPTH;
+  tx_gbn : boolean;
+  tx_gbn_ptr : seq_t;
+  tx_timeout : boolean;
+  tx_replays : 0..REPLAY_LIMIT+1;
+  tx_retrain : boolean;
+
+  -- receiver
+  rx_expected : seq_t;
+  rx_release : seq_t;
+  rx_nak_hi : seq_t;     -- every number in [E, nak_hi) is stored or NAKed
+  rx_gbn : boolean;
+  rx_buf : array [0..REORDER_DEPTH-1] of ro_entry_t;
+  delivered : count_t;
+
+function dist(a : seq_t; b : seq_t) : seq_t;
+begin
+  return (a + SEQ_SPACE - b) % SEQ_SPACE;
+end;
+
+function inc(a : seq_t) : seq_t;
+begin
+  return (a + 1) % SEQ_SPACE;
+end;
+
+function outstanding() : seq_t;
+begin
+  return dist(tx_next, inc(tx_acked));
+end;
+
+function entry(s : seq_t) : 0..REPLAY_DEPTH-1;
+begin
+  return s % REPLAY_DEPTH;
+end;
+
+function slot(s : seq_t) : 0..REORDER_DEPTH-1;
+begin
+  return s % REORDER_DEPTH;
+end;
+
+-- channel pushes and pops
+
+procedure fwd_push(f : fwd_flit_t);
+begin
+  assert fwd_count < CHANNEL_DEPTH "forward channel overrun";
+  fwd[fwd_count] := f;
+  fwd_count := fwd_count + 1;
+end;
+
+procedure fwd_pop();
+begin
+  for i : 0..CHANNEL_DEPTH-2 do
+    if i + 1 < fwd_count then
+      fwd[i] := fwd[i+1];
+    end;
+  end;
+  undefine fwd[fwd_count-1];
+  fwd_count := fwd_count - 1;
+end;
+
+procedure bwd_push(f : bwd_flit_t);
+begin
+  assert bwd_count < CHANNEL_DEPTH "backward channel overrun";
+  bwd[bwd_count] := f;
+  bwd_count := bwd_count + 1;
+end;
+
+procedure bwd_pop();
+begin
+  for i : 0..CHANNEL_DEPTH-2 do
+    if i + 1 < bwd_count then
+      bwd[i] := bwd[i+1];
+    end;
+  end;
+  undefine bwd[bwd_count-1];
+  bwd_count := bwd_count - 1;
+end;
+
+-- sender
+
+procedure tx_resend(s : seq_t);
+var f : fwd_flit_t;
+begin
+  assert !isundefined(tx_buf[entry(s)]) "replay of a freed entry";
+  f.is_data := true;
+  f.seq := s;
+  f.item := tx_buf[entry(s)];
+  fwd_push(f);
+  if s = inc(tx_acked) then
+    if tx_replays = REPLAY_LIMIT then
+      tx_retrain := true;
+      tx_replays := 0;
+    else
+      tx_replays := tx_replays + 1;
+    end;
+  end;
+end;
+
+procedure tx_nak_pop();
+begin
+  for i : 0..TX_NAK_DEPTH-2 do
+    if i + 1 < tx_nak_count then
+      tx_naks[i] := tx_naks[i+1];
+    end;
+  end;
+  undefine tx_naks[tx_nak_count-1];
+  tx_nak_count := tx_nak_count - 1;
+end;
+
+procedure tx_retire(a : seq_t);
+begin
+  while tx_acked != a do
+    tx_acked := inc(tx_acked);
+    undefine tx_buf[entry(tx_acked)];
+  end;
+  tx_replays := 0;
+  tx_timeout := false;
+  if tx_gbn then
+    if tx_gbn_ptr = tx_next then
+      tx_gbn := false;
+      undefine tx_gbn_ptr;
+    elsif dist(tx_gbn_ptr, inc(tx_acked)) >= SEQ_HALF then
+      -- the ack passed the replay pointer
+      tx_gbn_ptr := inc(tx_acked);
+      if tx_gbn_ptr = tx_next then
+        tx_gbn := false;
+        undefine tx_gbn_ptr;
+      end;
+    end;
+  end;
+end;
+
+-- one flit slot of the mux: selective replay, timer, go-back-N, new, idle
+rule "sender issues a flit"
+  fwd_count < CHANNEL_DEPTH
+==>
+var f : fwd_flit_t;
+    sent : boolean;
+    n : seq_t;
+begin
+  sent := false;
+
+  if tx_nak_count > 0 then
+    n := tx_naks[0];
+    tx_nak_pop();
+    if dist(n, inc(tx_acked)) < outstanding() then
+      tx_resend(n);
+      sent := true;
+    end;
+  end;
+
+  if !sent & tx_timeout then
+    tx_timeout := false;
+    if outstanding() > 0 then
+      tx_resend(inc(tx_acked));
+      sent := true;
+    end;
+  end;
+
+  if !sent & tx_gbn then
+    tx_resend(tx_gbn_ptr);
+    tx_gbn_ptr := inc(tx_gbn_ptr);
+    if tx_gbn_ptr = tx_next then
+      tx_gbn := false;
+      undefine tx_gbn_ptr;
+    end;
+    sent := true;
+  end;
+
+  if !sent & tx_item < ITEMS & outstanding() < WINDOW then
+    assert isundefined(tx_buf[entry(tx_next)]) "replay entry overwritten";
+    tx_buf[entry(tx_next)] := tx_item;
+    f.is_data := true;
+    f.seq := tx_next;
+    f.item := tx_item;
+    fwd_push(f);
+    tx_item := tx_item + 1;
+    tx_next := inc(tx_next);
+    sent := true;
+  end;
+
+  if !sent then
+    f.is_data := false;
+    f.seq := tx_next;
+    undefine f.item;
+    fwd_push(f);
+  end;
+end;
+
+rule "replay timer expires"
+  USE_TIMER & outstanding() > 0 & !tx_timeout
+==>
+begin
+  tx_timeout := true;
+end;
+
+rule "sender takes feedback"
+  bwd_count > 0
+==>
+var f : bwd_flit_t;
+    d : seq_t;
+begin
+  f := bwd[0];
+  bwd_pop();
+
+  -- cumulative ack
+  d := dist(f.ack, tx_acked);
+  if d > 0 then
+    if d <= outstanding() then
+      tx_retire(f.ack);
+    else
+      assert d >= SEQ_HALF "ack ahead of the last flit sent";
+    end;
+  end;
+
+  -- NAK
+  if f.nak_seq != f.ack then
+    d := dist(f.nak_seq, inc(tx_acked));
+    if f.nak_gbn then
+      if d < outstanding() then
+        tx_gbn := true;
+        tx_gbn_ptr := f.nak_seq;
+      else
+        assert d = outstanding() | d >= SEQ_HALF "go-back-N NAK ahead of the last flit sent";
+      end;
+    else
+      if d < outstanding() then
+        if tx_nak_count < TX_NAK_DEPTH then
+          tx_naks[tx_nak_count] := f.nak_seq;
+          tx_nak_count := tx_nak_count + 1;
+        end;
+      else
+        assert d >= SEQ_HALF "NAK ahead of the last flit sent";
+      end;
+    end;
+  end;
+end;
+
+-- receiver
+
+function rx_buffered() : boolean;
+begin
+  for i : 0..REORDER_DEPTH-1 do
+    if rx_buf[i].valid then
+      return true;
+    end;
+  end;
+  return false;
+end;
+
+procedure rx_clear_nak(s : seq_t);
+begin
+  rx_buf[slot(s)].due := false;
+  rx_buf[slot(s)].naked := false;
+  rx_buf[slot(s)].aged := false;
+end;
+
+procedure rx_deliver(i : item_t);
+begin
+  assert i = delivered "delivered out of order, twice or with a gap";
+  delivered := delivered + 1;
+end;
+
+-- mark every number in [nak_hi, limit) for a NAK, limit clipped to R + depth
+procedure rx_nak_below(limit : seq_t);
+var top : seq_t;
+begin
+  top := limit;
+  if dist(top, rx_release) > REORDER_DEPTH then
+    top := (rx_release + REORDER_DEPTH) % SEQ_SPACE;
+  end;
+  while dist(top, rx_expected) > dist(rx_nak_hi, rx_expected) do
+    assert !rx_buf[slot(rx_nak_hi)].valid "NAK of a stored flit";
+    rx_buf[slot(rx_nak_hi)].due := true;
+    rx_nak_hi := inc(rx_nak_hi);
+  end;
+end;
+
+procedure rx_store(s : seq_t; i : item_t);
+begin
+  rx_buf[slot(s)].valid := true;
+  rx_buf[slot(s)].item := i;
+  rx_clear_nak(s);
+end;
+
+rule "receiver takes a flit"
+  fwd_count > 0
+==>
+var f : fwd_flit_t;
+    ahead : seq_t;
+    old_expected : seq_t;
+begin
+  f := fwd[0];
+  fwd_pop();
+  ahead := dist(f.seq, rx_expected);
+  old_expected := rx_expected;
+
+  if !f.is_data then
+    if ahead > 0 & ahead < SEQ_HALF then
+      rx_nak_below(f.seq);
+    end;
+
+  elsif ahead = 0 then
+    if rx_release = rx_expected & !rx_buffered() then
+      -- pass through
+      rx_deliver(f.item);
+      rx_clear_nak(f.seq);
+      rx_expected := inc(rx_expected);
+      rx_release := rx_expected;
+    elsif dist(f.seq, rx_release) < REORDER_DEPTH then
+      rx_store(f.seq, f.item);
+      while rx_buf[slot(rx_expected)].valid & dist(rx_expected, rx_release) < REORDER_DEPTH do
+        rx_expected := inc(rx_expected);
+      end;
+    else
+      rx_gbn := true;
+    end;
+    if dist(rx_nak_hi, old_expected) < dist(rx_expected, old_expected) then
+      rx_nak_hi := rx_expected;
+    end;
+
+  elsif ahead < SEQ_HALF then
+    if dist(f.seq, rx_release) < REORDER_DEPTH then
+      if !rx_buf[slot(f.seq)].valid then
+        rx_nak_below(f.seq);
+        rx_store(f.seq, f.item);
+        if dist(rx_nak_hi, rx_expected) <= ahead then
+          rx_nak_hi := inc(f.seq);
+        end;
+      else
+        assert rx_buf[slot(f.seq)].item = f.item "duplicate with other payload";
+      end;
+    else
+      rx_gbn := true;
+    end;
+  end;
+end;
+
+rule "receiver releases a buffered flit"
+  rx_release != rx_expected
+==>
+begin
+  assert rx_buf[slot(rx_release)].valid "release of an empty entry";
+  rx_deliver(rx_buf[slot(rx_release)].item);
+  rx_buf[slot(rx_release)].valid := false;
+  undefine rx_buf[slot(rx_release)].item;
+  rx_release := inc(rx_release);
+end;
+
+-- every outgoing flit takes one NAK: go-back-N first, then the oldest due
+rule "receiver sends feedback"
+  bwd_count < CHANNEL_DEPTH
+==>
+var f : bwd_flit_t;
+    s : seq_t;
+    found : boolean;
+begin
+  f.ack := (rx_release + SEQ_SPACE - 1) % SEQ_SPACE;
+  f.nak_seq := f.ack;
+  f.nak_gbn := false;
+  if rx_gbn then
+    rx_gbn := false;
+    f.nak_seq := rx_expected;
+    f.nak_gbn := true;
+  else
+    s := rx_expected;
+    found := false;
+    while !found & s != rx_nak_hi do
+      if rx_buf[slot(s)].due then
+        found := true;
+      else
+        s := inc(s);
+      end;
+    end;
+    if found then
+      rx_buf[slot(s)].due := false;
+      rx_buf[slot(s)].naked := true;
+      rx_buf[slot(s)].aged := false;
+      f.nak_seq := s;
+    end;
+  end;
+  bwd_push(f);
+end;
+
+-- a NAK still unanswered after a full tick is queued again
+rule "re-NAK tick"
+  exists i : 0..REORDER_DEPTH-1 do rx_buf[i].naked end
+==>
+begin
+  for i : 0..REORDER_DEPTH-1 do
+    if rx_buf[i].naked then
+      if rx_buf[i].aged then
+        rx_buf[i].naked := false;
+        rx_buf[i].aged := false;
+        rx_buf[i].due := true;
+      else
+        rx_buf[i].aged := true;
+      end;
+    end;
+  end;
+end;
+
+-- faults
+
+rule "forward flit lost"
+  fwd_count > 0 & losses < LOSS_BUDGET
+==>
+begin
+  fwd_pop();
+  losses := losses + 1;
+end;
+
+rule "feedback flit lost"
+  bwd_count > 0 & losses < LOSS_BUDGET
+==>
+begin
+  bwd_pop();
+  losses := losses + 1;
+end;
+
+-- retrain: flush both pipes, resume go-back-N from the receiver's E
+procedure retrain();
+var d : seq_t;
+begin
+  undefine fwd;
+  fwd_count := 0;
+  undefine bwd;
+  bwd_count := 0;
+  undefine tx_naks;
+  tx_nak_count := 0;
+  tx_timeout := false;
+  tx_replays := 0;
+  tx_retrain := false;
+
+  d := dist(rx_expected, inc(tx_acked));
+  assert d <= outstanding() "resume point outside the window";
+  if d > 0 then
+    tx_retire((rx_expected + SEQ_SPACE - 1) % SEQ_SPACE);
+  end;
+  if rx_expected != tx_next then
+    tx_gbn := true;
+    tx_gbn_ptr := rx_expected;
+  else
+    tx_gbn := false;
+    undefine tx_gbn_ptr;
+  end;
+end;
+
+rule "retrain on replay limit"
+  tx_retrain
+==>
+begin
+  retrain();
+end;
+
+rule "retrain on lane failure"
+  retrains < RETRAIN_BUDGET
+==>
+begin
+  retrains := retrains + 1;
+  retrain();
+end;
+
+startstate
+begin
+  undefine fwd;
+  fwd_count := 0;
+  undefine bwd;
+  bwd_count := 0;
+  losses := 0;
+  retrains := 0;
+
+  tx_next := FIRST_SEQ;
+  tx_acked := FIRST_SEQ - 1;
+  tx_item := 0;
+  undefine tx_buf;
+  undefine tx_naks;
+  tx_nak_count := 0;
+  tx_gbn := false;
+  undefine tx_gbn_ptr;
+  tx_timeout := false;
+  tx_replays := 0;
+  tx_retrain := false;
+
+  rx_expected := FIRST_SEQ;
+  rx_release := FIRST_SEQ;
+  rx_nak_hi := FIRST_SEQ;
+  rx_gbn := false;
+  for i : 0..REORDER_DEPTH-1 do
+    rx_buf[i].valid := false;
+    undefine rx_buf[i].item;
+    rx_buf[i].due := false;
+    rx_buf[i].naked := false;
+    rx_buf[i].aged := false;
+  end;
+  delivered := 0;
+end;
+
+-- invariants
+
+invariant "reorder window"
+  dist(rx_expected, rx_release) <= REORDER_DEPTH;
+
+invariant "NAK range inside the reorder window"
+  dist(rx_nak_hi, rx_expected) <= dist((rx_release + REORDER_DEPTH) % SEQ_SPACE, rx_expected);
+
+invariant "sender window"
+  outstanding() <= WINDOW;
+
+invariant "receiver never passes the sender"
+  dist(tx_next, rx_expected) < SEQ_HALF;
+
+invariant "delivered matches the receiver"
+  (delivered + FIRST_SEQ) % SEQ_SPACE = rx_release;
+
+invariant "every unacked flit is held"
+  forall i : 0..WINDOW-1 do
+    i < outstanding() -> !isundefined(tx_buf[entry((tx_acked + 1 + i) % SEQ_SPACE)])
+  end;
+
+liveness "every item delivered and acked"
+  delivered = ITEMS & tx_item = ITEMS & outstanding() = 0;

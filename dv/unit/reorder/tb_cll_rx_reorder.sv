@@ -1,0 +1,680 @@
+// Reorder engine testbench with its own sender and window model
+
+module tb_cll_rx_reorder
+  import cll_pkg::*;
+#(
+    parameter int unsigned REORDER_DEPTH = 128,
+    parameter int unsigned SEED = 1
+);
+
+  localparam int unsigned RENAK_INTERVAL = 200;
+  localparam int unsigned WATCHDOG_CYCLES = 400000;
+  localparam int unsigned HISTORY = 8192;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #1.389 clk = !clk;
+
+  cll_cfg_t cfg;
+  cll_link_ctrl_t link_ctrl;
+  logic in_valid;
+  cll_rx_beat_t in_beat;
+  logic out_valid;
+  cll_rx_beat_t out_beat;
+  logic fb_valid;
+  cll_feedback_t fb;
+  logic [SEQ_W-1:0] ack;
+  logic [SEQ_W-1:0] expected;
+  logic nak_valid;
+  cll_nak_t nak;
+  logic nak_pop;
+  cll_ro_events_t events;
+
+  cll_rx_reorder #(
+      .REORDER_DEPTH(REORDER_DEPTH)
+  ) dut (
+      .clk_i      (clk),
+      .rst_ni     (rst_n),
+      .cfg_i      (cfg),
+      .link_ctrl_i(link_ctrl),
+      .in_valid_i (in_valid),
+      .in_i       (in_beat),
+      .out_valid_o(out_valid),
+      .out_o      (out_beat),
+      .fb_valid_o (fb_valid),
+      .fb_o       (fb),
+      .ack_o      (ack),
+      .expected_o (expected),
+      .nak_valid_o(nak_valid),
+      .nak_o      (nak),
+      .nak_pop_i  (nak_pop),
+      .events_o   (events)
+  );
+
+  // Bookkeeping
+  int unsigned errors = 0;
+  longint unsigned cycle = 0;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  task automatic fail(input string msg);
+    errors++;
+    if (errors < 20) $display("ERROR @%0d: %s", cycle, msg);
+  endtask
+
+  function automatic logic [31:0] pattern(input int unsigned abs_seq, input int unsigned word);
+    return (abs_seq * 32'h9E37_79B1) ^ (word * 32'h85EB_CA6B) ^ 32'h5A5A_0F0F;
+  endfunction
+
+  // Model of what the receiver holds, indexed by absolute number
+  bit received[HISTORY];
+  longint unsigned received_at[HISTORY];
+  int unsigned released_abs;  // next number expected out
+  int unsigned epoch_base;  // absolute number of seq 0 after the last fresh restart
+  int unsigned model_expected;  // first number not received
+
+  // Beat trace for debugging, +trace_beats
+  bit trace_beats;
+  initial trace_beats = $test$plusargs("trace_beats");
+  always @(posedge clk) begin
+    if (trace_beats && (in_valid || out_valid)) begin
+      $display("%0d in v%0d f%0d l%0d g%0d s%0d beat_q%0d | out v%0d f%0d s%0d | E%0d ack%0d",
+               cycle, in_valid, in_beat.first, in_beat.last, in_beat.status.good, in_beat.lcw.seq,
+               dut.in_beat_q, out_valid, out_beat.first, out_beat.lcw.seq, expected, ack);
+    end
+  end
+
+  // Output checker
+  int unsigned out_beat_index = 0;
+  int unsigned out_abs;
+  always @(posedge clk) begin
+    if (rst_n && out_valid) begin
+      if (out_beat.first != (out_beat_index == 0)) fail("first flag out of place");
+      if (out_beat.first) out_abs = released_abs;
+      if (out_beat.lcw.seq != SEQ_W'(out_abs - epoch_base)) begin
+        fail($sformatf(
+             "released seq %0d, expected %0d", out_beat.lcw.seq, SEQ_W'(out_abs - epoch_base)));
+      end
+      if (!out_beat.lcw.is_data || !out_beat.status.good) fail("released a non-data or bad flit");
+      for (int unsigned w = 0; w < BEAT_BITS / 32; w++) begin
+        if (out_beat.data[32*w+:32] != pattern(
+                out_abs, out_beat_index * (BEAT_BITS / 32) + w
+            )) begin
+          fail($sformatf("payload mismatch in flit %0d beat %0d", out_abs, out_beat_index));
+          break;
+        end
+      end
+      if (out_beat.last != (out_beat_index == BEATS_PER_FLIT - 1)) fail("last flag out of place");
+      if (out_beat.last) begin
+        out_beat_index = 0;
+        released_abs++;
+      end else begin
+        out_beat_index++;
+      end
+    end
+  end
+
+  // Feedback checker: every good flit hands over its control fields once
+  cll_feedback_t fb_expected[$];
+  always @(posedge clk) begin
+    if (rst_n && fb_valid) begin
+      if (fb_expected.size() == 0) begin
+        fail("feedback without a good flit");
+      end else begin
+        if (fb != fb_expected[0]) fail("feedback fields differ from the flit");
+        void'(fb_expected.pop_front());
+      end
+    end
+  end
+
+  // Event counters
+  int unsigned count_overflow = 0;
+  int unsigned count_duplicate = 0;
+  int unsigned count_renak = 0;
+  int unsigned count_proto = 0;
+  int unsigned count_fresh = 0;
+  always @(posedge clk) begin
+    if (rst_n) begin
+      count_overflow += events.overflow_gbn;
+      count_duplicate += events.duplicate;
+      count_renak += events.renak;
+      count_proto += events.proto_error;
+      count_fresh += events.fresh_discard;
+    end
+  end
+
+  // NAK consumer: one NAK per outgoing flit of the reverse direction
+  int unsigned pop_period = 2;
+  int unsigned nak_drop_percent = 0;
+  int unsigned pop_timer = 0;
+  typedef struct {
+    int unsigned abs_seq;
+    bit gbn;
+    longint unsigned at;
+  } nak_rec_t;
+  nak_rec_t nak_log  [$];  // every NAK popped, for directed checks
+  nak_rec_t nak_inbox[$];  // NAKs that reach the sender model
+
+  function automatic int unsigned to_abs(input logic [SEQ_W-1:0] seq, input int unsigned near);
+    int unsigned near_seq;
+    int unsigned delta;
+    near_seq = (near - epoch_base) % SEQ_SPACE;
+    delta = (int'(seq) - int'(near_seq) + SEQ_SPACE) % SEQ_SPACE;
+    if (delta < SEQ_HALF) return near + delta;
+    return near + delta - SEQ_SPACE;
+  endfunction
+
+  // Decided on the falling edge so the NAK logged is the one the engine pops
+  always @(negedge clk) begin
+    nak_pop = 1'b0;
+    if (rst_n) begin
+      if (pop_timer != 0) pop_timer--;
+      if (nak_valid && !nak_pop && pop_timer == 0) begin
+        nak_rec_t rec;
+        nak_pop = 1'b1;
+        pop_timer = pop_period - 1;
+        rec.abs_seq = to_abs(nak.seq, model_expected);
+        rec.gbn = nak.gbn;
+        rec.at = cycle;
+        nak_log.push_back(rec);
+        if (nak.gbn) begin
+          if (nak.seq != expected) fail("go-back-N NAK is not for E");
+        end else begin
+          if (rec.abs_seq < released_abs) begin
+            fail($sformatf(
+                 "NAK for released flit %0d (seq %0d, released %0d, E model %0d, E %0d)",
+                 rec.abs_seq,
+                 nak.seq,
+                 released_abs,
+                 model_expected,
+                 expected
+                 ));
+          end else if (rec.abs_seq < HISTORY && received[rec.abs_seq] &&
+                       cycle > received_at[rec.abs_seq] + 4) begin
+            fail($sformatf("NAK for stored flit %0d", rec.abs_seq));
+          end
+        end
+        if ($urandom_range(99) >= nak_drop_percent) nak_inbox.push_back(rec);
+      end
+    end
+  end
+
+  // Beat driver
+  int unsigned gap_percent = 0;
+
+  task automatic idle_cycles(input int unsigned n);
+    repeat (n) @(negedge clk);
+  endtask
+
+  task automatic send_flit(input int unsigned abs_seq, input bit is_data, input bit good);
+    int unsigned window_end;
+    cll_lcw_t lcw;
+    cll_rx_status_t status;
+    lcw = '0;
+    lcw.is_data = is_data;
+    lcw.seq = SEQ_W'(abs_seq - epoch_base);
+    lcw.ack = SEQ_W'($urandom);
+    lcw.nak_seq = SEQ_W'($urandom);
+    lcw.nak_gbn = 1'($urandom);
+    lcw.credit_vc = 3'($urandom);
+    lcw.credit = 8'($urandom);
+    if (is_data) begin
+      lcw.slot_count = 4'd14;
+      lcw.slot_vc = 3'($urandom);
+    end
+    status = '0;
+    status.good = good;
+    status.crc_fail = !good;
+    if (!good) lcw.seq = SEQ_W'($urandom);
+    if (good) begin
+      cll_feedback_t f;
+      f.ack = lcw.ack;
+      f.nak_seq = lcw.nak_seq;
+      f.nak_gbn = lcw.nak_gbn;
+      f.credit_vc = lcw.credit_vc;
+      f.credit = lcw.credit;
+      fb_expected.push_back(f);
+    end
+    for (int unsigned b = 0; b < BEATS_PER_FLIT; b++) begin
+      while ($urandom_range(
+          99
+      ) < gap_percent) begin
+        in_valid = 1'b0;
+        @(negedge clk);
+      end
+      in_valid = 1'b1;
+      in_beat.first = (b == 0);
+      in_beat.last = (b == BEATS_PER_FLIT - 1);
+      in_beat.lcw = lcw;
+      in_beat.status = status;
+      for (int unsigned w = 0; w < BEAT_BITS / 32; w++) begin
+        in_beat.data[32*w+:32] = is_data ? pattern(abs_seq, b * (BEAT_BITS / 32) + w) : '0;
+      end
+      // The engine judges the window on the first beat, from the oldest number not
+      // yet released, which ack_o shows
+      if (b == BEATS_PER_FLIT - 1)
+        window_end = to_abs(ack + SEQ_W'(1), released_abs) + REORDER_DEPTH;
+      @(negedge clk);
+    end
+    in_valid = 1'b0;
+    if (good && is_data && abs_seq < HISTORY) begin
+      // The receiver keeps a flit it has room for
+      if (!received[abs_seq] && abs_seq >= model_expected && abs_seq < window_end) begin
+        received[abs_seq] = 1'b1;
+        received_at[abs_seq] = cycle;
+      end
+      while (model_expected < HISTORY && received[model_expected]) model_expected++;
+    end
+  endtask
+
+  task automatic send_data(input int unsigned abs_seq);
+    send_flit(abs_seq, 1'b1, 1'b1);
+  endtask
+
+  task automatic send_idle(input int unsigned next_abs);
+    send_flit(next_abs, 1'b0, 1'b1);
+  endtask
+
+  task automatic send_bad(input int unsigned abs_seq);
+    send_flit(abs_seq, 1'b1, 1'b0);
+  endtask
+
+  task automatic wait_released(input int unsigned count, input int unsigned limit);
+    int unsigned waited = 0;
+    while (released_abs < count && waited < limit) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (released_abs < count) begin
+      fail($sformatf("only %0d of %0d flits released", released_abs, count));
+    end
+  endtask
+
+  task automatic reset_all();
+    rst_n = 1'b0;
+    in_valid = 1'b0;
+    in_beat = '0;
+    link_ctrl = '0;
+    cfg = '0;
+    idle_cycles(3);
+    cfg.renak_interval = 16'(RENAK_INTERVAL);
+    link_ctrl.active = 1'b1;
+    rst_n = 1'b1;
+    for (int unsigned i = 0; i < HISTORY; i++) received[i] = 1'b0;
+    released_abs = 0;
+    epoch_base = 0;
+    model_expected = 0;
+    out_beat_index = 0;
+    fb_expected.delete();
+    nak_log.delete();
+    nak_inbox.delete();
+    nak_drop_percent = 0;
+    gap_percent = 0;
+    pop_period = 2;
+    count_overflow = 0;
+    count_duplicate = 0;
+    count_renak = 0;
+    count_proto = 0;
+    count_fresh = 0;
+    idle_cycles(2);
+  endtask
+
+  // Sender model: window, selective and go-back-N replay, timer backstop
+  int unsigned tx_next;
+  int unsigned tx_acked;  // oldest unacknowledged
+  int unsigned tx_gbn_ptr;
+  bit tx_gbn;
+  int unsigned tx_timer;
+  int unsigned tx_window;
+
+  task automatic sender_take_feedback();
+    int unsigned acked_abs;
+    acked_abs = to_abs(ack + SEQ_W'(1), tx_acked);
+    if (acked_abs > tx_acked && acked_abs <= tx_next) begin
+      tx_acked = acked_abs;
+      tx_timer = 0;
+    end
+    if (tx_gbn && tx_gbn_ptr < tx_acked) tx_gbn_ptr = tx_acked;
+    if (tx_gbn && tx_gbn_ptr >= tx_next) tx_gbn = 1'b0;
+  endtask
+
+  // One flit on the line: replay first, then new data, else idle. Impairments act
+  // on what goes out: loss, corruption, duplicates and a held flit sent late.
+  int unsigned loss_percent = 0;
+  int unsigned dup_percent = 0;
+  int unsigned hold_percent = 0;
+  bit held_valid = 1'b0;
+  int unsigned held_abs;
+  int unsigned held_countdown;
+
+  task automatic line_send(input int unsigned abs_seq, input bit is_data);
+    int unsigned roll;
+    roll = $urandom_range(99);
+    if (is_data && !held_valid && $urandom_range(99) < hold_percent) begin
+      held_valid = 1'b1;
+      held_abs = abs_seq;
+      held_countdown = $urandom_range(6, 1);
+      send_idle(tx_next);
+      return;
+    end
+    if (roll < loss_percent / 2) begin
+      idle_cycles(BEATS_PER_FLIT);
+    end else if (roll < loss_percent) begin
+      send_bad(abs_seq);
+    end else if (is_data) begin
+      send_data(abs_seq);
+    end else begin
+      send_idle(abs_seq);
+    end
+    if (is_data && $urandom_range(99) < dup_percent) send_data(abs_seq);
+    if (held_valid) begin
+      if (held_countdown == 0) begin
+        held_valid = 1'b0;
+        send_data(held_abs);
+      end else begin
+        held_countdown--;
+      end
+    end
+  endtask
+
+  task automatic sender_run(input int unsigned total, input int unsigned limit);
+    int unsigned steps = 0;
+    while ((released_abs < total || tx_acked < total) && steps < limit) begin
+      steps++;
+      sender_take_feedback();
+      if (nak_inbox.size() != 0) begin
+        nak_rec_t rec;
+        rec = nak_inbox.pop_front();
+        if (rec.gbn) begin
+          if (rec.abs_seq >= tx_acked && rec.abs_seq < tx_next) begin
+            tx_gbn = 1'b1;
+            tx_gbn_ptr = rec.abs_seq;
+          end
+        end else if (rec.abs_seq >= tx_acked && rec.abs_seq < tx_next) begin
+          line_send(rec.abs_seq, 1'b1);
+          continue;
+        end
+      end
+      tx_timer++;
+      if (tx_acked < tx_next && tx_timer > 3 * RENAK_INTERVAL) begin
+        tx_timer = 0;
+        line_send(tx_acked, 1'b1);
+      end else if (tx_gbn) begin
+        line_send(tx_gbn_ptr, 1'b1);
+        tx_gbn_ptr++;
+        if (tx_gbn_ptr >= tx_next) tx_gbn = 1'b0;
+      end else if (tx_next < total && tx_next - tx_acked < tx_window) begin
+        line_send(tx_next, 1'b1);
+        tx_next++;
+      end else begin
+        line_send(tx_next, 1'b0);
+      end
+    end
+    if (released_abs < total)
+      fail($sformatf("sender stalled with %0d of %0d released", released_abs, total));
+  endtask
+
+  task automatic sender_reset(input int unsigned window);
+    tx_next = released_abs;
+    tx_acked = released_abs;
+    tx_gbn = 1'b0;
+    tx_gbn_ptr = 0;
+    tx_timer = 0;
+    tx_window = window;
+    held_valid = 1'b0;
+  endtask
+
+  // Tests
+  int unsigned passed = 0;
+  int unsigned failed = 0;
+
+  task automatic finish_test(input string name, input int unsigned errors_before);
+    idle_cycles(10);
+    if (fb_expected.size() != 0) fail("good flits without feedback");
+    if (errors == errors_before) begin
+      passed++;
+      $display("PASS %s", name);
+    end else begin
+      failed++;
+      $display("FAIL %s", name);
+    end
+  endtask
+
+  function automatic int nak_count(input int unsigned abs_seq, input bit gbn);
+    int n = 0;
+    foreach (nak_log[i]) if (nak_log[i].abs_seq == abs_seq && nak_log[i].gbn == gbn) n++;
+    return n;
+  endfunction
+
+  task automatic test_in_order();
+    int unsigned e0 = errors;
+    reset_all();
+    for (int unsigned i = 0; i < 300; i++) send_data(i);
+    wait_released(300, 100);
+    if (nak_log.size() != 0) fail("NAK on a clean stream");
+    if (ack != SEQ_W'(299)) fail("ack is not the last released number");
+    if (expected != SEQ_W'(300)) fail("E is not the next number");
+    finish_test("in_order", e0);
+  endtask
+
+  task automatic test_pass_latency();
+    int unsigned e0 = errors;
+    reset_all();
+    send_data(0);
+    // The first beat of a clean in-order flit leaves one cycle after it arrives
+    in_valid = 1'b1;
+    in_beat.first = 1'b1;
+    in_beat.last = (BEATS_PER_FLIT == 1);
+    in_beat.lcw = '{is_data: 1'b1, seq: 10'd1, slot_count: 4'd14, default: '0};
+    in_beat.status = '{good: 1'b1, default: '0};
+    for (int unsigned w = 0; w < BEAT_BITS / 32; w++) in_beat.data[32*w+:32] = pattern(1, w);
+    fb_expected.push_back('{default: '0});
+    @(negedge clk);
+    in_valid = 1'b0;
+    if (!(out_valid && out_beat.first && out_beat.lcw.seq == 10'd1)) begin
+      fail("pass-through takes more than one cycle");
+    end
+    for (int unsigned b = 1; b < BEATS_PER_FLIT; b++) begin
+      in_valid = 1'b1;
+      in_beat.first = 1'b0;
+      in_beat.last = (b == BEATS_PER_FLIT - 1);
+      for (int unsigned w = 0; w < BEAT_BITS / 32; w++) begin
+        in_beat.data[32*w+:32] = pattern(1, b * (BEAT_BITS / 32) + w);
+      end
+      @(negedge clk);
+    end
+    in_valid = 1'b0;
+    wait_released(2, 20);
+    finish_test("pass_latency", e0);
+  endtask
+
+  // Flit 100 lost, 101 to 140 stored, then 100
+  task automatic test_dr1();
+    int unsigned e0 = errors;
+    reset_all();
+    for (int unsigned i = 0; i < 100; i++) send_data(i);
+    // At a small depth the gap case keeps to the window
+    for (int unsigned i = 101; i <= 140 && i < 100 + REORDER_DEPTH; i++) send_data(i);
+    idle_cycles(20);
+    if (released_abs != 100) fail("flits after the gap were released early");
+    if (nak_count(100, 0) != 1) fail("missing flit 100 not NAKed exactly once");
+    send_data(100);
+    wait_released(REORDER_DEPTH > 40 ? 141 : 100 + REORDER_DEPTH, 400);
+    for (int unsigned i = 100 + REORDER_DEPTH; i <= 140; i++) send_data(i);
+    wait_released(141, 400);
+    for (int unsigned i = 141; i < 160; i++) send_data(i);
+    wait_released(160, 400);
+    if (count_duplicate != 0) fail("flits after the gap taken as duplicates");
+    finish_test("dr1_gap_then_replay", e0);
+  endtask
+
+  task automatic test_nak_list();
+    int unsigned e0 = errors;
+    longint unsigned first_nak;
+    longint unsigned second_nak;
+    reset_all();
+    for (int unsigned i = 0; i < 10; i++) begin
+      if (i != 3 && i != 5 && i != 6) send_data(i);
+    end
+    send_idle(10);
+    idle_cycles(20);
+    if (nak_log.size() != 3 || nak_log[0].abs_seq != 3 || nak_log[1].abs_seq != 5 ||
+        nak_log[2].abs_seq != 6) begin
+      fail("missing numbers not NAKed once each in order");
+    end
+    if (nak_log.size() > 0) first_nak = nak_log[0].at;
+    // Keep the line busy with idles until every number has been NAKed again
+    while (nak_count(6, 0) < 2 && cycle < first_nak + 3 * RENAK_INTERVAL) send_idle(10);
+    if (nak_count(3, 0) != 2 || nak_count(5, 0) != 2 || nak_count(6, 0) != 2) begin
+      fail("missing numbers not NAKed again");
+    end else begin
+      foreach (nak_log[i]) if (i >= 3 && nak_log[i].abs_seq == 3) second_nak = nak_log[i].at;
+      if (second_nak < first_nak + RENAK_INTERVAL || second_nak > first_nak + 2 * RENAK_INTERVAL + 8)
+        fail($sformatf("re-NAK after %0d cycles", second_nak - first_nak));
+    end
+    if (count_renak == 0) fail("no re-NAK event");
+    send_data(3);
+    send_data(5);
+    send_data(6);
+    wait_released(10, 100);
+    begin
+      int unsigned naks_before = nak_log.size();
+      idle_cycles(3 * RENAK_INTERVAL);
+      if (nak_log.size() != naks_before) fail("NAK after every flit arrived");
+    end
+    finish_test("nak_list_and_renak", e0);
+  endtask
+
+  task automatic test_tail_loss();
+    int unsigned e0 = errors;
+    reset_all();
+    for (int unsigned i = 0; i < 7; i++) send_data(i);
+    repeat (4) send_idle(10);
+    idle_cycles(10);
+    if (nak_count(7, 0) != 1 || nak_count(8, 0) != 1 || nak_count(9, 0) != 1) begin
+      fail("lost tail not NAKed from the idle flit");
+    end
+    send_data(7);
+    send_data(8);
+    send_data(9);
+    wait_released(10, 100);
+    finish_test("tail_loss_idle", e0);
+  endtask
+
+  task automatic test_overflow();
+    int unsigned e0 = errors;
+    bit seen_gbn = 1'b0;
+    reset_all();
+    for (int unsigned i = 1; i <= REORDER_DEPTH + 3; i++) send_data(i);
+    idle_cycles(10);
+    if (count_overflow != 4) fail($sformatf("%0d overflow events, expected 4", count_overflow));
+    foreach (nak_log[i]) if (nak_log[i].gbn && nak_log[i].abs_seq == 0) seen_gbn = 1'b1;
+    if (!seen_gbn) fail("no go-back-N NAK for E");
+    for (int unsigned i = 0; i <= REORDER_DEPTH + 3; i++) send_data(i);
+    wait_released(REORDER_DEPTH + 4, 4 * REORDER_DEPTH * BEATS_PER_FLIT + 100);
+    finish_test("overflow_go_back_n", e0);
+  endtask
+
+  task automatic test_duplicates_and_bad();
+    int unsigned e0 = errors;
+    reset_all();
+    for (int unsigned i = 0; i < 20; i++) send_data(i);
+    send_data(5);
+    send_bad(20);
+    send_data(25);
+    send_data(25);
+    send_data(19);
+    wait_released(20, 50);
+    idle_cycles(5);
+    if (count_duplicate != 3) fail($sformatf("%0d duplicates, expected 3", count_duplicate));
+    for (int unsigned i = 20; i < 30; i++) if (i != 25) send_data(i);
+    wait_released(30, 100);
+    idle_cycles(20);
+    if (released_abs != 30) fail("extra flits released");
+    send_idle(5);
+    idle_cycles(5);
+    if (count_proto != 1) fail("idle flit behind E not flagged");
+    finish_test("duplicates_and_bad_flits", e0);
+  endtask
+
+  task automatic test_random(input string name, input int unsigned total, input int unsigned window,
+                             input int unsigned loss, input int unsigned dup,
+                             input int unsigned hold, input int unsigned nak_drop,
+                             input int unsigned gaps);
+    int unsigned e0 = errors;
+    reset_all();
+    loss_percent = loss;
+    dup_percent = dup;
+    hold_percent = hold;
+    nak_drop_percent = nak_drop;
+    gap_percent = gaps;
+    pop_period = 2;
+    sender_reset(window);
+    sender_run(total, WATCHDOG_CYCLES);
+    loss_percent = 0;
+    dup_percent  = 0;
+    hold_percent = 0;
+    idle_cycles(20);
+    if (released_abs != total) fail($sformatf("%0d released, expected %0d", released_abs, total));
+    $display("  %s: %0d flits, %0d overflow, %0d duplicate, %0d re-NAK events, %0d NAKs", name,
+             total, count_overflow, count_duplicate, count_renak, nak_log.size());
+    finish_test(name, e0);
+  endtask
+
+  task automatic test_fresh();
+    int unsigned e0 = errors;
+    reset_all();
+    for (int unsigned i = 0; i < 30; i++) if (i != 20) send_data(i);
+    wait_released(20, 100);
+    idle_cycles(5);
+    // Partner restarts: stored flits 21..29 are dropped
+    @(negedge clk);
+    link_ctrl.resume = 1'b1;
+    link_ctrl.partner_fresh = 1'b1;
+    @(negedge clk);
+    link_ctrl.resume = 1'b0;
+    link_ctrl.partner_fresh = 1'b0;
+    @(negedge clk);
+    if (count_fresh != 1) fail("fresh discard not reported");
+    if (expected != '0 || ack != '1) fail("E and ack not restarted");
+    epoch_base = released_abs;
+    model_expected = released_abs;
+    for (int unsigned i = epoch_base; i < HISTORY; i++) received[i] = 1'b0;
+    nak_log.delete();
+    idle_cycles(3 * RENAK_INTERVAL);
+    for (int unsigned i = 0; i < 50; i++) send_data(epoch_base + i);
+    wait_released(epoch_base + 50, 200);
+    if (nak_log.size() != 0) fail("NAK after the restart");
+    finish_test("partner_fresh", e0);
+  endtask
+
+  int unsigned seed = SEED;
+
+  initial begin
+    void'($value$plusargs("seed=%d", seed));
+    $display("seed %0d, REORDER_DEPTH %0d, MAX_LANES %0d", seed, REORDER_DEPTH, MAX_LANES);
+    process::self().srandom(seed);
+    test_in_order();
+    test_pass_latency();
+    test_dr1();
+    test_nak_list();
+    test_tail_loss();
+    test_overflow();
+    test_duplicates_and_bad();
+    test_fresh();
+    test_random("random_loss_wrap", 3000, REORDER_DEPTH, 4, 2, 2, 0, 20);
+    test_random("random_lost_naks", 1500, REORDER_DEPTH, 6, 0, 0, 30, 0);
+    test_random("random_overflow", 2000,
+                2 * REORDER_DEPTH < SEQ_HALF ? 2 * REORDER_DEPTH : SEQ_HALF - 1, 5, 3, 3, 10, 10);
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1, "reorder testbench failed");
+    $finish;
+  end
+
+  // Cycle watchdog
+  initial begin
+    #(2.778 * 4000000);
+    $display("%0d passed, %0d failed", passed, failed + 1);
+    $fatal(1, "watchdog: testbench did not finish");
+  end
+
+endmodule

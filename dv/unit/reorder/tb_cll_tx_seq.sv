@@ -1,0 +1,324 @@
+// Small sequencer testbench: window, ack, NAK, go-back-N, timer and idle numbering
+
+module tb_cll_tx_seq
+  import cll_pkg::*;
+#(
+    parameter int unsigned REPLAY_DEPTH = 32
+);
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #1.389 clk = !clk;
+
+  cll_cfg_t cfg;
+  cll_link_ctrl_t link_ctrl;
+  logic flit_valid;
+  cll_tx_flit_t flit;
+  logic flit_ready;
+  logic fb_valid;
+  cll_feedback_t fb;
+  logic beat_valid;
+  cll_beat_t beat;
+  logic credit_take;
+  logic nak_pop;
+  logic retrain_req;
+  logic [SEQ_W-1:0] next_seq;
+  logic [SEQ_W-1:0] acked;
+  cll_tx_events_t events;
+  logic flit_credit;
+
+  cll_tx_seq #(
+      .REPLAY_DEPTH(REPLAY_DEPTH)
+  ) dut (
+      .clk_i              (clk),
+      .rst_ni             (rst_n),
+      .cfg_i              (cfg),
+      .link_ctrl_i        (link_ctrl),
+      .flit_valid_i       (flit_valid),
+      .flit_i             (flit),
+      .flit_ready_o       (flit_ready),
+      .fb_valid_i         (fb_valid),
+      .fb_i               (fb),
+      .rx_ack_i           (10'd77),
+      .nak_valid_i        (1'b0),
+      .nak_i              ('0),
+      .nak_pop_o          (nak_pop),
+      .credit_field_i     ('{vc: 3'd1, credit: 8'd42}),
+      .credit_field_take_o(credit_take),
+      .tx_flit_credit_i   (flit_credit),
+      .beat_valid_o       (beat_valid),
+      .beat_o             (beat),
+      .retrain_req_o      (retrain_req),
+      .next_seq_o         (next_seq),
+      .acked_o            (acked),
+      .events_o           (events)
+  );
+
+  int unsigned errors = 0;
+  longint unsigned cycle = 0;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  task automatic fail(input string msg);
+    errors++;
+    if (errors < 20) $display("ERROR @%0d: %s", cycle, msg);
+  endtask
+
+  // Packer model: flit k carries tag k in its first payload word
+  int unsigned tag = 0;
+  always @(posedge clk) begin
+    if (rst_n && flit_valid && flit_ready) tag <= tag + 1;
+  end
+  always_comb begin
+    flit = '0;
+    flit.payload[31:0] = tag;
+    flit.slot_count = 4'd14;
+    flit.slot_vc = 3'd2;
+  end
+
+  // Lane adapter model: the flit credit comes back as the flit leaves
+  assign flit_credit = credit_take;
+
+  // Flit monitor
+  typedef struct {
+    bit is_data;
+    int unsigned seq;
+    int unsigned tag;
+    longint unsigned at;
+  } flit_rec_t;
+  flit_rec_t flits[$];
+  int unsigned tag_of_seq[SEQ_SPACE];
+  int unsigned beat_index = 0;
+  int unsigned cur_tag;
+  // A flush cuts the flit on the line; the units after the mux drop it
+  always @(posedge clk) begin
+    if (link_ctrl.flush) begin
+      beat_index = 0;
+    end else if (rst_n && beat_valid) begin
+      if (beat.first != (beat_index == 0)) fail("first flag out of place");
+      if (beat.first) cur_tag = beat.data[31:0];
+      if (beat.last != (beat_index == BEATS_PER_FLIT - 1)) fail("last flag out of place");
+      if (beat.last) begin
+        flit_rec_t rec;
+        cll_lcw_t  lcw;
+        lcw = beat.data[LCW_BYTE*8-(BEATS_PER_FLIT-1)*BEAT_BITS+:LCW_BITS];
+        rec.is_data = lcw.is_data;
+        rec.seq = lcw.seq;
+        rec.tag = cur_tag;
+        rec.at = cycle;
+        if (lcw.ack != 10'd77 || lcw.nak_seq != 10'd77 || lcw.nak_gbn) fail("ack or NAK field");
+        if (lcw.credit_vc != 3'd1 || lcw.credit != 8'd42) fail("credit field");
+        if (lcw.is_data && lcw.slot_count != 4'd14) fail("slot map lost");
+        if (!lcw.is_data && (lcw.slot_count != 0 || cur_tag != 0)) fail("idle flit not empty");
+        flits.push_back(rec);
+        beat_index = 0;
+      end else begin
+        beat_index++;
+      end
+    end
+  end
+
+  task automatic cycles(input int unsigned n);
+    repeat (n) @(negedge clk);
+  endtask
+
+  task automatic send_fb(input int unsigned ack, input int unsigned nak_seq, input bit gbn);
+    fb = '0;
+    fb.ack = SEQ_W'(ack);
+    fb.nak_seq = SEQ_W'(nak_seq);
+    fb.nak_gbn = gbn;
+    fb_valid = 1'b1;
+    @(negedge clk);
+    fb_valid = 1'b0;
+  endtask
+
+  task automatic retrain(input int unsigned resume_seq, input bit fresh);
+    link_ctrl.active = 1'b0;
+    link_ctrl.flush  = 1'b1;
+    @(negedge clk);
+    link_ctrl.flush = 1'b0;
+    cycles(10);
+    flits.delete();
+    link_ctrl.active = 1'b1;
+    link_ctrl.resume = 1'b1;
+    link_ctrl.resume_seq = SEQ_W'(resume_seq);
+    link_ctrl.partner_fresh = fresh;
+    @(negedge clk);
+    link_ctrl.resume = 1'b0;
+    link_ctrl.partner_fresh = 1'b0;
+  endtask
+
+  int unsigned passed = 0;
+  int unsigned failed = 0;
+
+  task automatic check(input string name, input int unsigned e0);
+    if (errors == e0) begin
+      passed++;
+      $display("PASS %s", name);
+    end else begin
+      failed++;
+      $display("FAIL %s", name);
+    end
+  endtask
+
+  initial begin
+    int unsigned e0;
+    int unsigned n;
+    rst_n = 1'b0;
+    cfg = '0;
+    link_ctrl = '0;
+    fb_valid = 1'b0;
+    fb = '0;
+    flit_valid = 1'b0;
+    cycles(3);
+    rst_n = 1'b1;
+    cycles(2);
+
+    // Window fills with REPLAY_DEPTH flits, then idles carry the next number
+    e0 = errors;
+    link_ctrl.active = 1'b1;
+    flit_valid = 1'b1;
+    cycles(REPLAY_DEPTH * BEATS_PER_FLIT * 4 + 100);
+    n = 0;
+    foreach (flits[i]) begin
+      if (flits[i].is_data) begin
+        if (flits[i].seq != n || flits[i].tag != n) fail("new flit numbering");
+        tag_of_seq[flits[i].seq] = flits[i].tag;
+        n++;
+      end else if (flits[i].seq != REPLAY_DEPTH && n == REPLAY_DEPTH) begin
+        fail("idle flit does not carry the next number");
+      end
+    end
+    if (n != REPLAY_DEPTH) fail($sformatf("%0d flits sent into a %0d window", n, REPLAY_DEPTH));
+    if (flit_ready) fail("ready with a full window");
+    check("window_full_idle_seq", e0);
+
+    // Back to back: while the window was open no flit slot went empty
+    e0 = errors;
+    for (int unsigned i = 1; i < REPLAY_DEPTH; i++) begin
+      if (flits[i].at - flits[i-1].at != BEATS_PER_FLIT) fail("gap between flits under backlog");
+    end
+    check("no_bubble_under_backlog", e0);
+
+    // Ack retires entries and opens the window by the same count
+    e0 = errors;
+    flits.delete();
+    send_fb(9, 9, 1'b0);
+    cycles(60 * BEATS_PER_FLIT);
+    if (acked != 10'd9) fail("ack not taken");
+    n = 0;
+    foreach (flits[i])
+    if (flits[i].is_data) begin
+      if (flits[i].seq != REPLAY_DEPTH + n) fail("numbering after ack");
+      tag_of_seq[flits[i].seq] = flits[i].tag;
+      n++;
+    end
+    if (n != 10) fail($sformatf("%0d new flits after acking 10", n));
+    check("ack_retirement", e0);
+
+    // Selective NAK resends that flit with its payload
+    e0 = errors;
+    flits.delete();
+    send_fb(9, 12, 1'b0);
+    cycles(20);
+    n = 0;
+    foreach (flits[i])
+    if (flits[i].is_data) begin
+      n++;
+      if (flits[i].seq != 12 || flits[i].tag != tag_of_seq[12]) fail("wrong flit resent");
+    end
+    if (n != 1) fail("NAK did not resend exactly one flit");
+    check("nak_resend", e0);
+
+    // A NAK outside the window is a protocol error
+    e0 = errors;
+    flits.delete();
+    fork
+      send_fb(9, 9 + REPLAY_DEPTH + 20, 1'b0);
+      begin
+        n = 0;
+        repeat (4) begin
+          @(negedge clk);
+          n += events.proto_error;
+        end
+      end
+    join
+    cycles(10);
+    foreach (flits[i]) if (flits[i].is_data) fail("resend for a NAK outside the window");
+    if (n != 1) fail("NAK outside the window not counted");
+    check("nak_outside_window", e0);
+
+    // Go-back-N resends everything from the NAKed number in order
+    e0 = errors;
+    flits.delete();
+    send_fb(9, 20, 1'b1);
+    cycles((REPLAY_DEPTH + 20) * BEATS_PER_FLIT * 3);
+    n = 20;
+    foreach (flits[i])
+    if (flits[i].is_data) begin
+      if (flits[i].seq != n || flits[i].tag != tag_of_seq[n]) fail("go-back-N order or payload");
+      n++;
+    end
+    if (n != REPLAY_DEPTH + 10) fail($sformatf("go-back-N stopped at %0d", n));
+    check("go_back_n", e0);
+
+    // Timer expiry resends the oldest flit, and the replay limit asks for retrain
+    e0 = errors;
+    flits.delete();
+    cfg.replay_timeout = 16'd100;
+    cfg.replay_limit = 8'd2;
+    n = 0;
+    fork
+      begin
+        repeat (450) begin
+          @(negedge clk);
+          n += retrain_req;
+        end
+      end
+    join
+    cfg.replay_timeout = '0;
+    begin
+      automatic int unsigned resends = 0;
+      foreach (flits[i])
+      if (flits[i].is_data) begin
+        resends++;
+        if (flits[i].seq != 10 || flits[i].tag != tag_of_seq[10])
+          fail("timer resent the wrong flit");
+      end
+      if (resends != 4) fail($sformatf("%0d timer resends in 450 cycles at 100", resends));
+    end
+    if (n != 1) fail($sformatf("%0d retrain requests, expected 1", n));
+    check("timer_and_replay_limit", e0);
+
+    // Resume frees everything below the partner's E and goes back N from it
+    e0 = errors;
+    retrain(30, 1'b0);
+    cycles((REPLAY_DEPTH + 20) * BEATS_PER_FLIT * 3);
+    if (acked != 10'd29) fail("resume did not free below E");
+    n = 30;
+    foreach (flits[i])
+    if (flits[i].is_data && n < REPLAY_DEPTH + 10) begin
+      if (flits[i].seq != n || flits[i].tag != tag_of_seq[n]) fail("resume go-back-N");
+      n++;
+    end
+    check("resume_go_back_n", e0);
+
+    // Partner restart discards the window and starts again at 0
+    e0 = errors;
+    retrain(0, 1'b1);
+    cycles(20);
+    if (acked != '1) fail("ack not restarted");
+    if (flits.size() == 0 || !flits[0].is_data || flits[0].seq != 0) fail("no restart at seq 0");
+    check("partner_fresh", e0);
+
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1, "sequencer testbench failed");
+    $finish;
+  end
+
+  initial begin
+    #(2.778 * 200000);
+    $display("%0d passed, %0d failed", passed, failed + 1);
+    $fatal(1, "watchdog: testbench did not finish");
+  end
+
+endmodule

@@ -1,0 +1,518 @@
+// Receive reorder engine. A good data flit numbered E goes straight to the unpacker
+// while nothing is buffered, and any other good data flit inside the window is
+// written to the reorder RAM at entry seq mod REORDER_DEPTH and released in order once
+// E has passed it. A flit is classified on its first beat and committed on its last,
+// so a flit cut short by a flush leaves no trace.
+
+`include "cll_assert.svh"
+
+module cll_rx_reorder
+  import cll_pkg::*;
+#(
+    parameter int unsigned REORDER_DEPTH = DEF_REORDER_DEPTH
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Only a few fields of the shared control structs are used here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input cll_cfg_t       cfg_i,
+    input cll_link_ctrl_t link_ctrl_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    input logic         in_valid_i,
+    input cll_rx_beat_t in_i,
+
+    output logic         out_valid_o,
+    output cll_rx_beat_t out_o,
+
+    output logic          fb_valid_o,
+    output cll_feedback_t fb_o,
+
+    output logic [SEQ_W-1:0] ack_o,
+    output logic [SEQ_W-1:0] expected_o,
+
+    output logic     nak_valid_o,
+    output cll_nak_t nak_o,
+    input  logic     nak_pop_i,
+
+    output cll_ro_events_t events_o
+);
+
+  localparam int unsigned IDX_W = $clog2(REORDER_DEPTH);
+  localparam int unsigned ROWS = REORDER_DEPTH * BEATS_PER_FLIT;
+  localparam int unsigned ROW_W = $bits(cll_rx_status_t) + LCW_BITS + BEAT_BITS;
+  localparam int unsigned ROW_ADDR_W = $clog2(ROWS);
+  localparam logic [SEQ_W-1:0] DEPTH_SEQ = SEQ_W'(REORDER_DEPTH);
+  localparam logic [SEQ_W-1:0] HALF_SEQ = SEQ_W'(SEQ_HALF);
+  localparam logic [BEAT_IDX_W-1:0] LAST_BEAT = BEAT_IDX_W'(BEATS_PER_FLIT - 1);
+
+  typedef enum logic [1:0] {
+    ACT_DROP  = 2'd0,
+    ACT_PASS  = 2'd1,
+    ACT_STORE = 2'd2
+  } action_e;
+
+  typedef struct packed {
+    cll_rx_status_t status;
+    cll_lcw_t lcw;
+    logic [BEAT_BITS-1:0] data;
+  } row_t;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [IDX_W-1:0] entry_of(logic [SEQ_W-1:0] seq);
+    return seq[IDX_W-1:0];
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic logic [ROW_ADDR_W-1:0] row_of(logic [IDX_W-1:0] entry,
+                                                   logic [BEAT_IDX_W-1:0] beat);
+    return ROW_ADDR_W'((ROW_ADDR_W'(entry) * ROW_ADDR_W'(BEATS_PER_FLIT)) + ROW_ADDR_W'(beat));
+  endfunction
+
+  // Window state
+  logic [SEQ_W-1:0] expected_q;
+  logic [SEQ_W-1:0] expected_d;
+  logic [SEQ_W-1:0] release_q;
+  logic [SEQ_W-1:0] release_d;
+  logic [SEQ_W-1:0] nak_hi_q;
+  logic [SEQ_W-1:0] nak_hi_d;
+  logic [REORDER_DEPTH-1:0] occupied_q;
+  logic [REORDER_DEPTH-1:0] occupied_d;
+  logic [REORDER_DEPTH-1:0] complete_q;
+  logic [REORDER_DEPTH-1:0] complete_d;
+
+  // Flit in progress at the input
+  logic in_beat_valid;
+  logic [BEAT_IDX_W-1:0] in_beat_q;
+  logic [BEAT_IDX_W-1:0] in_beat;
+  action_e action_q;
+  action_e action_d;
+  action_e action;
+
+  // Write stage
+  logic write_valid_q;
+  logic [ROW_ADDR_W-1:0] write_row_q;
+  row_t write_data_q;
+  logic write_last_q;
+  logic [IDX_W-1:0] write_entry_q;
+
+  // Release stage
+  logic [BEAT_IDX_W-1:0] release_beat_q;
+  logic [BEAT_IDX_W-1:0] release_beat_d;
+  logic read_valid_q;
+  logic [BEAT_IDX_W-1:0] read_beat_q;
+  row_t read_data;
+
+  logic fresh;
+  assign fresh = link_ctrl_i.resume && link_ctrl_i.partner_fresh;
+
+  // Input beat numbering
+  assign in_beat_valid = in_valid_i && in_i.status.good;
+  assign in_beat = in_i.first ? '0 : in_beat_q;
+
+  // Classification on the first beat
+  logic [SEQ_W-1:0] seq;
+  logic [SEQ_W-1:0] ahead;
+  logic [SEQ_W-1:0] from_release;
+  logic [SEQ_W-1:0] held;
+  logic in_window;
+  logic is_ahead;
+  logic ram_empty;
+  logic class_pass;
+  logic class_store;
+  logic class_duplicate;
+  logic class_overflow;
+  logic idle_nak;
+  logic idle_behind;
+
+  assign seq = in_i.lcw.seq;
+  assign ahead = seq - expected_q;
+  assign from_release = seq - release_q;
+  assign held = expected_q - release_q;
+  assign in_window = from_release < DEPTH_SEQ;
+  assign is_ahead = (ahead != '0) && (ahead < HALF_SEQ);
+  assign ram_empty = (held == '0) && !(|occupied_q) && !read_valid_q;
+
+  always_comb begin
+    class_pass      = 1'b0;
+    class_store     = 1'b0;
+    class_duplicate = 1'b0;
+    class_overflow  = 1'b0;
+    idle_nak        = 1'b0;
+    idle_behind     = 1'b0;
+    if (in_i.lcw.is_data) begin
+      if (ahead == '0) begin
+        class_pass = ram_empty;
+        class_store = !ram_empty && in_window;
+        class_overflow = !ram_empty && !in_window;
+      end else if (is_ahead) begin
+        class_store = in_window && !occupied_q[entry_of(seq)];
+        class_duplicate = in_window && occupied_q[entry_of(seq)];
+        class_overflow = !in_window;
+      end else begin
+        class_duplicate = 1'b1;
+      end
+    end else begin
+      idle_nak = is_ahead;
+      idle_behind = (ahead != '0) && !is_ahead;
+    end
+  end
+
+  always_comb begin
+    action = action_q;
+    if (in_beat_valid && in_i.first) begin
+      if (class_pass) begin
+        action = ACT_PASS;
+      end else if (class_store) begin
+        action = ACT_STORE;
+      end else begin
+        action = ACT_DROP;
+      end
+    end
+    action_d = action;
+    if ((in_beat_valid && in_i.last) || link_ctrl_i.flush || fresh) begin
+      action_d = ACT_DROP;
+    end
+  end
+
+  // Commit on the last beat
+  logic commit;
+  logic [SEQ_W-1:0] commit_seq_q;
+  logic [SEQ_W-1:0] commit_seq;
+  logic idle_nak_q;
+  logic commit_idle_nak;
+
+  assign commit_idle_nak = in_i.first ? idle_nak : idle_nak_q;
+  assign commit = in_beat_valid && in_i.last && !link_ctrl_i.flush && !fresh;
+  assign commit_seq = in_i.first ? seq : commit_seq_q;
+
+  // Run of buffered successors after E
+  logic [REORDER_DEPTH-1:0] free_entries;
+  logic run_found;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [IDX_W-1:0] run_index;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [IDX_W-1:0] run_length;
+
+  assign free_entries = ~occupied_q;
+
+  cll_rx_reorder_first #(
+      .WIDTH(REORDER_DEPTH)
+  ) u_run_first (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .bits_i    (free_entries),
+      .start_i   (entry_of(expected_q + SEQ_W'(1))),
+      .found_o   (run_found),
+      .index_o   (run_index),
+      .distance_o(run_length)
+  );
+
+  // Missing numbers and window update
+  logic mark_valid;
+  logic [SEQ_W-1:0] mark_first;
+  logic [SEQ_W-1:0] mark_end;
+  logic [IDX_W:0] mark_count;
+  logic fill_valid;
+  logic [IDX_W-1:0] fill_entry;
+  logic gbn_request;
+  logic [SEQ_W-1:0] window_end;
+  logic [SEQ_W-1:0] advanced;
+
+  assign window_end = release_q + DEPTH_SEQ;
+
+  always_comb begin
+    expected_d = expected_q;
+    release_d  = release_q;
+    nak_hi_d   = nak_hi_q;
+    occupied_d = occupied_q;
+    complete_d = complete_q;
+    mark_valid = 1'b0;
+    mark_first = nak_hi_q;
+    mark_end   = nak_hi_q;
+    fill_valid = 1'b0;
+    fill_entry = entry_of(commit_seq);
+    advanced   = expected_q;
+
+    // Store completes on the write of its last beat
+    if (write_valid_q && write_last_q) begin
+      complete_d[write_entry_q] = 1'b1;
+    end
+
+    if (commit && action == ACT_PASS) begin
+      expected_d = commit_seq + SEQ_W'(1);
+      release_d  = commit_seq + SEQ_W'(1);
+      fill_valid = 1'b1;
+    end
+
+    if (commit && action == ACT_STORE) begin
+      occupied_d[entry_of(commit_seq)] = 1'b1;
+      fill_valid = 1'b1;
+      if (commit_seq == expected_q) begin
+        // E moves past this flit and every buffered successor, up to the window end
+        advanced = expected_q + SEQ_W'(1) + SEQ_W'(run_length);
+        if (!run_found || (SEQ_W'(run_length) >= (DEPTH_SEQ - held - SEQ_W'(1)))) begin
+          advanced = window_end;
+        end
+        expected_d = advanced;
+      end else begin
+        mark_end = commit_seq;
+      end
+    end
+
+    if (commit && commit_idle_nak) begin
+      mark_end = commit_seq;
+      if ((commit_seq - release_q) > DEPTH_SEQ) begin
+        mark_end = window_end;
+      end
+    end
+
+    // NAK everything from nak_hi below the new flit
+    if ((mark_end - expected_q) > (nak_hi_q - expected_q)) begin
+      mark_valid = 1'b1;
+      nak_hi_d   = mark_end;
+    end
+    if (commit && action == ACT_STORE && commit_seq != expected_q &&
+        (commit_seq - expected_q) >= (nak_hi_d - expected_q)) begin
+      nak_hi_d = commit_seq + SEQ_W'(1);
+    end
+    if ((expected_d - expected_q) > (nak_hi_d - expected_q)) begin
+      nak_hi_d = expected_d;
+    end
+
+    // Release reads the oldest complete entry, one beat a cycle
+    if (release_q != expected_q && complete_q[entry_of(
+            release_q
+        )] && release_beat_q == LAST_BEAT) begin
+      occupied_d[entry_of(release_q)] = 1'b0;
+      complete_d[entry_of(release_q)] = 1'b0;
+      release_d = release_q + SEQ_W'(1);
+    end
+
+    if (fresh) begin
+      expected_d = '0;
+      release_d  = '0;
+      nak_hi_d   = '0;
+      occupied_d = '0;
+      complete_d = '0;
+      mark_valid = 1'b0;
+      fill_valid = 1'b0;
+    end
+  end
+
+  assign mark_count  = (IDX_W + 1)'(mark_end - mark_first);
+  assign gbn_request = in_beat_valid && in_i.first && class_overflow && !fresh;
+
+  // Release read
+  logic read_enable;
+
+  assign read_enable = (release_q != expected_q) && complete_q[entry_of(release_q)] && !fresh;
+  assign release_beat_d = fresh ? '0 :
+      !read_enable ? release_beat_q :
+      (release_beat_q == LAST_BEAT) ? '0 : release_beat_q + BEAT_IDX_W'(1);
+
+  row_t write_data;
+
+  assign write_data.status = in_i.status;
+  assign write_data.lcw = in_i.lcw;
+  assign write_data.data = in_i.data;
+
+  cll_ram_1r1w #(
+      .WIDTH(ROW_W),
+      .DEPTH(ROWS)
+  ) u_ram (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .we_i   (write_valid_q),
+      .waddr_i(write_row_q),
+      .wdata_i(write_data_q),
+      .re_i   (read_enable),
+      .raddr_i(row_of(entry_of(release_q), release_beat_q)),
+      .rdata_o(read_data)
+  );
+
+  // NAK tracker
+  logic nak_sent;
+  logic renak;
+
+  cll_rx_reorder_nak #(
+      .DEPTH(REORDER_DEPTH)
+  ) u_nak (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .clear_i         (fresh),
+      .expected_i      (expected_q),
+      .occupied_i      (occupied_d),
+      .renak_interval_i(cfg_i.renak_interval),
+      .mark_valid_i    (mark_valid),
+      .mark_first_i    (entry_of(mark_first)),
+      .mark_count_i    (mark_count),
+      .fill_valid_i    (fill_valid),
+      .fill_entry_i    (fill_entry),
+      .gbn_request_i   (gbn_request),
+      .nak_valid_o     (nak_valid_o),
+      .nak_o           (nak_o),
+      .nak_pop_i       (nak_pop_i),
+      .nak_sent_o      (nak_sent),
+      .renak_o         (renak)
+  );
+
+  // Output beat: pass-through or release
+  logic out_valid_d;
+  cll_rx_beat_t out_d;
+
+  always_comb begin
+    out_valid_d = 1'b0;
+    out_d = in_i;
+    if (in_beat_valid && action == ACT_PASS && !link_ctrl_i.flush && !fresh) begin
+      out_valid_d = 1'b1;
+    end else if (read_valid_q) begin
+      out_valid_d = 1'b1;
+      out_d.first = (read_beat_q == '0);
+      out_d.last = (read_beat_q == LAST_BEAT);
+      out_d.lcw = read_data.lcw;
+      out_d.status = read_data.status;
+      out_d.data = read_data.data;
+    end
+  end
+
+  // Feedback from every good flit
+  cll_feedback_t fb_d;
+
+  assign fb_d.ack = in_i.lcw.ack;
+  assign fb_d.nak_seq = in_i.lcw.nak_seq;
+  assign fb_d.nak_gbn = in_i.lcw.nak_gbn;
+  assign fb_d.credit_vc = in_i.lcw.credit_vc;
+  assign fb_d.credit = in_i.lcw.credit;
+
+  // Events
+  cll_ro_events_t events_d;
+  logic first_good;
+
+  assign first_good = in_beat_valid && in_i.first && !link_ctrl_i.flush;
+
+  always_comb begin
+    events_d = '0;
+    events_d.good_flit = first_good;
+    events_d.data_flit = first_good && in_i.lcw.is_data;
+    events_d.idle_flit = first_good && !in_i.lcw.is_data;
+    events_d.duplicate = first_good && class_duplicate;
+    events_d.overflow_gbn = first_good && class_overflow;
+    events_d.nak_sent = nak_sent;
+    events_d.renak = renak;
+    events_d.proto_error = first_good && idle_behind;
+    events_d.fresh_discard = fresh && (|occupied_q);
+  end
+
+  // Registers
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      expected_q     <= '0;
+      release_q      <= '0;
+      nak_hi_q       <= '0;
+      occupied_q     <= '0;
+      complete_q     <= '0;
+      in_beat_q      <= '0;
+      action_q       <= ACT_DROP;
+      commit_seq_q   <= '0;
+      idle_nak_q     <= 1'b0;
+      release_beat_q <= '0;
+      read_valid_q   <= 1'b0;
+      read_beat_q    <= '0;
+      write_valid_q  <= 1'b0;
+      write_last_q   <= 1'b0;
+      write_row_q    <= '0;
+      write_entry_q  <= '0;
+      out_valid_o    <= 1'b0;
+      fb_valid_o     <= 1'b0;
+      fb_o           <= '0;
+      events_o       <= '0;
+    end else begin
+      expected_q     <= expected_d;
+      release_q      <= release_d;
+      nak_hi_q       <= nak_hi_d;
+      occupied_q     <= occupied_d;
+      complete_q     <= complete_d;
+      action_q       <= action_d;
+      release_beat_q <= release_beat_d;
+      read_valid_q   <= read_enable;
+      read_beat_q    <= release_beat_q;
+      out_valid_o    <= out_valid_d;
+      fb_valid_o     <= first_good && !fresh;
+      events_o       <= events_d;
+
+      if (in_beat_valid) begin
+        in_beat_q <= in_beat + BEAT_IDX_W'(1);
+      end
+      if (in_beat_valid && in_i.first) begin
+        commit_seq_q <= seq;
+        idle_nak_q   <= idle_nak;
+        fb_o         <= fb_d;
+      end
+
+      write_valid_q <= in_beat_valid && action == ACT_STORE && !link_ctrl_i.flush && !fresh;
+      write_last_q  <= in_i.last;
+      write_row_q   <= row_of(entry_of(commit_seq), in_beat);
+      write_entry_q <= entry_of(commit_seq);
+    end
+  end
+
+  // Wide data registers carry no reset
+  always_ff @(posedge clk_i) begin
+    if (in_beat_valid) begin
+      write_data_q <= write_data;
+    end
+    out_o <= out_d;
+  end
+
+  assign ack_o = release_q - SEQ_W'(1);
+  assign expected_o = expected_q;
+
+  // Assertions
+  logic [SEQ_W-1:0] last_out_seq_q;
+  logic out_seen_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      last_out_seq_q <= '0;
+      out_seen_q     <= 1'b0;
+    end else if (fresh) begin
+      out_seen_q <= 1'b0;
+    end else if (out_valid_o && out_o.first) begin
+      last_out_seq_q <= out_o.lcw.seq;
+      out_seen_q     <= 1'b1;
+    end
+  end
+
+  `CLL_ASSERT_INIT(depth_power_of_two_a, REORDER_DEPTH == (1 << IDX_W))
+  `CLL_ASSERT_INIT(depth_range_a, REORDER_DEPTH >= 32 && REORDER_DEPTH <= 256)
+  `CLL_ASSERT(released_in_order_a,
+              !(out_valid_o && out_o.first && out_seen_q) || out_o.lcw.seq == last_out_seq_q + 1'b1,
+              clk_i, rst_ni)
+  `CLL_ASSERT(release_not_past_expected_a, (expected_q - release_q) <= DEPTH_SEQ, clk_i, rst_ni)
+  `CLL_ASSERT(nak_hi_in_window_a, (nak_hi_q - expected_q) <= (release_q + DEPTH_SEQ - expected_q),
+              clk_i, rst_ni)
+  `CLL_ASSERT_NEVER(store_twice_a, commit && action == ACT_STORE && occupied_q[entry_of(commit_seq
+                    )], clk_i, rst_ni)
+  `CLL_ASSERT_NEVER(output_collision_a,
+                    in_beat_valid && action == ACT_PASS && !link_ctrl_i.flush && read_valid_q,
+                    clk_i, rst_ni)
+  `CLL_ASSERT_NEVER(write_read_same_entry_a,
+                    write_valid_q && read_enable && write_entry_q == entry_of(release_q), clk_i,
+                    rst_ni)
+  `CLL_ASSERT(released_data_only_a, !out_valid_o || (out_o.lcw.is_data && out_o.status.good),
+              clk_i, rst_ni)
+  `CLL_ASSERT(
+      nak_in_window_a,
+      !(nak_valid_o && !nak_o.gbn) || ((nak_o.seq - expected_q) < (release_q + DEPTH_SEQ - expected_q)),
+      clk_i, rst_ni)
+  `CLL_ASSERT(first_beat_starts_flit_a, !(in_beat_valid && !in_i.first) || in_beat_q != '0, clk_i,
+              rst_ni)
+
+  // The decode section must not cut a flit that has started to leave, because its
+  // first beats may already be with the unpacker.
+  `CLL_ASSERT_NEVER(flush_cuts_passed_flit_a, link_ctrl_i.flush && action_q == ACT_PASS, clk_i,
+                    rst_ni)
+
+endmodule

@@ -1,0 +1,190 @@
+// NAK tracker of the reorder engine. Every reorder entry has a due, naked and aged
+// bit, and the oldest due entry after E is offered as the next NAK from a register.
+// A go-back-N request jumps the queue. A NAK still unanswered across one full re-NAK
+// tick becomes due again, so it is resent one to two intervals later.
+
+`include "cll_assert.svh"
+
+module cll_rx_reorder_nak
+  import cll_pkg::*;
+#(
+    parameter int unsigned DEPTH = DEF_REORDER_DEPTH,
+    parameter int unsigned IDX_W = $clog2(DEPTH)
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic             clear_i,
+    input logic [SEQ_W-1:0] expected_i,
+    input logic [DEPTH-1:0] occupied_i,
+    input logic [     15:0] renak_interval_i,
+
+    // Numbers [first, first + count) found missing
+    input logic             mark_valid_i,
+    input logic [IDX_W-1:0] mark_first_i,
+    input logic [  IDX_W:0] mark_count_i,
+
+    // Entry taken by a stored or passed flit
+    input logic             fill_valid_i,
+    input logic [IDX_W-1:0] fill_entry_i,
+
+    input logic gbn_request_i,
+
+    output logic     nak_valid_o,
+    output cll_nak_t nak_o,
+    input  logic     nak_pop_i,
+
+    output logic nak_sent_o,
+    output logic renak_o
+);
+
+  logic [DEPTH-1:0] due_q;
+  logic [DEPTH-1:0] due_d;
+  logic [DEPTH-1:0] naked_q;
+  logic [DEPTH-1:0] naked_d;
+  logic [DEPTH-1:0] aged_q;
+  logic [DEPTH-1:0] aged_d;
+
+  logic head_valid_q;
+  logic head_valid_d;
+  logic [IDX_W-1:0] head_entry_q;
+  logic [IDX_W-1:0] head_entry_d;
+  logic [SEQ_W-1:0] head_seq_q;
+  logic [SEQ_W-1:0] head_seq_d;
+  logic gbn_pending_q;
+  logic gbn_pending_d;
+
+  logic [15:0] tick_count_q;
+  logic [15:0] tick_count_d;
+  logic tick;
+
+  // Mark range decode
+  logic [DEPTH-1:0] mark_bits;
+
+  always_comb begin
+    mark_bits = '0;
+    for (int unsigned i = 0; i < DEPTH; i++) begin
+      logic [IDX_W-1:0] offset;
+      offset = IDX_W'(i) - mark_first_i;
+      mark_bits[i] = mark_valid_i && ({1'b0, offset} < mark_count_i);
+    end
+  end
+
+  // Re-NAK interval
+  assign tick = (renak_interval_i != '0) && (tick_count_q >= renak_interval_i - 16'd1);
+  assign tick_count_d = tick ? '0 : tick_count_q + 16'd1;
+
+  // Head selection
+  logic head_found;
+  logic [IDX_W-1:0] head_index;
+  logic [IDX_W-1:0] head_distance;
+
+  cll_rx_reorder_first #(
+      .WIDTH(DEPTH)
+  ) u_head_first (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .bits_i    (due_q),
+      .start_i   (expected_i[IDX_W-1:0]),
+      .found_o   (head_found),
+      .index_o   (head_index),
+      .distance_o(head_distance)
+  );
+
+  logic pop_gbn;
+  logic pop_head;
+
+  logic head_live;
+
+  // A head whose flit arrived meanwhile is withheld
+  assign head_live = head_valid_q && due_q[head_entry_q];
+  assign nak_valid_o = gbn_pending_q || head_live;
+  assign nak_o.gbn = gbn_pending_q;
+  assign nak_o.seq = gbn_pending_q ? expected_i : head_seq_q;
+  assign pop_gbn = nak_pop_i && gbn_pending_q;
+  assign pop_head = nak_pop_i && !gbn_pending_q && head_live;
+
+  // Per-entry state
+  always_comb begin
+    due_d   = due_q;
+    naked_d = naked_q;
+    aged_d  = aged_q;
+    renak_o = 1'b0;
+
+    if (tick) begin
+      for (int unsigned i = 0; i < DEPTH; i++) begin
+        if (naked_q[i] && aged_q[i]) begin
+          due_d[i]   = 1'b1;
+          naked_d[i] = 1'b0;
+          aged_d[i]  = 1'b0;
+          renak_o    = 1'b1;
+        end else if (naked_q[i]) begin
+          aged_d[i] = 1'b1;
+        end
+      end
+    end
+
+    if (pop_head) begin
+      due_d[head_entry_q]   = 1'b0;
+      naked_d[head_entry_q] = 1'b1;
+      aged_d[head_entry_q]  = 1'b0;
+    end
+
+    due_d = due_d | (mark_bits & ~occupied_i);
+
+    if (fill_valid_i) begin
+      due_d[fill_entry_i]   = 1'b0;
+      naked_d[fill_entry_i] = 1'b0;
+      aged_d[fill_entry_i]  = 1'b0;
+    end
+
+    if (clear_i) begin
+      due_d   = '0;
+      naked_d = '0;
+      aged_d  = '0;
+    end
+  end
+
+  // The head register is one cycle behind the due bits, so it is dropped for a
+  // cycle after every pop to avoid offering the popped number twice.
+  always_comb begin
+    head_valid_d = head_found && !pop_head && !clear_i;
+    head_entry_d = head_index;
+    head_seq_d = expected_i + SEQ_W'(head_distance);
+
+    gbn_pending_d = (gbn_pending_q && !pop_gbn) || gbn_request_i;
+    if (clear_i) begin
+      gbn_pending_d = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      due_q         <= '0;
+      naked_q       <= '0;
+      aged_q        <= '0;
+      head_valid_q  <= 1'b0;
+      head_entry_q  <= '0;
+      head_seq_q    <= '0;
+      gbn_pending_q <= 1'b0;
+      tick_count_q  <= '0;
+    end else begin
+      due_q         <= due_d;
+      naked_q       <= naked_d;
+      aged_q        <= aged_d;
+      head_valid_q  <= head_valid_d;
+      head_entry_q  <= head_entry_d;
+      head_seq_q    <= head_seq_d;
+      gbn_pending_q <= gbn_pending_d;
+      tick_count_q  <= tick_count_d;
+    end
+  end
+
+  assign nak_sent_o = nak_pop_i && nak_valid_o;
+
+  `CLL_ASSERT(pop_needs_valid_a, !nak_pop_i || nak_valid_o, clk_i, rst_ni)
+  `CLL_ASSERT_NEVER(due_and_occupied_a, |(due_d & occupied_i), clk_i, rst_ni)
+  `CLL_ASSERT_NEVER(due_and_naked_a, |(due_q & naked_q), clk_i, rst_ni)
+  `CLL_ASSERT_NEVER(aged_without_nak_a, |(aged_q & ~naked_q), clk_i, rst_ni)
+
+endmodule

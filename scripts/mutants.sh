@@ -12,8 +12,8 @@ draw() {
   control=$(( (count + 1) / 2 ))
   data=$(( count - control ))
   {
-    grep '^control' <<< "$list" | shuf -n "$control" --random-source=<(yes "$seed$unit")
-    grep '^data' <<< "$list" | shuf -n "$data" --random-source=<(yes "$seed$unit")
+    { grep '^control' <<< "$list" || true; } | shuf -n "$control" --random-source=<(yes "$seed$unit")
+    { grep '^data' <<< "$list" || true; } | shuf -n "$data" --random-source=<(yes "$seed$unit")
   } | while IFS=$'\t' read -r kind file line; do
     id=$(( $(grep -vc '^#' "$table" || true) + 1 ))
     pair=$(python3 scripts/mutant_ops.py fault "$file" "$line")

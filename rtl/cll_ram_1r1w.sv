@@ -17,22 +17,55 @@ module cll_ram_1r1w #(
     output logic [ WIDTH-1:0] rdata_o
 );
 
+  // Synthesis builds arrays above FLOP_MAX_BITS from PDK macros
+`ifdef CLL_RAM_MACROS
+  localparam int unsigned FLOP_MAX_BITS = 4096;
+  localparam bit UseMacro = (WIDTH * DEPTH) > FLOP_MAX_BITS;
+`else
+  localparam bit UseMacro = 1'b0;
+`endif
+
+  // Kept at module level so testbenches can look into the flop array. A macro build
+  // leaves them unused and synthesis drops them.
+  // verilator lint_off UNUSEDSIGNAL
+  // verilator lint_off UNDRIVEN
   logic [WIDTH-1:0] mem[DEPTH];
   logic [WIDTH-1:0] rdata_q;
+  // verilator lint_on UNDRIVEN
+  // verilator lint_on UNUSEDSIGNAL
 
-  always_ff @(posedge clk_i) begin
-    if (we_i) begin
-      mem[waddr_i] <= wdata_i;
+  if (UseMacro) begin : g_macro
+`ifdef CLL_RAM_MACROS
+    cll_ram_macro_1r1w #(
+        .WIDTH (WIDTH),
+        .DEPTH (DEPTH),
+        .ADDR_W(ADDR_W)
+    ) u_macro (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .we_i   (we_i),
+        .waddr_i(waddr_i),
+        .wdata_i(wdata_i),
+        .re_i   (re_i),
+        .raddr_i(raddr_i),
+        .rdata_o(rdata_o)
+    );
+`endif
+  end else begin : g_flops
+    always_ff @(posedge clk_i) begin
+      if (we_i) begin
+        mem[waddr_i] <= wdata_i;
+      end
     end
-  end
 
-  always_ff @(posedge clk_i) begin
-    if (re_i) begin
-      rdata_q <= mem[raddr_i];
+    always_ff @(posedge clk_i) begin
+      if (re_i) begin
+        rdata_q <= mem[raddr_i];
+      end
     end
-  end
 
-  assign rdata_o = rdata_q;
+    assign rdata_o = rdata_q;
+  end
 
   // The macro gives undefined data when one row is read and written together
   `CLL_ASSERT_NEVER(read_write_collision_a, we_i && re_i && (waddr_i == raddr_i), clk_i, rst_ni)

@@ -1,0 +1,78 @@
+# Caddis-LL timing constraints, ASAP7 (times in ps)
+
+# The flow reads the core period for ABC from the first clk_period or -period in this file
+set clk_period 2780
+set lane_period 4000
+
+# Clocks
+create_clock -name core_clk -period $clk_period [get_ports clk_i]
+set lane_clock_port [get_ports -quiet lane_clk_i]
+if {[llength $lane_clock_port] > 0} {
+  create_clock -name lane_clk -period $lane_period $lane_clock_port
+}
+
+# Port groups. PHY ports belong to the lane clock, every other port to the core clock.
+set clock_ports [get_ports -quiet {clk_i lane_clk_i}]
+set reset_ports [get_ports -quiet {rst_ni lane_rst_ni}]
+set lane_inputs [get_ports -quiet phy_*_i]
+set lane_outputs [get_ports -quiet phy_*_o]
+set core_inputs {}
+foreach port [all_inputs] {
+  set name [get_full_name $port]
+  if {![string match phy_* $name] && $name ne "clk_i" && $name ne "lane_clk_i"} {
+    lappend core_inputs $port
+  }
+}
+set core_outputs {}
+foreach port [all_outputs] {
+  if {![string match phy_* [get_full_name $port]]} {
+    lappend core_outputs $port
+  }
+}
+
+# Port delays, a fifth of the period outside at most
+if {[llength $core_inputs] > 0} {
+  set_input_delay -clock core_clk -max [expr {0.2 * $clk_period}] $core_inputs
+  set_input_delay -clock core_clk -min [expr {0.025 * $clk_period}] $core_inputs
+}
+if {[llength $core_outputs] > 0} {
+  set_output_delay -clock core_clk -max [expr {0.2 * $clk_period}] $core_outputs
+  set_output_delay -clock core_clk -min 0 $core_outputs
+}
+if {[llength $lane_clock_port] > 0} {
+  if {[llength $lane_inputs] > 0} {
+    set_input_delay -clock lane_clk -max [expr {0.2 * $lane_period}] $lane_inputs
+    set_input_delay -clock lane_clk -min [expr {0.025 * $lane_period}] $lane_inputs
+  }
+  if {[llength $lane_outputs] > 0} {
+    set_output_delay -clock lane_clk -max [expr {0.2 * $lane_period}] $lane_outputs
+    set_output_delay -clock lane_clk -min 0 $lane_outputs
+  }
+}
+
+# Reset ports assert asynchronously and are released through cll_rst_sync,
+# so no path from them has a timing requirement.
+if {[llength $reset_ports] > 0} {
+  set_false_path -from $reset_ports
+}
+
+# Clock crossing. The two clocks are asynchronous, and every crossing ends in a
+# cll_sync first stage or is an async FIFO word that the Gray pointers guard.
+# We bound these paths to one core period without clock latency, instead of
+# cutting them with set_clock_groups, because a clock group or false path would
+# override the bound and leave the Gray pointer skew unconstrained. Hold has no
+# meaning between unrelated clocks.
+if {[llength $lane_clock_port] > 0} {
+  set_max_delay -ignore_clock_latency $clk_period -from [get_clocks core_clk] -to [get_clocks lane_clk]
+  set_max_delay -ignore_clock_latency $clk_period -from [get_clocks lane_clk] -to [get_clocks core_clk]
+  set_false_path -hold -from [get_clocks core_clk] -to [get_clocks lane_clk]
+  set_false_path -hold -from [get_clocks lane_clk] -to [get_clocks core_clk]
+}
+
+# Before placement the reset nets are one unbuffered driver each, so the timing
+# report after synthesis sets CLL_PRE_PLACEMENT and checks data pins only.
+# The layout flow leaves it unset, and recovery and removal are timed from
+# placement on, once the reset trees are buffered.
+if {[info exists ::env(CLL_PRE_PLACEMENT)] && $::env(CLL_PRE_PLACEMENT)} {
+  set_false_path -to [all_registers -async_pins]
+}

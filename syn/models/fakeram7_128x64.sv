@@ -1,0 +1,28 @@
+// Simulation model of the fakeram7_128x64 macro, single port without write mask
+
+module fakeram7_128x64 (
+    input  logic        clk,
+    input  logic        ce_in,
+    input  logic        we_in,
+    input  logic [ 6:0] addr_in,
+    input  logic [63:0] wd_in,
+    output logic [63:0] rd_out
+);
+
+  logic [63:0] mem[128];
+
+  // Only a read changes rd_out. The RAM wrappers rely on the output holding
+  // between reads, as the flop model does.
+  always_ff @(posedge clk) begin
+    if ($isunknown(ce_in) || (ce_in && $isunknown(we_in))) begin
+      rd_out <= 'x;
+    end else if (ce_in) begin
+      if (we_in) begin
+        mem[addr_in] <= wd_in;
+      end else begin
+        rd_out <= mem[addr_in];
+      end
+    end
+  end
+
+endmodule

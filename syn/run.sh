@@ -1,0 +1,148 @@
+#!/usr/bin/env bash
+# Synthesis (synth) and layout (pnr) on ASAP7 with the OpenROAD flow in $FLOW_HOME
+set -euo pipefail
+
+mode=${1:-}
+out=${2:-}
+shift 2 || true
+root=$(cd "$(dirname "$0")/.." && pwd)
+
+# Units taken through layout one at a time, each from the same config and SDC
+UNITS=(cll_tx_packer cll_credit_mgr cll_tx_seq cll_crc64_gen cll_fec_enc
+  cll_lane_adapter_tx cll_lane_adapter_rx cll_rx_aligner cll_lane_destripe
+  cll_rx_decode cll_rx_reorder cll_rx_unpacker cll_ltssm cll_regs)
+
+fail() {
+  echo "$mode: FAILED: $*"
+  exit 1
+}
+
+[[ $mode == synth || $mode == pnr ]] && [[ -n $out ]] || {
+  echo "usage: run.sh synth|pnr <build folder> [design ...]"
+  exit 2
+}
+[[ -n ${FLOW_HOME:-} && -f $FLOW_HOME/Makefile ]] || fail "FLOW_HOME does not point to the OpenROAD flow"
+for tool in yosys openroad; do
+  command -v "$tool" > /dev/null || fail "$tool not found"
+done
+mkdir -p "$out"
+out=$(cd "$out" && pwd)
+
+# One flow run for a design, logged under the build folder
+flow() {
+  local design=$1
+  shift
+  make -C "$FLOW_HOME" DESIGN_CONFIG="$root/syn/config.mk" WORK_HOME="$out/$design" \
+    DESIGN_NAME="$design" "$@"
+}
+
+# Pulls one value out of a log line of the form "<label> <value>"
+value_after() {
+  local label=$1 file=$2
+  [[ -f $file ]] || return 1
+  grep -m1 -F "$label" "$file" | awk '{print $NF}'
+}
+
+negative() {
+  awk -v value="$1" 'BEGIN { exit !(value < 0) }'
+}
+
+if [[ $mode == synth ]]; then
+  designs=("$@")
+  [[ ${#designs[@]} -gt 0 ]] || designs=(cll_link)
+  failed=0
+  for design in "${designs[@]}"; do
+    log=$out/$design/synth.log
+    mkdir -p "$out/$design"
+    echo "synth: $design, log in $log"
+    if ! flow "$design" synth > "$log" 2>&1; then
+      echo "synth: $design FAILED in synthesis (see $log)"
+      failed=1
+      continue
+    fi
+    if ! CLL_PRE_PLACEMENT=1 flow "$design" run RUN_SCRIPT="$root/syn/timing.tcl" \
+      RUN_LOG_NAME_STEM=timing >> "$log" 2>&1; then
+      echo "synth: $design FAILED in the timing report (see $log)"
+      failed=1
+      continue
+    fi
+
+    cells=$(value_after "cll: cells" "$log") || true
+    macros=$(value_after "cll: macros" "$log") || true
+    slack=$(value_after "cll: worst setup slack WC" "$log") || true
+    if [[ -z $cells || -z $macros || -z $slack ]]; then
+      echo "synth: $design FAILED: cell count or worst slack missing from $log"
+      failed=1
+      continue
+    fi
+    echo "synth: $design $cells cells, $macros macros, worst setup slack at WC $slack ps"
+    if negative "$slack"; then
+      echo "synth: $design FAILED: negative setup slack"
+      failed=1
+    fi
+  done
+  exit $failed
+fi
+
+# Layout: every unit routed, no DRC violation, no negative setup or hold slack
+units=("$@")
+[[ ${#units[@]} -gt 0 ]] || units=("${UNITS[@]}")
+failed=0
+for unit in "${units[@]}"; do
+  log=$out/$unit/flow.log
+  mkdir -p "$out/$unit"
+  echo "pnr: $unit, log in $log"
+
+  # Past 40,000 cells a unit must be given a reduced build (CLL_DEFINES, CLL_TOP_PARAMS)
+  if ! flow "$unit" synth > "$log" 2>&1; then
+    echo "pnr: $unit FAILED in synthesis (see $log)"
+    failed=1
+    continue
+  fi
+  stat=$out/$unit/reports/asap7/$unit/base/synth_stat.txt
+  cells=$(grep -m1 -E '^ +[0-9]+ +[0-9.E+-]+ +cells$' "$stat" 2> /dev/null | awk '{print $1}') || true
+  if [[ -z $cells ]]; then
+    echo "pnr: $unit FAILED: no cell count in $stat"
+    failed=1
+    continue
+  fi
+  if ((cells > 40000)); then
+    echo "pnr: $unit FAILED: $cells cells, past 40,000, needs a reduced build"
+    failed=1
+    continue
+  fi
+
+  if ! flow "$unit" finish >> "$log" 2>&1; then
+    echo "pnr: $unit FAILED in the flow (see $log)"
+    failed=1
+    continue
+  fi
+  flow "$unit" run RUN_SCRIPT="$root/syn/signoff.tcl" RUN_LOG_NAME_STEM=signoff \
+    > "$out/$unit/signoff.log" 2>&1 || {
+    echo "pnr: $unit FAILED in the sign-off report (see $out/$unit/signoff.log)"
+    failed=1
+    continue
+  }
+
+  report=$out/$unit/signoff.log
+  unit_failed=0
+  for label in "cll: drc violations" "cll: unrouted nets" "cll: setup slack WC" \
+    "cll: hold slack WC" "cll: setup slack BC" "cll: hold slack BC"; do
+    value=$(value_after "$label" "$report") || true
+    if [[ -z $value || $value == none ]]; then
+      echo "pnr: $unit FAILED: no \"$label\" line in $report"
+      unit_failed=1
+    elif [[ $label == *slack* ]]; then
+      negative "$value" && {
+        echo "pnr: $unit FAILED: ${label#cll: } $value ps"
+        unit_failed=1
+      }
+    elif [[ $value != 0 ]]; then
+      echo "pnr: $unit FAILED: ${label#cll: } $value"
+      unit_failed=1
+    fi
+  done
+  [[ $unit_failed == 0 ]] && echo "pnr: $unit passed"
+  failed=$((failed | unit_failed))
+done
+exit $failed

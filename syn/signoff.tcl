@@ -1,0 +1,56 @@
+# Routed unit checks at both corners, run through the flow's "make run" after "finish"
+
+source $::env(SCRIPTS_DIR)/load.tcl
+load_design 6_final.odb 6_final.sdc
+
+set spef $::env(RESULTS_DIR)/6_final.spef
+if {[file exists $spef]} {
+  read_spef $spef
+} else {
+  puts "cll: no parasitics in $spef"
+}
+set_propagated_clock [all_clocks]
+
+# Router DRC, counted from the final detailed route report
+set drc_report $::env(REPORTS_DIR)/5_route_drc.rpt
+if {[file exists $drc_report]} {
+  set violations 0
+  set channel [open $drc_report r]
+  while {[gets $channel line] >= 0} {
+    if {[string match "*violation type*" $line]} {
+      incr violations
+    }
+  }
+  close $channel
+  puts "cll: drc violations $violations"
+} else {
+  puts "cll: drc violations none"
+}
+
+# Signal nets with more than one pin and no wire
+set unrouted 0
+foreach net [[ord::get_db_block] getNets] {
+  if {[$net isSpecial] || [$net getSigType] in {POWER GROUND}} {
+    continue
+  }
+  set pins [expr {[llength [$net getITerms]] + [llength [$net getBTerms]]}]
+  if {$pins > 1 && [$net getWire] eq "NULL"} {
+    incr unrouted
+  }
+}
+puts "cll: unrouted nets $unrouted"
+
+# Worst setup and hold slack per corner
+foreach corner {WC BC} {
+  foreach {check delay} {setup max hold min} {
+    set ends [find_timing_paths -path_delay $delay -corner $corner -sort_by_slack -group_path_count 1]
+    if {[llength $ends] > 0} {
+      puts "cll: $check slack $corner [format %.1f [get_property [lindex $ends 0] slack]]"
+    } else {
+      puts "cll: $check slack $corner none"
+    }
+  }
+}
+
+report_checks -path_delay max -corner WC -group_path_count 3 -format end
+report_checks -path_delay min -corner BC -group_path_count 3 -format end

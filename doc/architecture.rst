@@ -118,25 +118,39 @@ its port, drops the null slots and places the kept ones at the next free slot
 of the channel's open flit buffer. The buffer is written as a per-slot mux
 (slot k of the buffer takes word slot k minus the fill level) rather than a
 wide barrel shift, to keep it to a few gate levels at 360 MHz. Credit is taken
-as the slots enter the buffer. With four lanes the packer can take four words
-a cycle, which keeps a channel of 16-byte messages (one slot per word) filling
-whole flits while the others run. The last slot of a message whose TLAST has
-not arrived is held in the lane until the next word, because a later empty
-word with TLAST must still be able to set its end bit.
+when the word is accepted, for all its kept slots. With four lanes the packer
+can take four words a cycle, which keeps a channel of 16-byte messages (one
+slot per word) filling whole flits while the others run. The newest slot of a
+message whose TLAST has not arrived waits in a one-slot hold register in the
+lane until the next word, because a later empty word with TLAST must still be
+able to set its end bit. A lane can therefore place five slots in one cycle,
+and every slot in a flit buffer already has its final end bit.
 
-A flit buffer joins the round robin when it is full or can no longer grow in
-that cycle, but it keeps taking slots until the sequencer takes it. Under
-backlog this means each flit taken is full, and under light traffic a message
-waits at most one flit time.
+A flit buffer joins the round robin when it is full or when its lane accepted
+no word in a cycle (port idle or out of credit). A lane that waits only for
+buffer room does not close its flit, because it still has slots to add. The
+grant is registered and re-decided in the cycle the granted flit is taken, and
+the flit keeps taking slots until then. Under backlog this means each flit
+taken is full, and under light traffic a message waits at most one flit time.
 
-The sequencer chooses, once per flit slot, a replay, then a new flit if the
-window has room, then an idle flit. A new flit is written into the replay RAM
-one beat a cycle as it goes out, and a replayed flit is read from it. The RAM
-is touched at this one stage only, so a single-port RAM is enough. The LCW is
-filled at send time from the reorder engine's ack, the head of the NAK queue
-and the credit manager's rotating credit field. The CRC generator and FEC
-encoder then fill bytes 232 to 255 of the last beat, and the lane adapter
-stripes the beats into the lane FIFOs.
+The sequencer chooses, once per flit slot, the head of its selective NAK FIFO,
+then a timer replay of the oldest flit, then the next go-back-N flit, then a
+new flit if the window has room, and otherwise an idle flit. The NAK FIFO is
+4 deep and drops a NAK when full, because the receiver's re-NAK will repeat
+it. A new flit is written into the replay RAM one beat a cycle as it goes out
+(stage A), and a replayed flit is read from it. The RAM is touched at this one
+stage only, so a single-port RAM is enough. The LCW is filled in stage B from
+the reorder engine's ack, its NAK head and the credit manager's rotating credit
+field. A flush stops both stages, except that a new flit finishes its RAM
+writes so that its entry is whole for the go-back-N after the retrain. The CRC
+generator and FEC encoder then fill bytes 232 to 255 of the last beat, and the
+lane adapter stripes the beats into the lane FIFOs.
+
+The transmit lane adapter holds TX_FLIT_CREDITS flits (3, or 5 at
+MAX_LANES = 8) in an input buffer and moves a whole flit into the lane FIFOs
+only when every lane FIFO holds fewer than 6 words. The threshold is the same
+at every width, and at x4 it bounds the queue after the flit mux to 7 lane
+words per lane (3.5 flits) plus the 3 flits of the input buffer.
 
 Receive path
 ============
@@ -149,21 +163,45 @@ applies the lane map and assembles beats.
 
 In the decode section the CRC checker runs on the raw beats alongside the
 syndrome computation. When all 16 syndromes of a flit are zero the raw CRC
-result stands and the flit takes the short path, unless an older flit is still
-being corrected, in which case it waits behind it. A flit with errors goes
-through the solver, Chien search and Forney correction, and its corrected
-bytes are checked again. Flits leave in arrival order, and a flit's first beat
-leaves only once its status is known. Bad flits are passed on with good at 0
-for counting and for the training state machine, and no unit uses their
-fields.
+result stands and the flit takes the short path, and its first beat leaves 2
+cycles after its last beat arrived, unless an older flit is still being
+corrected, in which case it waits behind it. A flit with errors goes through
+the solver, Chien search and Forney correction and leaves 9 cycles plus one
+flit's beats after its last beat (11 cycles at MAX_LANES = 4). We check its
+corrected CRC by running the error pattern alone through a second CRC checker
+and adding the raw residue, which works because the CRC is linear, so the raw
+beats are never read back for the check. Flits leave in arrival order, and a
+flit's first beat leaves only once its status is known. Bad flits are passed
+on with good at 0 for counting and for the training state machine, and no unit
+uses their fields. An uncorrectable flit gets no correction in any codeword
+and reports only the uncorrectable flag.
+
+The raw beats wait in a beat buffer and the flit records in a record queue.
+A flit's last beat leaves within 7 + 2 x beats-per-flit cycles of arriving,
+the last beats of consecutive flits are at least one flit's worth of cycles
+apart, and the output drains a beat every cycle. From this the worst case is
+9, 13 and 19 beats at MAX_LANES = 8, 4 and 2, held in buffers of 16, 16 and
+32 beats, and 8, 5 and 4 records, held in queues of 16, 8 and 8.
 
 The reorder engine passes a good in-order flit straight to the unpacker when
 nothing is buffered, and otherwise stores it and releases the run that became
-complete. The reorder RAM takes one beat written and one beat read every
-cycle. The unpacker writes a flit's slots into the buffer of its channel and
-reads message words of up to four slots, stopping at a message end. A channel
-whose buffer is empty and whose master port is ready passes slots straight
-from the incoming beat to the output register, which the latency target needs.
+complete. It classifies a flit on its first beat but changes E, the stored
+bits and the NAK state only on the last beat. The reorder RAM takes one beat
+written and one beat read every cycle.
+
+For NAKs, every reorder entry has a due, a NAKed and an aged bit, and one
+interval counter serves all entries. A NAKed entry is marked aged at the first
+tick and becomes due again at the second. A wrapping priority tree finds the
+oldest due entry after E, and the result is registered as the NAK head. The
+head is held back for one cycle after every pop so that a popped number is not
+offered twice, and a head whose flit has arrived in the meantime is dropped.
+
+The unpacker writes a flit's slots into the buffer of its channel and reads
+message words of four slots, or fewer at a message end. A channel whose buffer
+is empty and whose master port is ready passes slots straight from the
+incoming beat to the output register, which the latency target needs. That
+word appears 2 cycles after the beat that carries it. A word whose slots span
+two beats or two flits goes through the RAM and takes 4 cycles.
 
 Beat stream
 ===========
@@ -174,10 +212,10 @@ holds the same bytes at all link widths, so only the lane adapter and the
 destriper know the width. The transmit path after the flit mux never stalls,
 and the receive path never pushes back on the PHY. Instead, the sequencer
 issues a flit only when it holds a lane credit. It starts with TX_FLIT_CREDITS
-(3), and the lane adapter returns one each time it has moved a whole flit from
-its input buffer into the lane FIFOs. Where a receive unit can fall
-behind (a corrected flit, a reorder release), it holds flits in a small
-elastic buffer and catches up with the core's headroom.
+(3, or 5 at MAX_LANES = 8), and the lane adapter returns one each time it has
+moved a whole flit from its input buffer into the lane FIFOs. Where a receive
+unit can fall behind (a corrected flit, a reorder release), it holds flits in
+a small elastic buffer and catches up with the core's headroom.
 
 Latency
 =======
@@ -238,11 +276,21 @@ Memories
    * - Packer flit buffers
      - two or more per channel, 14 slots each
      - flops
-   * - Lane FIFOs
-     - up to 16 words per lane and direction
+   * - Transmit lane FIFOs
+     - 16 words per lane, below 6 before each flit is added (at most 7 at
+       x4)
+     - flops, gray-coded pointers through ``cll_sync``
+   * - Receive lane FIFOs
+     - 8 words per lane, at most 6 used
      - flops, gray-coded pointers through ``cll_sync``
    * - Deskew buffers
-     - 16 words per lane
+     - 20 words per lane
+     - flops
+   * - Decode beat buffer
+     - 16 beats at MAX_LANES = 4
+     - ``cll_ram_1r1w``, sizes per MAX_LANES in `Receive path`_
+   * - Decode record queue
+     - 8 records at MAX_LANES = 4
      - flops
 
 The banks let a beat's slots go to distinct banks in one cycle while a word's
@@ -300,7 +348,7 @@ The replay loop sets the window. A 400 ns round trip is 50 flits at x4, and
 recovering one lost flit takes about two round trips plus the pipelines at
 both ends, which by hand comes close to the 128-flit window. That is why the
 flits queued between the mux and the PHY are kept to what avoids underrun
-(about four or five at x4) instead of the full lane FIFOs, and why the receive
+(at most 6.5 flits at x4) instead of the full lane FIFOs, and why the receive
 pipeline is kept short. The goodput test measures the real margin.
 
 Credits are cumulative and counted in slots. The receiver advertises

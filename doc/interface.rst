@@ -357,19 +357,23 @@ On the slave ports:
   while no message is open) is dropped, counted and logged as an empty
   message.
 - TDATA of null slots is ignored.
-- TREADY of a channel can be low while that channel's credit does not cover
-  the kept slots of the offered word or its flit buffers are full. It is low
-  while the core is in reset.
+- TREADY of a channel is high when the channel's available credit covers the
+  kept slots of the offered word (0 to 4) and its flit buffers have room for
+  the slots the word places. It is computed from TKEEP and TLAST and never
+  from TVALID, so it can change while TVALID is low.
+- TREADY is low while the core is in reset and in the cycle of a partner
+  restart. It is high while the rest of a message dropped at a partner restart
+  is discarded (see `Restart after a core reset`_).
 
 On the master ports:
 
 - TKEEP marks one to four whole slots, always starting at slot 0.
 - A word never holds slots of two messages, and TLAST is set on the word that
   carries the last slot of a message.
-- The slots of a message arrive in the order they were sent. The division into
-  words may differ from the one at the slave port, and a word inside a message
-  can carry fewer than four slots when the following slots have not yet
-  arrived.
+- The slots of a message arrive in the order they were sent. Every word
+  carries exactly four slots except the last word of a message, which carries
+  one to four, so the division into words may differ from the one at the slave
+  port. A word waits until its four slots or the message end have arrived.
 - TDATA outside the kept slots is undefined.
 - The only word with no kept slot is the closing word of a message truncated
   at a partner restart (see `Restart after a core reset`_).
@@ -419,8 +423,8 @@ Link control word
        will assign
    * - 20:11
      - ack
-     - Last sequence number released in order by this side's receiver (E-1
-       modulo 1024, so 1023 after reset)
+     - Last sequence number released to the unpacker by this side's
+       receiver, 1023 after reset
    * - 30:21
      - nak_seq
      - Sequence number asked for again. Equal to ack when no NAK is carried
@@ -654,46 +658,98 @@ Sequence numbers and window
 ---------------------------
 
 Sequence numbers are 10 bits and all arithmetic on them is modulo 1024. Below,
-"a is d ahead of b" means d = (a - b) mod 1024. Each new data flit takes the
-next number. Idle flits carry the next number without using it and are not
-stored or replayed, so a receiver sees a lost data flit from the idle flits
-that follow it even when traffic stops.
+"a is d ahead of b" means d = (a - b) mod 1024, and a number 512 to 1023 ahead
+is called 1 to 512 behind. Each new data flit takes the next number. Idle
+flits carry the next number without using it and are not stored or replayed,
+so a receiver sees a lost data flit from the idle flits that follow it even
+when traffic stops.
 
 The sender keeps each data flit it has sent until an ack covers it. These are
-the unacknowledged flits, and there are at most REPLAY_DEPTH of them (always
-fewer than 512). A new data flit is sent only while there are fewer than
-REPLAY_DEPTH. The replay buffer entry of a flit is seq mod REPLAY_DEPTH.
+the unacknowledged flits. A new data flit is sent only while there are fewer
+than REPLAY_DEPTH of them, and REPLAY_DEPTH is at most 256, so the window
+always stays below 512. The replay buffer entry of a flit is seq mod
+REPLAY_DEPTH. The receiver treats a number equal to its E as the expected
+flit, a number 1 to 511 ahead of E as a later flit, and a number 1 to 512
+behind E as old. Because the window is below half the sequence space, a stale
+replay is never taken for a new number.
 
 Acknowledgement
 ---------------
 
 The ack field is cumulative. It names the last number the receiver has
-released in order, and it covers that flit and all earlier ones. An ack that
-is ahead of the sender's last acknowledged number by no more than the number
-of unacknowledged flits retires the covered flits and frees their entries. An
-ack equal to the last acknowledged number changes nothing. Any other ack is
-ignored and counted as a transmit protocol error. Because the field is
-cumulative, a lost or corrupted flit loses no acknowledgement.
+released to the unpacker, covers that flit and all earlier ones, and is 1023
+after reset. It lags the receiver's E while stored flits wait for release, and
+we keep it that way because it holds the partner's window inside the reorder
+buffer. Because the field is cumulative, a lost or corrupted flit loses no
+acknowledgement.
+
+The sender measures each received ack against its last acknowledged number:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Ack ahead of the last acknowledged number by
+     - Action
+   * - 0
+     - Nothing
+   * - 1 to the number of unacknowledged flits
+     - The covered flits are retired and their entries freed
+   * - More, up to 511 (a number not yet sent)
+     - Ignored and counted as a transmit protocol error
+   * - 512 to 1023 (1 to 512 behind)
+     - Ignored without a count
+
+Acks behind the window are normal after a retrain. On resume the sender frees
+every entry below the partner's E at once, while the partner's ack still names
+its last released flit until its releases catch up.
 
 The sender uses the ack, NAK and credit fields of each good flit it receives,
 data or idle, duplicate or not. When one flit carries both an ack and a NAK,
-the ack is applied first.
+the ack is applied first and the NAK is measured against the window that is
+left.
 
 NAK and replay
 --------------
 
-A NAK is carried when nak_seq differs from ack. It always names a number that
-the receiver has not yet released. With nak_gbn at 0 the sender resends that
-one flit. With nak_gbn at 1 it resends that flit and all later ones it has
-sent, in order (go-back-N). A NAK whose number is not among the
-unacknowledged flits is ignored and counted as a transmit protocol error.
-Each outgoing flit carries at most one NAK, and the receiver sends its queued
-NAKs oldest first.
+A NAK is carried when nak_seq differs from ack. With nak_gbn at 0 the sender
+resends that one flit (a selective NAK). With nak_gbn at 1 it resends that
+flit and all later ones it has sent, in order (go-back-N). A go-back-N NAK
+that arrives during a go-back-N restarts it from the new number, and a
+go-back-N whose next flit an ack has covered continues from the oldest
+unacknowledged flit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - nak_seq, after the ack is applied
+     - Action
+   * - An unacknowledged flit
+     - A selective NAK enters the sender's NAK FIFO. A go-back-N NAK starts a
+       go-back-N from that flit
+   * - The next number to be sent
+     - A selective NAK is ignored and counted as a transmit protocol error. A
+       go-back-N NAK asks for nothing and is ignored without a count
+   * - Further ahead, up to 511 ahead of the oldest unacknowledged flit
+     - Ignored and counted as a transmit protocol error
+   * - 1 to 512 behind the oldest unacknowledged flit
+     - Ignored without a count
+
+The NAK FIFO holds four selective NAKs. A selective NAK that finds it full is
+dropped, and the receiver's re-NAK asks again later. A NAK that reaches the
+head of the FIFO after an ack has covered its flit is removed without a
+resend, and its flit slot goes to the next source.
 
 A resent flit keeps its sequence number, slot map and payload, and gets
-current ack, NAK and credit fields. Once per flit slot the sender picks a
-replay first, then a new data flit if the packer offers one and the window has
-room, and otherwise an idle flit.
+current ack, NAK and credit fields. Once per flit slot the sender sends the
+first of these that is waiting:
+
+1. the flit at the head of the NAK FIFO,
+2. a timer replay of the oldest unacknowledged flit,
+3. the next flit of a go-back-N,
+4. a new data flit, if the packer offers one and the window has room,
+5. an idle flit.
 
 Receiver and reorder buffer
 ---------------------------
@@ -704,8 +760,8 @@ good flits.
 
 The receiver keeps E, the next expected number, and R, the oldest number not
 yet released to the unpacker. R equals E when the reorder buffer holds nothing
-and no release is under way, and E is at most REORDER_DEPTH ahead of
-R. Stored flits sit at entry seq mod REORDER_DEPTH. A good data flit with
+and no release is under way, and E is at most REORDER_DEPTH ahead of R.
+Stored flits sit at entry seq mod REORDER_DEPTH. A good data flit with
 sequence number s is handled as follows.
 
 .. list-table::
@@ -714,7 +770,7 @@ sequence number s is handled as follows.
 
    * - Case
      - Action
-   * - s = E, reorder buffer empty and no release under way
+   * - s = E, nothing stored and no release under way (R = E)
      - Pass the flit straight to the unpacker and advance E by one
    * - s = E, flits stored or still being released, and s less than
        REORDER_DEPTH ahead of R
@@ -727,39 +783,67 @@ sequence number s is handled as follows.
        that is neither stored nor already NAKed
    * - s is 0 to 511 ahead of E and at least REORDER_DEPTH ahead of R
      - Drop the flit and queue one go-back-N NAK for E (reorder overflow)
-   * - s is 512 to 1023 ahead of E (that is, behind E)
+   * - s is 1 to 512 behind E
      - Discard as a duplicate
 
+Note the second and fourth rows. A flit numbered E is stored only while it is
+less than REORDER_DEPTH ahead of R, because otherwise its entry still holds
+flit R, which is waiting for release.
+
+A flit is classified on its first beat, but E, the stored entries and the NAK
+state change only on its last beat, so a flit cut short by a flush leaves
+nothing behind. The go-back-N NAK of a reorder overflow is queued on the first
+beat.
+
 A good idle flit whose seq is 1 to 511 ahead of E shows that the numbers from
-E to seq-1 were sent. Those that are less than REORDER_DEPTH ahead of R and
-neither stored nor already NAKed are queued for a NAK. Released flits
-leave to the unpacker whole and in sequence order, and the ack field this side
-sends is the last number released.
+E to seq-1 were sent. The receiver queues a NAK for those below the smaller of
+seq and R + REORDER_DEPTH that are neither stored nor already NAKed. Numbers
+beyond the window are NAKed by a later flit once the window has moved. A good
+idle flit whose seq is behind E is a receive protocol error, and its feedback
+fields are still used.
+
+Released flits leave to the unpacker whole and in sequence order. The
+unpacker drops a released data flit whose slot_vc is not below NUM_VC without
+a count, since a correct partner never sends one.
 
 For example, with E = R = 100, flit 100 is lost and flits 101 to 140 arrive
 good. Flit 101 queues a NAK for 100, and 101 to 140 are stored. When the
 replay of 100 arrives it is stored too, E moves to 141, and 100 to 140 are
-released in order.
+released in order. The ack sent back moves from 99 to 140 as they leave.
+
+The receiver sends at most one NAK per outgoing flit. A waiting go-back-N NAK
+goes first, and it names E as it stands when the flit is sent. Otherwise the
+lowest number at or after E that is due for a NAK is sent. After each NAK the
+next one is held back for one core cycle, so at MAX_LANES 8, where a flit
+leaves every cycle, NAKs go out on at most every other flit. A number whose
+flit has arrived in the meantime is not NAKed.
 
 Re-NAK and replay timer
 -----------------------
 
-A number that is still missing one re-NAK interval (register ``renak_interval``,
-in core cycles, set longer than the round trip) after it was last queued for a
-NAK is queued again and counted as a re-NAK. Lost NAKs and lost replays
-therefore recover together within about one interval.
+The receiver runs one re-NAK counter for all numbers, which ticks every
+renak_interval core cycles (register RENAK_INTERVAL). A NAKed number that is
+still missing is marked at the first tick after its NAK was sent and is due
+for a NAK again at the second, so the re-NAK follows the NAK by one to two
+intervals. Each re-NAK is counted. The interval should be longer than the
+round trip, and zero turns re-NAK off. With re-NAK on, lost NAKs and lost
+replays recover together while flits flow.
 
-The sender's replay timer (register ``replay_timeout``, in core cycles) runs
-while any flit is unacknowledged. It restarts when the ack moves and when the
-oldest unacknowledged flit is resent. On expiry the oldest unacknowledged flit
-is resent alone and a replay timeout is counted. The timer is the backstop for
-a link on which nothing comes back.
+The sender's replay timer (register REPLAY_TIMEOUT, in core cycles) counts
+while the link is active and any flit is unacknowledged. It restarts when the
+ack moves, when the oldest unacknowledged flit is resent for any reason, at
+each expiry and at resume. When replay_timeout cycles pass without a restart,
+a replay timeout is counted and a resend of the oldest unacknowledged flit
+alone is scheduled. An ack that moves before the resend goes out cancels it.
+Zero turns the timer off. The timer is the backstop for a link on which
+nothing comes back.
 
-The sender counts how often the oldest unacknowledged flit has been resent,
-by NAK, go-back-N or timer. The count is cleared when the ack moves past that
-flit and when the link resumes after a retrain. A count above register
-``replay_limit`` starts a retrain, and the replay buffer and sequence state are
-kept across it.
+The sender counts the resends of the oldest unacknowledged flit, whatever
+their cause. The count is cleared when the ack moves and at resume. A resend
+made while the count equals register ``replay_limit`` still goes out, clears
+the count and starts a retrain, and the replay buffer and sequence state are
+kept across it. At the default limit of 8, the ninth resend of one flit starts
+the retrain.
 
 Retrain and resume
 ------------------
@@ -767,11 +851,16 @@ Retrain and resume
 Retrain keeps the sequence, replay, reorder, NAK and credit state of both
 sides. When it starts, the lane FIFOs, the transmit pipeline after the flit
 mux and the receive pipeline up to the reorder engine are emptied, so flits in
-those places are lost and their feedback with them. During configure each side
-advertises its E. On entering active each sender frees all replay entries
-below the partner's E and resends go-back-N from it. A partner E that is not
-among the unacknowledged flits or the next number is ignored and counted as a
-transmit protocol error. No message is lost or repeated across a retrain.
+those places are lost and their feedback with them. A flit that has started to
+leave the decode section must not be cut, because the reorder engine may
+already have passed its first beats to the unpacker.
+
+During configure each side advertises its E. On entering active each sender
+clears its NAK FIFO, any scheduled timer replay and the replay count. If the
+partner's E names an unacknowledged flit or the next number, the sender frees
+every replay entry below it and resends go-back-N from it. Otherwise the
+partner's E is ignored and counted as a transmit protocol error. No message is
+lost or repeated across a retrain.
 
 The causes of retrain, the states and the width change are in `Link
 training`_.
@@ -786,16 +875,17 @@ master port, and advertises the credit (RX_VC_SLOTS + freed) / 4 modulo 256 in
 units of four slots. The credit fields of outgoing flits rotate over the
 channels, one channel per flit sent (data or idle, new or replayed), so each
 channel's credit is refreshed every NUM_VC flits. A lost or corrupted flit
-loses no credit because the next field for that channel is cumulative.
+loses no credit because the next field for that channel is cumulative. A
+received credit field whose credit_vc is not below NUM_VC is ignored.
 
-The sender keeps ``sent``, the slots it has placed in flits for the channel,
+The sender keeps ``sent``, the slots it has taken credit for on the channel,
 and ``limit``, four times the last credit received for it. The available
 credit is (limit - sent) mod 1024 compared as an unsigned number, and it is
-always between 0 and 512. A channel may place n slots while the available
-credit is at least n, and credit is taken when a slot enters a flit buffer.
-The available credit is zero after reset until the first credit field for the
-channel arrives. RX_VC_SLOTS is at least 32, so a fresh link always offers a
-whole flit.
+always between 0 and 512. Credit is taken when a word is accepted at the slave
+port, for all its kept slots (0 to 4), including a slot that is held back as
+described in `Packing and arbitration`_. The available credit is zero after
+reset until the first credit field for the channel arrives. RX_VC_SLOTS is at
+least 32, so a fresh link always offers a whole flit.
 
 For example, at RX_VC_SLOTS = 512 a fresh receiver advertises credit 128, so
 limit = 512 and the sender may place 512 slots. After 512 slots sent and 100
@@ -805,34 +895,43 @@ available.
 Packing and arbitration
 -----------------------
 
-Packing is done per channel. The kept slots of each accepted word are
-placed in the channel's open flit buffer at the next free slot, and a message
-that does not fit continues in the channel's next flit buffer. A channel has
-at least two flit buffers, so it keeps filling while a finished flit waits.
+Packing is done per channel. The kept slots of each accepted word are placed
+in the channel's open flit buffer at the next free slot, and a message that
+does not fit continues in the channel's next flit buffer. A channel has at
+least two flit buffers, so it keeps filling while a finished flit waits.
 
-The last slot received of a message whose TLAST has not arrived is held back
-until the next word of that channel shows whether the message ends there.
-This keeps the end bit correct when a word with no kept slot and TLAST set
-comes later.
+The newest slot of a message whose TLAST has not arrived is held back until
+the next word of that channel shows whether the message ends there. This keeps
+the end bit correct when a word with no kept slot and TLAST set comes later,
+and every slot in a flit buffer already carries its final end bit. A channel
+can therefore place up to five slots in one cycle (the held slot and four from
+the word).
 
-A flit buffer becomes eligible for arbitration when it is full, or when it
-cannot grow because its port has nothing to add in that cycle or its credit
-has run out. An eligible flit that is not full keeps taking slots until it is
-granted. The arbiter grants eligible flits round robin over the channels, and
-when no channel has one it grants a non-empty open flit in the same order, so
-a message under light traffic waits at most one flit time. Under backlog every
-granted flit is full. A slot arriving in the cycle its flit is granted goes to
-the channel's next flit buffer.
+A flit buffer becomes eligible for arbitration when it is full, or when its
+channel accepts no word in a cycle because the port offers none or the credit
+does not cover it. Waiting for flit buffer room does not make a buffer
+eligible. The arbiter grants a flit round robin over the channels among the
+eligible flits, and when no channel has one it grants a non-empty open flit in
+the same order. It decides whenever no flit is granted and again in the cycle
+the granted flit is taken, so flits can be taken back to back. A granted flit
+stays on offer and keeps taking slots until the sequencer takes it. Under
+backlog every flit taken is full, and under light traffic a message waits at
+most one flit time. If the open flit on offer is taken, the slots of that
+cycle go to the channel's next flit buffer.
 
 Flit issue
 ----------
 
 Nothing is sent while the link is not active. While it is active the
-sequencer issues a flit whenever the lane adapter can take one, so the lanes
-do not run dry. The flits queued between the flit mux and the PHY are limited
-to what keeps the PHY from running dry at each width, about four or five at
-x4. A longer queue would add to the ack round trip and push the replay loop
-past the 128-flit window at a 400 ns round trip.
+sequencer issues a flit whenever it holds a lane credit, so the lanes do not
+run dry. It starts with TX_FLIT_CREDITS (3, or 5 at MAX_LANES 8), one for each
+flit the lane adapter's input buffer holds, and gets one back each time the
+adapter moves a whole flit into the lane FIFOs. The adapter does so only when
+every lane FIFO holds fewer than 6 words, at every width. At x4 the queue
+between the flit mux and the PHY is therefore at most 7 lane words per lane
+(3.5 flits) plus 3 flits in the input buffer. A longer queue would add to the
+ack round trip and push the replay loop past the 128-flit window at a 400 ns
+round trip.
 
 Restart after a core reset
 --------------------------
@@ -849,28 +948,33 @@ with ``resume``.
 
 The restarting partner does the following:
 
-- The sender discards its replay buffer contents (counted as transmit fresh
-  discards) and starts again from sequence number 0.
+- The sender discards its replay buffer contents and starts again from
+  sequence number 0. The discarded flits are counted as transmit fresh
+  discards, at most 255 for one restart.
 - The receiver discards its reorder buffer contents (counted as receive fresh
   discards) and starts again with E = 0.
 - The packer empties all flit buffers and drops the rest of any message
   whose TLAST it has not yet accepted, so no tail of a half-sent message can
   reach the fresh side. The port keeps accepting the words of such a message
-  and drops them up to and including the one with TLAST. TREADY is low in
-  the cycle of the restart. A restart that drops anything is counted once as
-  messages dropped at restart and logged.
+  and drops them up to and including the one with TLAST. In the cycle of the
+  restart TREADY is low and the packer offers no flit. A restart that drops
+  anything is counted once as messages dropped at restart and logged.
 - The credit manager sets ``sent`` to zero for all channels and packs nothing
-  for a channel until that channel's first new credit field arrives. No slot
-  is outstanding at that point because the flit buffers are empty. It also
-  rebases its receive accounting so that the advertised limit equals
-  RX_VC_SLOTS minus the slots its channel buffer holds.
-- The unpacker closes any message of the old partner whose end will never
-  come. The newest buffered slot of such a message gets the end mark, so the
-  message leaves with TLAST on that slot's word. If all received slots of it
-  have already left the port, the port sends one word with TKEEP all clear and
-  TLAST set. Each truncated message is counted and logged.
-
-Complete messages already in the channel buffers are still delivered.
+  for a channel until that channel's first new credit field arrives. A credit
+  field that arrives in the cycle of the restart is dropped, and the channel
+  waits for its next one. No slot is outstanding at that point because the
+  flit buffers are empty. The credit manager also rebases its receive
+  accounting so that the advertised limit equals RX_VC_SLOTS minus the slots
+  its channel buffer holds.
+- The unpacker delivers everything it has received and drops nothing. It
+  closes any message of the old partner whose end will never come. The cut
+  covers the beats received up to and including the cycle of the restart,
+  plus the rest of a flit then in progress, and takes effect at the next flit
+  boundary, at least 2 cycles after the restart. The newest received slot of
+  each open message gets the end mark, so the message leaves with TLAST on
+  that slot's word. If all its slots have already left the port, the port
+  sends one word with TKEEP all clear and TLAST set. Each truncated message is
+  counted and logged.
 
 Training word
 =============
@@ -992,9 +1096,10 @@ No port accepts a transfer while the logic behind it is in reset:
 A core reset alone loses the messages in flight on that side, returns the
 registers and counters to their reset values and makes the next training
 fresh, so the partner restarts as described in `Restart after a core reset`_.
-After it ends, each slave port keeps TREADY low until its channel has received
-a credit field, and a word offered in the first cycle waits for that. An APB
-transfer in the first cycle after the reset completes normally.
+After it ends, a slave port keeps TREADY low for a word with kept slots until
+its channel has received a credit field, so a word offered in the first cycle
+waits for that. A word with no kept slot needs no credit. An APB transfer in
+the first cycle after the reset completes normally.
 
 A lane reset alone empties the lane FIFOs from both sides and sends an active
 link through retrain. The core keeps its state, the message ports keep
@@ -1053,18 +1158,25 @@ the counter and log layout.
      - reorder overflows
      - no
      - no
-   * - Number still missing after the re-NAK interval
+   * - Number still missing one to two re-NAK intervals after its NAK
      - reorder engine
      - NAKed again
      - re-NAKs
      - no
      - no
-   * - Ack, NAK or resume number outside the window
+   * - Ack or NAK naming a number not yet sent, or partner E outside the
+       window at resume
      - sequencer
      - Ignored
      - transmit protocol errors
      - yes
      - yes
+   * - Ack or NAK 1 to 512 behind the window
+     - sequencer
+     - Ignored
+     - none
+     - no
+     - no
    * - Good idle flit whose seq is behind E
      - reorder engine
      - Its seq is ignored, its feedback fields are used
@@ -1073,8 +1185,8 @@ the counter and log layout.
      - yes
    * - Channel buffer overflow
      - unpacker
-     - Excess slots dropped
-     - channel buffer overflows
+     - Slots beyond the free space dropped
+     - channel buffer overflows, per beat that lost slots
      - yes
      - yes
    * - Message over 256 bytes
@@ -1150,6 +1262,15 @@ the counter and log layout.
      - yes
      - yes
 
+A flit that the FEC decoder flags uncorrectable has no correction applied to
+any of its codewords, and it is counted once, as uncorrectable and not as a
+CRC failure. Corrected symbols are counted whenever correction changed
+symbols, also when the flit then fails the CRC.
+
+The packer reports an empty message, a long message and a restart drop as one
+event each per cycle, so the same event on two channels in one cycle is
+counted once.
+
 A channel buffer overflow and a protocol error cannot happen between two
 correct ends, because credits and the window prevent them. They are counted so
 that a broken partner shows up.
@@ -1159,7 +1280,8 @@ Contention
 
 The table lists the places where two requests can meet on one address or
 resource in the same cycle, and the outcome. Where the table says the order is
-free, a checker must accept either outcome.
+free, a checker must accept either outcome. Register accesses that meet events
+are given in `When requests meet`_.
 
 .. list-table::
    :header-rows: 1
@@ -1167,43 +1289,52 @@ free, a checker must accept either outcome.
 
    * - Case
      - Outcome
-   * - APB write to a counter in the cycle it increments
-     - The write wins and that cycle's increment is lost
-   * - APB read of a counter in the cycle it increments
-     - Order free. The read returns the value before or after the increment
-   * - Counter at its maximum
-     - Stays at 0xFFFFFFFF, also when several events arrive in one cycle
-   * - Interrupt status bit cleared by a write in the cycle its event occurs
-     - The bit stays set
-   * - Error log read and a new entry in one cycle
-     - Both take effect. The read returns the oldest entry and the new entry
-       is kept
-   * - NAK and replay timer expiry in one cycle
-     - Both are served, in either order. When both name the oldest
-       unacknowledged flit it may go out once or twice, and the receiver
-       discards a second copy as a duplicate
+   * - Selective NAK and replay timer expiry in one cycle
+     - The NAK's resend goes first and the timer replay of the oldest
+       unacknowledged flit follows. When the NAK names the oldest flit, it
+       goes out twice and the receiver discards the second copy as a
+       duplicate
    * - NAK for a flit that is already queued for replay
      - Order free. The flit may be sent once more, and the receiver discards
        the extra copy as a duplicate
+   * - Selective NAK arriving while the NAK FIFO is full
+     - The NAK is dropped. The receiver's re-NAK repeats it
    * - Ack covering a flit that is queued for replay
-     - The entry is freed. A replay not yet issued is dropped, and one already
-       issued is discarded by the receiver as a duplicate
+     - The entry is freed. A NAK FIFO entry for it is removed without a
+       resend, a go-back-N continues from the oldest unacknowledged flit, and
+       a scheduled timer replay is cancelled. A copy already sent is
+       discarded by the receiver as a duplicate
+   * - Ack moving in the cycle the replay timer expires
+     - The ack is applied and the timer replay still goes out, for the oldest
+       flit left after the ack
    * - Ack and NAK in the same received flit
-     - The ack is applied first and the NAK is checked against the new window
+     - The ack is applied first and the NAK is measured against the new
+       window
    * - Ack arriving in the cycle retrain starts
      - The ack is applied. Feedback of flits still in the receive pipeline is
        lost with them, and the resume from the partner's E frees what it
        would have freed
-   * - Slot arriving at the packer in the cycle its flit is granted
+   * - Flit arriving for a number that is at the head of the receiver's NAK
+       queue
+     - The NAK is withheld and the flit is used
+   * - Slot arriving at the packer in the cycle its flit is taken
      - The slot goes to the channel's next flit buffer
    * - Credit taken and credit field received for one channel in one cycle
      - Both take effect
    * - Credit field arriving in the cycle of a partner restart
-     - The restart takes effect first and the field counts for the new
-       accounting. Any flit received after the flush at retrain start comes
-       from the restarted partner
+     - The field is dropped, and the channel waits for its next credit field.
+       Any flit received after the flush at retrain start comes from the
+       restarted partner
    * - Word offered at a slave port in the cycle of a partner restart
      - Not accepted, because TREADY is low in that cycle
+   * - Empty or long messages ending on two channels in one cycle
+     - Both are handled, and the event is counted and logged once
+   * - Word leaving a master port in the cycle a beat of the same channel
+       arrives at the unpacker
+     - The slots of the leaving word are free in time for the arriving beat
+   * - Beat arriving at a channel buffer with too little free space
+     - The slots that fit are kept, in order, the rest of that beat is
+       dropped, and one channel buffer overflow is counted for the beat
    * - Duplicate of a flit that is being released
      - Discarded as a duplicate, and the released copy is delivered once
    * - Read and write of one RAM row in one cycle
@@ -1212,8 +1343,118 @@ free, a checker must accept either outcome.
        was written. The RAM wrappers assert it
    * - Several retrain causes in one cycle
      - One retrain, and each cause is counted
+   * - Flush while a flit is leaving the decode section
+     - The flit is finished first, because its first beats may already have
+       reached the unpacker
    * - Lane loss during a replay
      - Retrain with the replay state kept. After training the sender resends
        go-back-N from the partner's E at the new width, and nothing is lost
    * - Core and lane reset together
      - Acts as a core reset
+
+Protocol model
+==============
+
+The ack, NAK, selective replay, go-back-N and timer protocol of one link
+direction is model-checked with rumur (``make model``, model in
+``dv/model/cll_protocol.m``). The model is cut to the smallest size at which
+requests collide and wraps the sequence numbers:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Item
+     - Model size
+   * - Sequence numbers
+     - 3 bits, starting at 6
+   * - Replay buffer and window
+     - 4 entries, at most 3 unacknowledged (below half of 8)
+   * - Reorder buffer
+     - 2 entries
+   * - Data items sent
+     - 5
+   * - Channel in each direction
+     - 2 flits
+   * - Flits lost
+     - 2 in total, forward or backward
+   * - Retrains
+     - 1 from lane failure, plus any number from the replay limit (limit 1)
+   * - Sender NAK FIFO
+     - 2 entries
+
+It checks that the items are delivered exactly in the order 0, 1, 2 and so
+on, that a duplicate carries the payload already stored for its number, that
+no freed entry is replayed and no live entry overwritten, that every
+unacknowledged flit is held, that E and the NAK range stay inside the reorder
+window, that E never passes the sender, that ack and NAK never name a number
+not yet sent, and that the resume point lies inside the window. The liveness
+property is that from every reachable state all items are eventually
+delivered and acknowledged.
+
+The model leaves out the reverse data direction (feedback flits carry no
+data), credits, core reset and the fresh restart, timer values (timer expiry
+and re-NAK ticks are free choices), and the one-cycle hold of the NAK head
+after each NAK. A corrupted flit is modeled as a lost one, because a bad flit
+is dropped whole.
+
+The invariant search finds no counterexample against the model as written.
+One-line variants of the model make the delivery order, duplicate payload,
+window and liveness checks fail, and the variants led to the rules below.
+Each counterexample has a directed test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 40 28
+
+   * - Variant and what it found
+     - Rule taken
+     - Directed test
+   * - Pass-through whenever s = E. The replay of a missing flit passed
+       through, E moved by one and the stored successor was never released,
+       so a later flit met a stale entry
+     - Pass-through only when R = E with nothing stored and no release in
+       flight. Otherwise the flit is stored and E moves past every stored
+       successor
+     - reorder unit test ``dr1_gap_then_replay``. Top-level lost_flit_run
+       (planned)
+   * - A window of 4 at 3-bit numbers, half the space. The receiver took a
+       stale replay for a new number
+     - The window is at most REPLAY_DEPTH and below 512, and the receiver
+       treats a number as ahead of E only when it is 1 to 511 ahead
+     - Top-level window_wrap with REPLAY_DEPTH 256 and a stalled ack
+       (planned)
+   * - Neither replay timer nor re-NAK. After a lost NAK the flit stayed
+       missing forever
+     - Both are kept. Re-NAK alone recovers every loss while flits flow, and
+       the timer is the backstop for a link that returns nothing
+     - reorder unit tests ``nak_list_and_renak`` and ``random_lost_naks``.
+       Top-level nak_train_lost and replay_timer (planned)
+   * - A stale ack behind the window counted as an error. After a retrain
+       the partner's ack lags the E it advertised, so such acks are normal
+     - An ack or NAK 1 to 512 behind the window is ignored without a count
+     - Top-level retrain_stored with flits stored but not released,
+       expecting no protocol error (planned)
+   * - A flit s = E stored while E - R = REORDER_DEPTH. It overwrote flit R,
+       which was still waiting, and a flit was delivered out of order
+     - s = E is stored only while it is less than REORDER_DEPTH ahead of R,
+       and otherwise dropped with a go-back-N NAK
+     - reorder unit tests ``overflow_go_back_n`` and ``random_overflow``.
+       Top-level reorder_overflow (planned)
+
+Four more variants passed, and the rules they touch were settled as follows:
+
+- An ack of E - 1 instead of R - 1 is also safe. We keep R - 1, the last
+  number released, because it holds the partner's window inside the reorder
+  buffer while releases lag.
+- Resuming from the sender's own oldest unacknowledged flit, ignoring the
+  advertised E, is also safe because the receiver discards duplicates. We
+  resume from the partner's E, which saves resending flits the receiver
+  already holds.
+- Dropping a reorder overflow without a go-back-N NAK is also safe, because
+  idle and later flits NAK the missing numbers once the window moves and
+  re-NAK repeats them. The go-back-N NAK is kept because it recovers sooner.
+- A replay window equal to the reorder depth is safe. Reorder overflow still
+  occurs with equal depths after a retrain, because the sender frees entries
+  below the partner's E while the partner's R lags, so the overflow path is
+  needed at every setting of the depths.

@@ -3,12 +3,18 @@ Caddis-LL verification plan
 ============================
 
 We verify Caddis-LL against the interface specification, not against the RTL.
-The reference model and the tests are written from the specification by
-engineers who do not read the RTL bodies, and expected values come from the
-model or from an independent implementation. When the RTL and the model
-disagree, the specification decides which one is fixed.
+The reference model and the top-level tests are meant to be written from the
+specification alone, without reading the RTL bodies, and expected values come
+from the model or from an independent implementation. The unit testbenches were
+written alongside their units, and each computes its expected values in the
+bench from the specification rather than from the design. When the RTL and a
+model disagree, the specification decides which one is fixed.
 
-Each test below is marked planned until it exists and runs in CI.
+``make test`` runs every test listed in ``dv/tests.list``, one command per
+test, and fails when any test fails that is not named in
+``dv/known_failures.list``. A status of "passes in make test (name)" below
+means that test passed in a full ``make test`` run of the current sources.
+Everything else is marked planned or not yet run.
 
 Reference model
 ===============
@@ -23,13 +29,18 @@ re-NAK and timer). The harness uses it as the scoreboard and as the checker of
 each flit seen on the wire.
 
 The model's Reed-Solomon code is checked against reedsolo on vectors made
-during the test. A C++ program draws random 60-byte messages and random error
-patterns from a fresh seed, which it prints, and writes them out with the
-model's parity and corrected data. ``dv/ref/check_rs.py`` encodes and decodes
-the same vectors with ``reedsolo.RSCodec(nsym=4, nsize=255, fcr=0,
-prim=0x11d, generator=2, c_exp=8)`` and compares parity and corrections. It
-also checks the CRC-64 check value and the model's CRC-32 against Python's
-``zlib.crc32``. If reedsolo cannot be imported the check fails.
+during the test. ``dv/unit/ref/run.sh`` draws random 60-byte messages and
+random error patterns from a seed, which it prints, and writes them out with
+the model's parity and corrected data. Without an argument the seed is fresh,
+and ``make test`` (ref_model) passes the fixed seed 20261220.
+``dv/ref/check_rs.py`` encodes and decodes the same vectors with
+``reedsolo.RSCodec(nsym=4, nsize=255, fcr=0, prim=0x11d, generator=2,
+c_exp=8)`` and compares parity and corrections. It also checks the CRC-64
+check value and the model's CRC-32 against Python's ``zlib.crc32``. If
+reedsolo cannot be imported the check fails. Its version is pinned in
+``dv/requirements.txt``. The same program also checks the flit example of the
+specification, the LCW, training word parsing, the packing model and runs of
+the replay model at several loss rates.
 
 Two-instance harness
 ====================
@@ -64,86 +75,204 @@ for the offsets.
 Unit testbenches
 ================
 
+Only the hardest units have a testbench of their own. Each bench prints its
+checks and a last line "N passed, M failed", and exits non-zero when a check
+fails or the bench cannot be built. Every bench runs with assertions on. The
+packer, aligner, training and FEC benches also start from a random initial
+state (``--x-assign unique --x-initial unique`` with random reset at run
+time), and the others do not yet.
+
 .. list-table::
    :header-rows: 1
-   :widths: 18 22 48 12
+   :widths: 15 17 46 22
 
    * - Bench
      - Units
      - Checks
-     - Status
-   * - ``dv/unit/fec``
-     - cll_crc64_gen, cll_fec_enc, cll_rx_decode
-     - Transmit bytes exact against the model. Clean flits good. One and two
-       symbol errors per codeword corrected with the right count. Bursts of up
-       to 8 bytes on one lane at x4, x2 and x1 corrected. Three or more errors
-       not accepted with wrong bytes. Flits leave in order. Clean-flit
-       latency reported. The 200,000-flit soak with random and burst symbol
-       errors, some flits uncorrectable, and zero corrupted flits accepted
-     - planned
-   * - ``dv/unit/ref``
-     - reference model
-     - RS against reedsolo, CRC-64 check value, CRC-32 against zlib
-     - planned
+     - make test names
    * - ``dv/unit/packer``
      - cll_tx_packer, cll_credit_mgr
      - Messages rebuilt from the taken flits by an independent model, in
-       order per channel. Empty TLAST words after pauses. Slot fill for the
-       three backlog mixes against 97%. Credit at start-up with RX_VC_SLOTS
-       512 and 32, after a drain and across the 1024-slot wrap
-     - planned
+       order per channel, with the flit format checked. Credit offered,
+       taken and advertised against the model, start-up credit equal to
+       RX_VC_SLOTS, nothing packed before the first credit, credit after a
+       drain, and the 1024-slot wrap crossed on every channel, at RX_VC_SLOTS
+       512 and 32. Random traffic with gaps, null slots, empty TLAST words
+       after pauses, empty and long messages, partner restarts and core
+       resets with a word offered in the first cycle after. Slot fill and
+       absence of empty flit slots under backlog for five mixes (fill_mix,
+       fill_small, fill_half, fill_half_x4, fill_half_long)
+     - packer
    * - ``dv/unit/aligner``
      - cll_rx_aligner, cll_lane_destripe
-     - Lock, skew of 0 to 16 words, lane reversal, start marker, columns and
-       beats against the expectation computed in the bench
-     - planned
-   * - ``dv/unit/reorder``
-     - cll_rx_reorder
-     - Random loss, duplication and reordering within the window, bad flits,
-       idle flits, overflow forcing go-back-N, wrap past 1023, partner
-       restart. Released order exactly once. Each missing number NAKed, and
-       re-NAKed after the interval. Flit 100 lost with 101 to 140 stored, then
-       the replay of 100
-     - planned
+     - Lock, deskew of 0 to 16 words, straight, reversed and shuffled lanes,
+       start marker, beats and first and last marks, one-cycle column
+       latency, and payload equal to a training word not taken as one, at
+       every width of the build
+     - aligner, aligner_lanes2, aligner_lanes8
+   * - ``dv/unit/aligner`` (training)
+     - cll_ltssm, lane adapters, aligner, destriper
+     - Two ends through a lane model: both reach active at full width,
+       reversal seen, fresh handshake at the first training, transmit lanes
+       never idle under backlog, flits delivered in order, retrain and
+       degrade after lane loss, core reset of one end with partner_fresh at
+       the other, and lane reset of one end
+     - training, training_lanes2, training_lanes8
    * - ``dv/unit/unpacker``
      - cll_rx_unpacker
-     - Spanning messages, bank mapping, pass-through, backpressure, overflow,
-       truncation at a partner restart
-     - planned
+     - Spanning messages, bank mapping, backpressure, pass-through timing
+       (2 cycles) and RAM path timing (4 cycles), overflow with one pulse per
+       beat, truncation at a partner restart, freed and used counts, reset
+       behaviour. Four builds, including MAX_LANES 2 and 8, NUM_VC 2 and 8,
+       RX_VC_SLOTS 32 and 64
+     - unpacker
    * - ``dv/unit/regs``
      - cll_regs
-     - Reset values, configuration read and write with PSTRB, counter
-       increment and saturation, write 1 to clear, PSLVERR on an unmapped
-       address
-     - planned
+     - Reset values, PSLVERR cases, PSTRB, configuration outputs, counters
+       (increment, write, clear, saturation, all events in one cycle),
+       interrupt status and enable, error log codes, order, merge and
+       overflow, PREADY in reset and the first transfer after it, and the
+       register header against the map. Builds at MAX_LANES and NUM_VC 4,
+       8 and 2
+     - regs
+   * - ``dv/unit/reorder``
+     - cll_rx_reorder
+     - Eleven cases: in_order, pass_latency, dr1_gap_then_replay,
+       nak_list_and_renak (re-NAK inside [interval, 2 x interval + 8]),
+       tail_loss_idle, overflow_go_back_n, duplicates_and_bad_flits,
+       partner_fresh, random_loss_wrap, random_lost_naks, random_overflow.
+       Released order exactly once against a bench model
+     - reorder (REORDER_DEPTH 128, MAX_LANES 4), reorder_d32_l8,
+       reorder_d256_l2, reorder_d32_l4
+   * - ``dv/unit/reorder`` (sequencer)
+     - cll_tx_seq
+     - Nine directed cases: window_full_idle_seq, no_bubble_under_backlog,
+       ack_retirement, nak_resend, nak_outside_window, go_back_n,
+       timer_and_replay_limit, resume_go_back_n, partner_fresh
+     - tx_seq (REPLAY_DEPTH 32, MAX_LANES 4)
+   * - ``dv/unit/ref``
+     - reference model
+     - RS against reedsolo, CRC-64 check value, CRC-32 against zlib, the
+       specification's flit example, packing and replay model runs
+     - ref_model
+   * - ``dv/unit/fec``
+     - cll_crc64_gen, cll_fec_enc, cll_rx_decode
+     - Transmit bytes exact against the model. Clean flits good. One and two
+       symbol errors per codeword corrected with the right count. Bursts of
+       up to 8 bytes on one lane at x4, x2 and x1 corrected. Three or more
+       errors not accepted with wrong bytes. Flits leave in order. Clean-flit
+       latency, flush and reset in mid-traffic
+     - fec_unit, fec_unit_l2, fec_unit_l8
+   * - ``dv/unit/fec`` (soak)
+     - cll_crc64_gen, cll_fec_enc, cll_rx_decode
+     - 200,000 flits with random and burst symbol errors, some flits
+       uncorrectable, status of every flit against the model and zero
+       corrupted payloads accepted
+     - fec_soak
 
-Each bench prints its checks and a last line "N passed, M failed", and exits
-non-zero when a check fails.
+The sequencer bench is the thinnest. It runs at one size only, has no random
+traffic, and never drives the NAK input from the reorder side
+(``nak_valid_i`` is tied low), so the NAK path between the two units is first
+exercised at the top level. ``dv/unit/fecsmoke`` is an older smoke test of the
+decode section against Python vectors and is not part of ``make test``.
+
+The benches that use ``--timing`` drive their inputs with blocking writes on
+the falling clock edge. With two nonblocking writes to one signal in one time
+step (the end of one flit and the start of the next), Verilator applied them
+out of program order.
+
+A full ``make test`` run of the current sources passed all 19 tests:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 50
+
+   * - Test
+     - Result
+     - Notes
+   * - packer
+     - 125 passed, 0 failed
+     - Two builds (RX_VC_SLOTS 512 and 32)
+   * - aligner
+     - 362 passed, 0 failed
+     -
+   * - aligner_lanes2
+     - 242 passed, 0 failed
+     -
+   * - aligner_lanes8
+     - 482 passed, 0 failed
+     -
+   * - training
+     - 40 passed, 0 failed
+     -
+   * - training_lanes2
+     - 40 passed, 0 failed
+     -
+   * - training_lanes8
+     - 40 passed, 0 failed
+     -
+   * - unpacker
+     - 134 passed, 0 failed
+     - Four builds
+   * - regs
+     - 334 passed, 0 failed
+     - Three builds
+   * - reorder
+     - 11 passed, 0 failed
+     - REORDER_DEPTH 128, MAX_LANES 4, seed 1
+   * - reorder_d32_l8
+     - 11 passed, 0 failed
+     - Seed 3
+   * - reorder_d256_l2
+     - 11 passed, 0 failed
+     - Seed 1
+   * - reorder_d32_l4
+     - 11 passed, 0 failed
+     - Seed 1
+   * - tx_seq
+     - 9 passed, 0 failed
+     - REPLAY_DEPTH 32, MAX_LANES 4 only
+   * - ref_model
+     - 3318 passed, 0 failed
+     - Seed 20261220, reedsolo check included
+   * - fec_unit
+     - 92 passed, 0 failed
+     -
+   * - fec_unit_l2
+     - 92 passed, 0 failed
+     -
+   * - fec_unit_l8
+     - 92 passed, 0 failed
+     -
+   * - fec_soak
+     - 6 passed, 0 failed
+     - 200,000 flits, of which 50,380 clean, 86,139 corrected, 45,930
+       uncorrectable and 17,551 miscorrected by the FEC and caught by the
+       CRC. No corrupted payload accepted
 
 Protocol model
 ==============
 
-``dv/model/cll_protocol.m`` is a Murphi model of the ack, NAK, selective
-replay, go-back-N and timer protocol of one link direction, checked with
-rumur by ``make model`` (outside CI). It uses 3-bit sequence numbers, a window
-below half the sequence space, a reorder buffer smaller than the window, a
-bounded number of data items and a bounded budget of lost flits, both ways.
-It checks that the receiver delivers the items in order with no gap or
-duplicate, and that no reachable state is a deadlock with items still
-undelivered. Each run must finish within five minutes.
+``make model`` (outside CI) checks ``dv/model/cll_protocol.m`` with rumur. It
+compiles the generated C with ``-O2 -mcx16`` and stops the run after five
+minutes, which counts as a failure. The sizes, the properties, what the model
+leaves out and the rules its counterexamples led to are in the Protocol model
+section of the interface specification, together with the directed test for
+each counterexample.
 
-The model leaves out the reverse data direction (feedback flits carry no
-data), credits, core reset and the fresh restart, and real timer values
-(timer expiry and re-NAK are free choices). A corrupted flit is modeled as a
-lost one, because a bad flit is dropped whole. Each counterexample the model
-finds becomes a directed top-level test.
+In the last ``make model`` run, on a machine busy with other jobs, the search
+covered 13,412,346 states and 73,282,723 rules with no invariant or assertion
+failure, but the liveness check was still running at the five-minute limit.
+That run counts as failed, and it has to be repeated on an idle machine
+before the liveness property can be called proved.
 
 Top-level tests
 ===============
 
 Top-level tests run in the two-instance harness at x4 with the default build
 unless the table says otherwise, on fixed seeds. Each is run by name with
-``dv/tb/run.sh <name> [seed]``.
+``dv/tb/run.sh <name> [seed]``. The harness is being built, none of these
+tests is in ``dv/tests.list`` yet, and all are planned.
 
 .. list-table::
    :header-rows: 1
@@ -183,23 +312,32 @@ unless the table says otherwise, on fixed seeds. Each is run by name with
        and the peak number of unacknowledged flits
      - Re-NAK. Window full
      - planned
-   * - seq_wrap_replay
+   * - wrap_replay
      - A flit lost just below sequence number 1023, so that the NAK and the
        selective replay cross the wrap
      - Replay of a flit with seq above the receiver's E across 1023 to 0
      - planned
-   * - replay_lost_nak
+   * - replay_timer
      - A flit lost, its replay corrupted again and the NAK for the replay lost,
-       with renak_interval set longer than replay_timeout so that the timer
-       recovers it
+       with re-NAK off (renak_interval = 0) so that only the timer can
+       recover it
      - Replay timeout with the flit then delivered
      - planned
    * - reorder_overflow
-     - A at REPLAY_DEPTH 256 and B at REORDER_DEPTH 64, a flit lost and its
-       NAKs lost until more than 64 later flits arrive. With equal depths the
-       window keeps the sender inside the reorder buffer, so overflow needs a
-       larger sender window
+     - A at REPLAY_DEPTH 128 and B at REORDER_DEPTH 32, a flit lost so that
+       more than 32 later flits arrive before its replay
      - Reorder overflow and the go-back-N that follows
+     - planned
+   * - window_wrap
+     - REPLAY_DEPTH 256 with B's acks held back so that the window reaches
+       256 flits across the 1023 wrap, then a replay
+     - Full 256-flit window across the wrap. Stale replay taken as old
+     - planned
+   * - retrain_stored
+     - A retrain forced while B holds flits stored but not yet released, so
+       that B's ack lags the E it advertises. Transmit protocol errors must
+       stay at zero
+     - Ack behind the window after resume
      - planned
    * - lane_fail_replay
      - A flit lost to start a replay, then lane 2 lost during the go-back-N.
@@ -244,7 +382,7 @@ unless the table says otherwise, on fixed seeds. Each is run by name with
      - Lanes lost one after another, x4 to x2 to x1, then link down at x1
      - Each width. Link down interrupt
      - planned
-   * - lane_reversal
+   * - reversal
      - The channel model reverses the lanes
      - Reversal detected at x4 and after a degrade
      - planned
@@ -303,7 +441,7 @@ test has produced it.
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 16 16 12 16
+   :widths: 36 14 18 12 20
 
    * - Target
      - Required
@@ -325,9 +463,9 @@ test has produced it.
    * - Corrupted messages over 200,000 flits with random and burst symbol
        errors at the FEC testbench
      - zero
-     - ``dv/unit/fec`` soak
+     - fec_soak
      - make test
-     - not yet measured
+     - 0 of 200,000 flits
    * - Core cycles from the last lane word of a clean flit to its first
        message word
      - at most 12
@@ -335,10 +473,132 @@ test has produced it.
      - make test
      - not yet measured
 
+The unit benches measure parts of these targets. They do not replace the
+top-level figures, because the packer bench models the sequencer and the
+partner, and the latency figures cover two steps of the path only.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 44 20 36
+
+   * - Unit figure
+     - Test
+     - Result
+   * - Slot fill, 16 to 256-byte messages on four channels (fill_mix)
+     - packer
+     - 100.00% over 19,000 flits
+   * - Slot fill, one channel of 16-byte messages against three of 256 bytes
+       (fill_small)
+     - packer
+     - 99.85% over 19,000 flits
+   * - Slot fill, sources offering a word every other cycle (fill_half)
+     - packer
+     - 97.22% over 19,000 flits
+   * - Decode section, last beat in to first beat out of a clean flit
+     - fec_unit, fec_unit_l2, fec_unit_l8
+     - 2 cycles for an isolated flit. Up to 11 cycles at MAX_LANES 4 for a
+       clean flit queued behind corrected ones
+   * - Unpacker, beat to master port TVALID, pass-through and RAM path
+     - unpacker
+     - 2 and 4 cycles in all four builds
+
+Mutation testing
+================
+
+``dv/mutants/mutants.tsv`` holds 30 one-line RTL faults. These are deliberate
+test bugs and never part of the product. Each row gives the unit, whether the
+line is control or data logic, the file and line, the old and the new text,
+and the test from ``dv/tests.list`` that must catch it. ``scripts/mutants.sh
+draw`` added each unit's share when that unit landed. It draws lines with
+shuf from a fixed seed among the candidate lines of the unit's files, half
+from control lines where the count allows, and takes each fault from the
+fixed operator list in ``scripts/mutant_ops.py`` (the first operator that
+applies to the line). The table has 20 control rows and 10 data rows, because
+units with an odd share get the extra row in control.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 40
+
+   * - Units
+     - Rows
+     - Test
+   * - cll_tx_packer, cll_credit_mgr
+     - m01 to m05
+     - packer
+   * - lane adapters and their FIFO, cll_rx_aligner, cll_lane_destripe,
+       cll_ltssm
+     - m06 to m13
+     - training, aligner
+   * - cll_tx_seq, cll_rx_reorder
+     - m14 to m19
+     - tx_seq, reorder
+   * - cll_rx_unpacker, cll_regs
+     - m20 to m24
+     - unpacker, regs
+   * - FEC decoder, CRC-64 generator and checker, FEC encoder
+     - m25 to m30
+     - fec_unit
+
+``make mutants`` applies each row to a copy of ``rtl/`` and runs the row's
+test against it. A mutant whose test fails is killed. A test that times out
+after 900 seconds counts as a survivor, and so does a row whose test is
+missing. A row whose line no longer reads as its old text, or which does not
+build, is reported as such. ``dv/mutants/waived.list`` takes at most two
+waivers with a reason each and holds none. The flow has not yet been run on
+the table, so there are no results yet.
+
+Formal
+======
+
+SymbiYosys proofs are being written in ``formal/`` for the credit manager,
+the sequencer, the reorder engine and the asynchronous FIFO, and ``make
+formal`` does not exist yet. Each bounded proof will state its depth, and
+each property will also run as concurrent SVA in Verilator. No proof has been
+run, and formal is planned.
+
+Known issues and weaknesses
+===========================
+
+``dv/known_failures.list`` is empty. The following weaknesses are known from
+reading the code and the runs above.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Issue
+     - Reason and status
+   * - A flush can cut a flit that is leaving the decode section at
+       MAX_LANES 2 and 4
+     - The specification requires that such a flit is finished, because its
+       first beats may already be with the unpacker. As read, the decode
+       section stops its output on flush in mid-flit, and the fec bench
+       expects that. The reorder engine's assertion
+       ``flush_cuts_passed_flit_a`` fires if it happens. No test yet drives a
+       retrain in mid-flit through both units
+   * - The sequencer and the reorder engine have not run together
+     - The sequencer bench ties the NAK input low, and only the top-level
+       harness will join them
+   * - The reorder, sequencer, unpacker and register benches start from
+       zero-initialized state
+     - The requirement is a random initial state. These benches neither build
+       with ``--x-assign unique --x-initial unique`` nor ask for random reset
+       at run time
+   * - Mutation rows are 20 control and 10 data
+     - The requirement is half in control logic
+   * - ``make model`` ran past five minutes
+     - The liveness check did not finish on a loaded machine. The run is to
+       be repeated on an idle one, and the model cut down if it still runs
+       past the limit
+   * - Every top-level target and DR test
+     - Planned, waiting for the harness
+
 CI and sign-off targets
 =======================
 
-The CI runs ``bash .ci/run``.
+The CI runs ``bash .ci/run``, which installs ``dv/requirements.txt`` and runs
+``make ci`` (lint, elab and test).
 
 .. list-table::
    :header-rows: 1
@@ -373,7 +633,8 @@ The CI runs ``bash .ci/run``.
      - 30 one-line RTL faults drawn across the units, half in control logic,
        each applied to a copy and run against the test named in its row.
        These are deliberate test bugs and not part of the product
-     - CI, each unit's share once that unit's tests pass
+     - planned for CI, each unit's share once that unit's tests pass. Not yet
+       in ``make ci`` and not yet run
    * - make model
      - The Murphi protocol model with rumur
      - outside CI

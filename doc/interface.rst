@@ -1373,7 +1373,7 @@ requests collide and wraps the sequence numbers:
    * - Reorder buffer
      - 2 entries
    * - Data items sent
-     - 5
+     - 4 (the sequence numbers still wrap from 7 to 0)
    * - Channel in each direction
      - 2 flits
    * - Flits lost

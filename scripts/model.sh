@@ -14,7 +14,7 @@ for model in dv/model/*.m; do
   rumur "$model" --output "$out/$name.c"
   cc -O2 -mcx16 -o "$out/$name" "$out/$name.c" -lpthread
   if timeout 300 "$out/$name" > "$out/$name.log" 2>&1; then
-    echo "model $name: $(grep -E 'states|rules fired' "$out/$name.log" | tr '\n' ' ')"
+    echo "model $name: $(grep -oE '[0-9]+ states, [0-9]+ rules fired in [0-9]+s' "$out/$name.log" | tail -1)"
     echo "model $name: no error found"
   else
     echo "model $name: FAILED or ran past five minutes (see $out/$name.log)"

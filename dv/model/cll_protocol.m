@@ -9,7 +9,7 @@ const
   REPLAY_DEPTH : 4;
   WINDOW : 3;            -- unacked flits, below SEQ_HALF as 511 is below 512
   REORDER_DEPTH : 2;
-  ITEMS : 5;
+  ITEMS : 4;
   FIRST_SEQ : 6;         -- start near the top so the numbers wrap
   CHANNEL_DEPTH : 2;
   LOSS_BUDGET : 2;

@@ -3,7 +3,7 @@
 SHELL := /bin/bash
 BUILD ?= build
 
-.PHONY: all ci lint elab test model mutants synth pnr clean
+.PHONY: all ci lint elab test formal coverage model mutants synth pnr clean
 
 all: lint elab test
 
@@ -17,6 +17,9 @@ elab:
 
 test:
 	@bash scripts/test.sh $(BUILD)
+
+formal:
+	@bash scripts/formal.sh $(BUILD)/formal
 
 model:
 	@bash scripts/model.sh $(BUILD)/model

@@ -1,0 +1,116 @@
+// Random run of the reorder engine properties: loss, duplicates, reordering, restarts
+
+module cll_rx_reorder_sva_tb
+  import cll_pkg::*;
+;
+
+  localparam int unsigned PROPS = 12;
+  localparam string NAMES[PROPS] = '{
+      "released_in_order_a",
+      "released_good_data_a",
+      "released_was_accepted_a",
+      "released_payload_a",
+      "nak_not_released_a",
+      "nak_gbn_at_expected_a",
+      "nak_not_accepted_a",
+      "ack_lead_a",
+      "window_a",
+      "monotonic_a",
+      "release_progress_a",
+      "expected_not_held_a"
+  };
+
+  logic clk = 1'b0;
+  logic in_valid_raw;
+  logic good_raw;
+  logic is_data_raw;
+  logic [SEQ_W-1:0] seq_raw;
+  cll_lcw_t lcw_raw;
+  logic [15:0] data_raw;
+  logic flush_raw;
+  logic resume_raw;
+  logic fresh_raw;
+  logic nak_pop_raw;
+  logic [15:0] renak_interval = 16'd40;
+
+  int unsigned cycles = 200000;
+  int unsigned seed = 1;
+
+  cll_rx_reorder_props u_props (
+      .clk_i           (clk),
+      .in_valid_raw_i  (in_valid_raw),
+      .good_raw_i      (good_raw),
+      .is_data_raw_i   (is_data_raw),
+      .seq_raw_i       (seq_raw),
+      .lcw_raw_i       (lcw_raw),
+      .data_raw_i      (data_raw),
+      .flush_raw_i     (flush_raw),
+      .resume_raw_i    (resume_raw),
+      .fresh_raw_i     (fresh_raw),
+      .nak_pop_raw_i   (nak_pop_raw),
+      .renak_interval_i(renak_interval)
+  );
+
+  always #1 clk = !clk;
+
+  // A sender model: sends the next number most of the time, resends what a
+  // NAK names, and sometimes jumps ahead or back to make gaps and duplicates
+  logic [SEQ_W-1:0] send_next = '0;
+
+  always @(negedge clk) begin
+    int unsigned pick;
+    pick = $urandom % 100;
+    in_valid_raw <= ($urandom % 4) != 0;
+    good_raw <= ($urandom % 8) != 0;
+    is_data_raw <= ($urandom % 6) != 0;
+    lcw_raw <= cll_lcw_t'({$urandom, $urandom});
+    data_raw <= 16'($urandom);
+    if (u_props.nak_valid && pick < 30) begin
+      seq_raw <= u_props.nak.seq;
+    end else if (pick < 80) begin
+      seq_raw   <= send_next;
+      send_next <= send_next + 1'b1;
+    end else if (pick < 90) begin
+      seq_raw <= u_props.expected + SEQ_W'($urandom % 48);
+    end else if (pick < 97) begin
+      seq_raw <= u_props.expected - SEQ_W'($urandom % 8);
+    end else begin
+      seq_raw <= SEQ_W'($urandom);
+    end
+    if (send_next - u_props.expected > SEQ_W'(60)) begin
+      send_next <= u_props.expected;
+    end
+    flush_raw   <= ($urandom % 500) == 0;
+    resume_raw  <= ($urandom % 300) == 0;
+    fresh_raw   <= ($urandom % 4) == 0;
+    nak_pop_raw <= ($urandom % 3) == 0;
+    if (u_props.fresh) begin
+      send_next <= '0;
+    end
+  end
+
+  initial begin
+    int unsigned passed;
+    int unsigned failed;
+    void'($value$plusargs("cycles=%d", cycles));
+    void'($value$plusargs("seed=%d", seed));
+    void'($urandom(seed));
+    repeat (cycles) @(posedge clk);
+    passed = 0;
+    failed = 0;
+    for (int i = 0; i < PROPS; i++) begin
+      if (u_props.fail_count[i] == 0 && u_props.hit_count[i] != 0) begin
+        passed++;
+        $display("%-26s pass  (%0d activations)", NAMES[i], u_props.hit_count[i]);
+      end else begin
+        failed++;
+        $display("%-26s FAIL  (%0d failures, %0d activations)", NAMES[i], u_props.fail_count[i],
+                 u_props.hit_count[i]);
+      end
+    end
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1, "property failures");
+    $finish;
+  end
+
+endmodule

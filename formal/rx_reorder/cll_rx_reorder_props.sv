@@ -1,0 +1,316 @@
+// Port-level properties of cll_rx_reorder under arbitrary good, bad, duplicate
+// and out-of-window flits, one beat per flit
+
+module cll_rx_reorder_props
+  import cll_pkg::*;
+#(
+    parameter int unsigned REORDER_DEPTH = 32,
+    parameter int unsigned DATA_W = 16
+) (
+    input logic clk_i,
+
+    input logic                  in_valid_raw_i,
+    input logic                  good_raw_i,
+    input logic                  is_data_raw_i,
+    input logic     [ SEQ_W-1:0] seq_raw_i,
+    input cll_lcw_t              lcw_raw_i,
+    input logic     [DATA_W-1:0] data_raw_i,
+    input logic                  flush_raw_i,
+    input logic                  resume_raw_i,
+    input logic                  fresh_raw_i,
+    input logic                  nak_pop_raw_i,
+    input logic     [      15:0] renak_interval_i
+);
+
+  localparam logic [SEQ_W-1:0] HALF = SEQ_W'(SEQ_HALF);
+  localparam logic [SEQ_W-1:0] DEPTH_SEQ = SEQ_W'(REORDER_DEPTH);
+
+  // One flit is one beat, so every beat is both first and last
+  logic started_q = 1'b0;
+  logic rst_n;
+
+  always_ff @(posedge clk_i) begin
+    started_q <= 1'b1;
+  end
+
+  assign rst_n = started_q;
+
+  // Watched sequence number and the payload every copy of it carries. The
+  // payload is DATA_W free bits, placed in the last bytes of the beat so a
+  // row or beat mix-up shows, and the rest is zero to keep the RAM small.
+  logic [ SEQ_W-1:0] watched_q;
+  logic [DATA_W-1:0] watched_data_q;
+  logic [DATA_W-1:0] in_payload;
+  logic [DATA_W-1:0] out_payload;
+
+  always_ff @(posedge clk_i) begin
+    watched_q <= watched_q;
+    watched_data_q <= watched_data_q;
+  end
+
+  // Stimulus
+  cll_cfg_t cfg;
+  cll_link_ctrl_t link_ctrl;
+  logic in_valid;
+  cll_rx_beat_t in_beat;
+  logic out_valid;
+  cll_rx_beat_t out_beat;
+  logic fb_valid;
+  cll_feedback_t fb;
+  logic [SEQ_W-1:0] ack;
+  logic [SEQ_W-1:0] expected;
+  logic nak_valid;
+  cll_nak_t nak;
+  logic nak_pop;
+  cll_ro_events_t events;
+  logic fresh;
+
+  always_comb begin
+    cfg = '0;
+    cfg.renak_interval = renak_interval_i;
+  end
+
+
+  always_comb begin
+    link_ctrl = '0;
+    link_ctrl.active = 1'b1;
+    link_ctrl.flush = flush_raw_i && !resume_raw_i;
+    link_ctrl.resume = resume_raw_i && (fresh || !fresh_raw_i);
+    link_ctrl.partner_fresh = fresh;
+  end
+
+  always_comb begin
+    in_valid = in_valid_raw_i;
+    in_beat = '0;
+    in_beat.first = 1'b1;
+    in_beat.last = 1'b1;
+    in_beat.lcw = lcw_raw_i;
+    in_beat.lcw.seq = seq_raw_i;
+    in_beat.lcw.is_data = is_data_raw_i;
+    in_beat.status.good = good_raw_i;
+    in_beat.status.crc_fail = !good_raw_i;
+    in_beat.data = '0;
+    in_beat.data[BEAT_BITS-1-:DATA_W] = in_payload;
+  end
+
+  assign in_payload = (good_raw_i && is_data_raw_i && seq_raw_i == watched_q) ? watched_data_q :
+      data_raw_i;
+
+  assign nak_pop = nak_pop_raw_i && nak_valid;
+
+  cll_rx_reorder #(
+      .REORDER_DEPTH(REORDER_DEPTH)
+  ) u_reorder (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_n),
+      .cfg_i      (cfg),
+      .link_ctrl_i(link_ctrl),
+      .in_valid_i (in_valid),
+      .in_i       (in_beat),
+      .out_valid_o(out_valid),
+      .out_o      (out_beat),
+      .fb_valid_o (fb_valid),
+      .fb_o       (fb),
+      .ack_o      (ack),
+      .expected_o (expected),
+      .nak_valid_o(nak_valid),
+      .nak_o      (nak),
+      .nak_pop_i  (nak_pop),
+      .events_o   (events)
+  );
+
+  // Tracking
+  logic [SEQ_W-1:0] next_release_q = '0;
+  logic [SEQ_W-1:0] last_ack_q = '1;
+  logic [SEQ_W-1:0] last_expected_q = '0;
+  logic watched_accepted_q = 1'b0;
+  logic fresh_q = 1'b0;
+  logic [2:0] stall_q = '0;
+
+  logic [SEQ_W-1:0] oldest;
+  logic [SEQ_W-1:0] in_ahead;
+  logic [SEQ_W-1:0] in_from_oldest;
+  logic accepted_now;
+  logic release_now;
+  logic [SEQ_W-1:0] ack_lead;
+  logic [SEQ_W-1:0] nak_from_expected;
+  logic [SEQ_W-1:0] nak_from_release;
+
+  assign oldest = ack + 1'b1;
+  assign in_ahead = seq_raw_i - expected;
+  assign in_from_oldest = seq_raw_i - oldest;
+  // A flush does not reach the engine, so only a restart drops an arriving flit
+  assign accepted_now = in_valid && good_raw_i && is_data_raw_i && !fresh &&
+      (in_ahead < HALF) && (in_from_oldest < DEPTH_SEQ);
+  assign release_now = out_valid && out_beat.first;
+  assign out_payload = out_beat.data[BEAT_BITS-1-:DATA_W];
+
+  // A partner restart comes at the end of training, long after the release
+  // pipe has drained, so it is only offered when nothing waits for release
+  assign fresh = resume_raw_i && fresh_raw_i && (expected == oldest) && (ack_lead == 0);
+  assign ack_lead = oldest - next_release_q;
+  assign nak_from_expected = nak.seq - expected;
+  assign nak_from_release = nak.seq - next_release_q;
+
+  always_ff @(posedge clk_i) begin
+    fresh_q <= fresh;
+    if (rst_n) begin
+      last_ack_q <= ack;
+      last_expected_q <= expected;
+      if (release_now) begin
+        next_release_q <= next_release_q + 1'b1;
+        if (out_beat.lcw.seq == watched_q) begin
+          watched_accepted_q <= 1'b0;
+        end
+      end
+      if (accepted_now && seq_raw_i == watched_q) begin
+        watched_accepted_q <= 1'b1;
+      end
+      if (fresh) begin
+        next_release_q <= '0;
+        watched_accepted_q <= 1'b0;
+      end
+      if (expected != oldest && ack == last_ack_q && !fresh) begin
+        stall_q <= stall_q + 1'b1;
+      end else begin
+        stall_q <= '0;
+      end
+    end
+  end
+
+`ifdef FORMAL
+
+  always_comb begin
+    if (rst_n) begin
+      // Released numbers are consecutive from zero after reset or a restart
+      if (release_now) begin
+        released_in_order_a : assert (out_beat.lcw.seq == next_release_q);
+        released_good_data_a :
+        assert (out_beat.first && out_beat.last && out_beat.lcw.is_data && out_beat.status.good);
+      end
+
+      // A released flit was accepted since its number was last released, and
+      // carries the payload it came with
+      if (release_now && out_beat.lcw.seq == watched_q) begin
+        released_was_accepted_a : assert (watched_accepted_q);
+        released_payload_a : assert (out_payload == watched_data_q);
+      end
+
+      // A NAK names a number that is not yet released and not yet received
+      if (nak_valid) begin
+        nak_not_released_a : assert (nak_from_release < HALF && nak_from_expected < HALF);
+        nak_gbn_at_expected_a : assert (!nak.gbn || nak.seq == expected);
+      end
+      if (nak_valid && !nak.gbn && nak.seq == watched_q) begin
+        nak_not_accepted_a : assert (!watched_accepted_q);
+      end
+
+      // E never rests on a number that is already held
+      if (watched_accepted_q) begin
+        expected_not_held_a : assert (expected != watched_q);
+      end
+
+      // The ack runs at most three flits ahead of the release port, and E at
+      // most REORDER_DEPTH ahead of the ack
+      ack_lead_a : assert (ack_lead <= SEQ_W'(3));
+      window_a : assert ((expected - oldest) <= DEPTH_SEQ);
+
+      // Neither counter moves backwards
+      if (!fresh_q) begin
+        monotonic_a :
+        assert ((ack - last_ack_q) <= SEQ_W'(1) && (expected - last_expected_q) < HALF);
+      end
+
+      // Once E is past the oldest unreleased number, the ack moves within three cycles
+      release_progress_a : assert (stall_q <= 3'd3);
+    end
+  end
+
+`else
+
+  int unsigned fail_count[12];
+  int unsigned hit_count [12];
+
+  released_in_order_a :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+      release_now |-> out_beat.lcw.seq == next_release_q)
+  else fail_count[0]++;
+
+  released_good_data_a :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+      release_now |-> out_beat.last && out_beat.lcw.is_data && out_beat.status.good)
+  else fail_count[1]++;
+
+  released_was_accepted_a :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+      release_now && out_beat.lcw.seq == watched_q |-> watched_accepted_q)
+  else fail_count[2]++;
+
+  released_payload_a :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+      release_now && out_beat.lcw.seq == watched_q |-> out_payload == watched_data_q)
+  else fail_count[3]++;
+
+  nak_not_released_a :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+      nak_valid |-> nak_from_release < HALF && nak_from_expected < HALF)
+  else fail_count[4]++;
+
+  nak_gbn_at_expected_a :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+      nak_valid && nak.gbn |-> nak.seq == expected)
+  else fail_count[5]++;
+
+  nak_not_accepted_a :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+      nak_valid && !nak.gbn && nak.seq == watched_q |-> !watched_accepted_q)
+  else fail_count[6]++;
+
+  ack_lead_a :
+  assert property (@(posedge clk_i) disable iff (!rst_n) ack_lead <= SEQ_W'(3))
+  else fail_count[7]++;
+
+  window_a :
+  assert property (@(posedge clk_i) disable iff (!rst_n) (expected - oldest) <= DEPTH_SEQ)
+  else fail_count[8]++;
+
+  monotonic_a :
+  assert property (@(posedge clk_i) disable iff (!rst_n) !fresh |=> (ack - $past(
+      ack
+  )) <= SEQ_W'(1) && (expected - $past(
+      expected
+  )) < HALF)
+  else fail_count[9]++;
+
+  release_progress_a :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+      expected != oldest && !fresh |-> ##[1:4] (ack != $past(
+      ack
+  ) || fresh))
+  else fail_count[10]++;
+
+  expected_not_held_a :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+      watched_accepted_q |-> expected != watched_q)
+  else fail_count[11]++;
+
+  always_ff @(posedge clk_i) begin
+    if (rst_n) begin
+      if (release_now) hit_count[0]++;
+      if (release_now && out_beat.lcw.seq != 0) hit_count[1]++;
+      if (release_now && out_beat.lcw.seq == watched_q) hit_count[2]++;
+      if (release_now && out_beat.lcw.seq == watched_q) hit_count[3]++;
+      if (nak_valid && nak_pop) hit_count[4]++;
+      if (nak_valid && nak.gbn) hit_count[5]++;
+      if (nak_valid && !nak.gbn && nak.seq == watched_q) hit_count[6]++;
+      if (ack_lead != 0) hit_count[7]++;
+      if ((expected - oldest) > SEQ_W'(4)) hit_count[8]++;
+      if (ack != last_ack_q) hit_count[9]++;
+      if (expected != oldest) hit_count[10]++;
+      if (watched_accepted_q) hit_count[11]++;
+    end
+  end
+
+`endif
+
+endmodule

@@ -1,0 +1,366 @@
+// Port-level properties of cll_tx_seq with one beat per flit
+
+module cll_tx_seq_props
+  import cll_pkg::*;
+#(
+    parameter int unsigned REPLAY_DEPTH = 32,
+    parameter int unsigned DATA_W = 16
+) (
+    input logic clk_i,
+
+    input logic                               flit_valid_i,
+    input logic              [    DATA_W-1:0] payload_raw_i,
+    input logic              [SLOT_CNT_W-1:0] slot_count_i,
+    input logic              [           2:0] slot_vc_i,
+    input logic              [FLIT_SLOTS-1:0] slot_last_i,
+    input logic                               fb_valid_i,
+    input logic              [     SEQ_W-1:0] fb_ack_i,
+    input logic              [     SEQ_W-1:0] fb_nak_seq_i,
+    input logic                               fb_nak_gbn_i,
+    input logic              [     SEQ_W-1:0] rx_ack_i,
+    input logic                               nak_valid_i,
+    input cll_nak_t                           nak_i,
+    input cll_credit_field_t                  credit_field_i,
+    input logic                               lane_credit_raw_i,
+    input logic                               retrain_raw_i,
+    input logic                               resume_raw_i,
+    input logic                               fresh_raw_i,
+    input logic              [     SEQ_W-1:0] resume_seq_i,
+    input logic              [           5:0] replay_timeout_i,
+    input logic              [           2:0] replay_limit_i
+);
+
+  localparam logic [SEQ_W-1:0] DEPTH_SEQ = SEQ_W'(REPLAY_DEPTH);
+  localparam int unsigned CREDIT_CNT_W = $clog2(TX_FLIT_CREDITS + 1) + 1;
+  localparam int unsigned LCW_OFFSET = LCW_BYTE * 8 - (BEATS_PER_FLIT - 1) * BEAT_BITS;
+
+  logic started_q = 1'b0;
+  logic rst_n;
+
+  always_ff @(posedge clk_i) begin
+    started_q <= 1'b1;
+  end
+
+  assign rst_n = started_q;
+
+  // Watched sequence number and the flit the packer gave for it
+  logic [SEQ_W-1:0] watched_q;
+  logic [5:0] timeout_q;
+  logic [2:0] limit_q;
+
+  always_ff @(posedge clk_i) begin
+    watched_q <= watched_q;
+    timeout_q <= timeout_q;
+    limit_q   <= limit_q;
+  end
+
+  // Link control: a retrain drops active with a flush pulse, and active
+  // returns with a resume pulse at least three cycles later, as after training
+  logic active_q = 1'b0;
+  logic [1:0] idle_count_q = '0;
+  cll_link_ctrl_t link_ctrl;
+  logic flush;
+  logic resume;
+  logic fresh;
+
+  assign flush  = active_q && retrain_raw_i;
+  assign resume = !active_q && idle_count_q == 2'd3 && resume_raw_i;
+  assign fresh  = resume && fresh_raw_i;
+
+  always_comb begin
+    link_ctrl = '0;
+    link_ctrl.active = (active_q && !flush) || resume;
+    link_ctrl.flush = flush;
+    link_ctrl.resume = resume;
+    link_ctrl.resume_seq = resume_seq_i;
+    link_ctrl.partner_fresh = fresh;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_n) begin
+      active_q <= 1'b0;
+      idle_count_q <= '0;
+    end else begin
+      active_q <= link_ctrl.active;
+      if (link_ctrl.active) begin
+        idle_count_q <= '0;
+      end else if (idle_count_q != 2'd3) begin
+        idle_count_q <= idle_count_q + 1'b1;
+      end
+    end
+  end
+
+  cll_cfg_t cfg;
+
+  always_comb begin
+    cfg = '0;
+    cfg.replay_timeout = 16'(timeout_q);
+    cfg.replay_limit = 8'(limit_q);
+  end
+
+  // Lane adapter: returns a credit for a flit it has received
+  logic [CREDIT_CNT_W-1:0] lane_held_q = '0;
+  logic lane_credit;
+  logic beat_valid;
+  cll_beat_t beat;
+  logic flit_ready;
+  logic nak_pop;
+  logic credit_field_take;
+  logic retrain_req;
+  logic [SEQ_W-1:0] next_seq;
+  logic [SEQ_W-1:0] acked;
+  cll_tx_events_t events;
+  cll_feedback_t fb;
+
+  assign lane_credit = lane_credit_raw_i && lane_held_q != '0 && !flush;
+
+  always_comb begin
+    fb = '0;
+    fb.ack = fb_ack_i;
+    fb.nak_seq = fb_nak_seq_i;
+    fb.nak_gbn = fb_nak_gbn_i;
+  end
+
+  // The payload is DATA_W free bits, half at each end of the payload so a
+  // beat or byte mix-up shows, and zero elsewhere to keep the replay RAM small
+  cll_tx_flit_t flit;
+
+  always_comb begin
+    flit = '0;
+    flit.payload[DATA_W/2-1:0] = payload_raw_i[DATA_W/2-1:0];
+    flit.payload[PAYLOAD_BITS-1-:DATA_W/2] = payload_raw_i[DATA_W-1:DATA_W/2];
+    flit.slot_count = slot_count_i;
+    flit.slot_vc = slot_vc_i;
+    flit.slot_last = slot_last_i;
+  end
+
+  cll_tx_seq #(
+      .REPLAY_DEPTH(REPLAY_DEPTH)
+  ) u_seq (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_n),
+      .cfg_i              (cfg),
+      .link_ctrl_i        (link_ctrl),
+      .flit_valid_i       (flit_valid_i),
+      .flit_i             (flit),
+      .flit_ready_o       (flit_ready),
+      .fb_valid_i         (fb_valid_i),
+      .fb_i               (fb),
+      .rx_ack_i           (rx_ack_i),
+      .nak_valid_i        (nak_valid_i),
+      .nak_i              (nak_i),
+      .nak_pop_o          (nak_pop),
+      .credit_field_i     (credit_field_i),
+      .credit_field_take_o(credit_field_take),
+      .tx_flit_credit_i   (lane_credit),
+      .beat_valid_o       (beat_valid),
+      .beat_o             (beat),
+      .retrain_req_o      (retrain_req),
+      .next_seq_o         (next_seq),
+      .acked_o            (acked),
+      .events_o           (events)
+  );
+
+  // Output flit fields
+  cll_lcw_t out_lcw;
+  logic out_data;
+  logic take;
+
+  assign out_lcw = beat.data[LCW_OFFSET+:LCW_BITS];
+  assign out_data = beat_valid && out_lcw.is_data;
+  assign take = flit_valid_i && flit_ready;
+
+  // Tracking: issue decisions leave the port three cycles later
+  localparam int unsigned LAG = 3;
+
+  logic [LAG-1:0][SEQ_W-1:0] acked_pipe_q = '1;
+  logic [LAG-1:0][SEQ_W-1:0] next_pipe_q = '0;
+  logic [1:0] fb_valid_pipe_q = '0;
+  logic [1:0][SEQ_W-1:0] fb_ack_pipe_q;
+  logic [SEQ_W-1:0] last_acked_q = '1;
+  logic [SEQ_W-1:0] last_next_q = '0;
+  logic last_take_q = 1'b0;
+  logic last_resume_q = 1'b0;
+  logic last_fresh_q = 1'b0;
+  logic [SEQ_W-1:0] last_resume_seq_q = '0;
+  logic [SEQ_W-1:0] last_rx_ack_q = '0;
+  cll_credit_field_t last_credit_field_q;
+  logic watched_taken_q = 1'b0;
+  cll_tx_flit_t watched_flit_q;
+
+  // Tracking starts once the unit has been reset
+  always_ff @(posedge clk_i) begin
+    if (rst_n) begin
+      acked_pipe_q <= {acked_pipe_q[LAG-2:0], acked};
+      next_pipe_q <= {next_pipe_q[LAG-2:0], next_seq};
+      fb_valid_pipe_q <= {fb_valid_pipe_q[0], fb_valid_i};
+      fb_ack_pipe_q <= {fb_ack_pipe_q[0], fb_ack_i};
+      last_acked_q <= acked;
+      last_next_q <= next_seq;
+      last_take_q <= take;
+      last_resume_q <= resume;
+      last_fresh_q <= fresh;
+      last_resume_seq_q <= resume_seq_i;
+      last_rx_ack_q <= rx_ack_i;
+      last_credit_field_q <= credit_field_i;
+
+      if (flush) begin
+        lane_held_q <= '0;
+      end else begin
+        lane_held_q <= lane_held_q + CREDIT_CNT_W'(beat_valid && beat.last) -
+            CREDIT_CNT_W'(lane_credit);
+      end
+
+      if (take && next_seq == watched_q) begin
+        watched_taken_q <= 1'b1;
+        watched_flit_q  <= flit;
+      end
+      if (fresh) begin
+        watched_taken_q <= 1'b0;
+      end
+    end
+  end
+
+  // Derived window checks
+  logic [SEQ_W-1:0] outstanding;
+  logic [SEQ_W-1:0] issue_offset;
+  logic [SEQ_W-1:0] issue_window;
+  logic [SEQ_W-1:0] ack_step;
+  logic [SEQ_W-1:0] ack_room;
+  logic ack_source;
+  logic payload_match;
+
+  assign outstanding = next_seq - (acked + 1'b1);
+  assign issue_offset = out_lcw.seq - (acked_pipe_q[LAG-1] + 1'b1);
+  assign issue_window = next_pipe_q[LAG-1] - (acked_pipe_q[LAG-1] + 1'b1);
+  assign ack_step = acked - last_acked_q;
+  assign ack_room = last_next_q - last_acked_q;
+  assign ack_source = (fb_valid_pipe_q[1] && fb_ack_pipe_q[1] == acked) ||
+      (last_resume_q && last_resume_seq_q - 1'b1 == acked) || (last_fresh_q && acked == '1);
+  assign payload_match = beat.data[PAYLOAD_BITS-1:0] == watched_flit_q.payload &&
+      out_lcw.slot_count == watched_flit_q.slot_count &&
+      out_lcw.slot_vc == watched_flit_q.slot_vc && out_lcw.slot_last == watched_flit_q.slot_last;
+
+`ifdef FORMAL
+
+  always_comb begin
+    if (rst_n) begin
+      // The unacknowledged flits never exceed REPLAY_DEPTH
+      window_bound_a : assert (outstanding <= DEPTH_SEQ);
+
+      // The ack moves only to a number received as an ack or a resume point,
+      // and never past the last number sent
+      if (acked != last_acked_q) begin
+        ack_from_partner_a : assert (ack_source);
+        ack_within_sent_a : assert (last_fresh_q || ack_step < ack_room);
+      end
+
+      // A data flit leaves only if it was sent and not acknowledged at issue
+      if (out_data) begin
+        sent_not_acked_a : assert (issue_offset <= issue_window);
+      end
+
+      // Every copy of the watched flit carries what the packer gave for it
+      if (out_data && out_lcw.seq == watched_q) begin
+        resend_same_payload_a : assert (watched_taken_q && payload_match);
+      end
+
+      // A new flit takes the next number, one at a time
+      if (!last_fresh_q) begin
+        next_seq_step_a : assert (next_seq == last_next_q + SEQ_W'(last_take_q));
+      end
+
+      // Every flit carries the current ack and credit field
+      if (beat_valid) begin
+        fields_current_a :
+        assert (out_lcw.ack == last_rx_ack_q && out_lcw.credit == last_credit_field_q.credit &&
+                out_lcw.credit_vc == last_credit_field_q.vc && beat.first && beat.last);
+      end
+
+      // Never more flits in the lane adapter than it has credits for
+      lane_credit_a : assert (lane_held_q <= CREDIT_CNT_W'(TX_FLIT_CREDITS));
+
+      // Nothing leaves while the link is inactive
+      if (beat_valid) begin
+        sent_while_active_a : assert (active_q);
+      end
+    end
+  end
+
+`else
+
+  int unsigned fail_count[9];
+  int unsigned hit_count [9];
+
+  window_bound_a :
+  assert property (@(posedge clk_i) disable iff (!rst_n) outstanding <= DEPTH_SEQ)
+  else fail_count[0]++;
+
+  ack_from_partner_a :
+  assert property (@(posedge clk_i) disable iff (!rst_n) acked != last_acked_q |-> ack_source)
+  else fail_count[1]++;
+
+  ack_within_sent_a :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+      acked != last_acked_q && !last_fresh_q |-> ack_step < ack_room)
+  else fail_count[2]++;
+
+  sent_not_acked_a :
+  assert property (@(posedge clk_i) disable iff (!rst_n) out_data |-> (out_lcw.seq - ($past(
+      acked, 3
+  ) + 1'b1)) <= ($past(
+      next_seq, 3
+  ) - ($past(
+      acked, 3
+  ) + 1'b1)))
+  else fail_count[3]++;
+
+  resend_same_payload_a :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+      out_data && out_lcw.seq == watched_q |-> watched_taken_q && payload_match)
+  else fail_count[4]++;
+
+  next_seq_step_a :
+  assert property (@(posedge clk_i) disable iff (!rst_n) !fresh |=> next_seq == $past(
+      next_seq
+  ) + SEQ_W'($past(
+      take
+  )))
+  else fail_count[5]++;
+
+  fields_current_a :
+  assert property (@(posedge clk_i) disable iff (!rst_n) beat_valid |-> out_lcw.ack == $past(
+      rx_ack_i
+  ) && out_lcw.credit == $past(
+      credit_field_i.credit
+  ) && out_lcw.credit_vc == $past(
+      credit_field_i.vc
+  ) && beat.first && beat.last)
+  else fail_count[6]++;
+
+  lane_credit_a :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+      lane_held_q <= CREDIT_CNT_W'(TX_FLIT_CREDITS))
+  else fail_count[7]++;
+
+  sent_while_active_a :
+  assert property (@(posedge clk_i) disable iff (!rst_n) beat_valid |-> active_q)
+  else fail_count[8]++;
+
+  always_ff @(posedge clk_i) begin
+    if (rst_n) begin
+      if (outstanding > SEQ_W'(REPLAY_DEPTH - 2)) hit_count[0]++;
+      if (acked != last_acked_q) hit_count[1]++;
+      if (acked != last_acked_q && !last_fresh_q) hit_count[2]++;
+      if (out_data && events.replay_flit) hit_count[3]++;
+      if (out_data && out_lcw.seq == watched_q && watched_taken_q) hit_count[4]++;
+      if (take) hit_count[5]++;
+      if (beat_valid) hit_count[6]++;
+      if (lane_held_q == CREDIT_CNT_W'(TX_FLIT_CREDITS)) hit_count[7]++;
+      if (beat_valid && flush) hit_count[8]++;
+    end
+  end
+
+`endif
+
+endmodule

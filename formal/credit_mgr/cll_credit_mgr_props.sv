@@ -194,7 +194,8 @@ module cll_credit_mgr_props
         model_sent_q[c]  <= '0;
         model_valid_q[c] <= 1'b0;
       end
-      if (deliver && 32'(chan_q.vc) == c) begin
+      // A field meeting the partner_fresh pulse is dropped, as the specification says
+      if (deliver && 32'(chan_q.vc) == c && !sender_fresh) begin
         model_limit_q[c] <= {chan_q.credit, UNIT_W'(0)};
         model_valid_q[c] <= 1'b1;
       end
@@ -301,7 +302,7 @@ module cll_credit_mgr_props
     logic fresh_without_field_q = 1'b0;
 
     always_ff @(posedge clk_i) begin
-      fresh_without_field_q <= sender_fresh && !(deliver && 32'(chan_q.vc) == c);
+      fresh_without_field_q <= sender_fresh;
     end
 
     always_comb begin
@@ -344,7 +345,7 @@ module cll_credit_mgr_props
 
   // Each credit field received is at or ahead of the one before, modulo 1024 slots
   always @(posedge clk_i) begin
-    if (sender_rst_n && deliver && model_valid_q[chan_q.vc[VC_IDX_W-1:0]]) begin
+    if (sender_rst_n && deliver && !sender_fresh && model_valid_q[chan_q.vc[VC_IDX_W-1:0]]) begin
       field_monotonic_a :
       assert ((chan_limit - model_limit_q[chan_q.vc[VC_IDX_W-1:0]]) < AVAIL_MAX);
     end
@@ -381,7 +382,7 @@ module cll_credit_mgr_props
     // After a restart nothing is offered until that channel's first field
     avail_zero_after_fresh_a :
     assert property (@(posedge clk_i) disable iff (!sender_rst_n)
-        sender_fresh && !(deliver && 32'(chan_q.vc) == c) |=> avail[c] == '0)
+        sender_fresh |=> avail[c] == '0)
     else fail_count[9]++;
   end
 

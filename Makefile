@@ -21,6 +21,9 @@ test:
 formal:
 	@bash scripts/formal.sh $(BUILD)/formal
 
+coverage:
+	@bash scripts/coverage.sh $(BUILD)/coverage
+
 model:
 	@bash scripts/model.sh $(BUILD)/model
 

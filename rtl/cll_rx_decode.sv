@@ -3,7 +3,9 @@
 // two cycles after its last beat. A flit with errors waits for its correction,
 // and we check its corrected CRC by running the error pattern alone through an
 // unseeded CRC, which works because the CRC is linear. Flits leave in arrival
-// order with the correction applied on the way out.
+// order with the correction applied on the way out. A flush empties the section
+// but lets a flit that has started to leave finish, because the reorder engine may
+// already have passed its first beats on.
 
 `include "cll_assert.svh"
 
@@ -39,6 +41,16 @@ module cll_rx_decode
   localparam int unsigned REC_DEPTH = 1 << $clog2(REC_BOUND + 1);
   localparam int unsigned REC_AW = $clog2(REC_DEPTH);
   localparam int unsigned TAG_W = REC_AW + CRC_W;
+
+  // Output position, needed by the flush handling of every buffer
+  logic [BEAT_IDX_W-1:0] emit_index_q;
+  logic mid_flit;
+  logic emit_last;
+  logic drain;
+
+  assign mid_flit = (emit_index_q != '0);
+  assign emit_last = (32'(emit_index_q) == BEATS - 1);
+  assign drain = flush_i && mid_flit;
 
   // Flit accumulation
   logic train_now;
@@ -219,8 +231,8 @@ module cll_rx_decode
       rec_rd_q <= '0;
       ready_q  <= '0;
     end else if (flush_i) begin
-      rec_wr_q <= '0;
-      rec_rd_q <= '0;
+      rec_wr_q <= rec_rd_q + {{REC_AW{1'b0}}, drain};
+      rec_rd_q <= rec_rd_q + {{REC_AW{1'b0}}, pop};
       ready_q  <= '0;
     end else begin
       if (store) begin
@@ -270,6 +282,7 @@ module cll_rx_decode
   logic [BUF_AW:0] buf_wr_q;
   logic [BUF_AW:0] buf_rd_q;
   logic [BUF_AW:0] buf_rd_next;
+  logic [BUF_AW:0] buf_drain_end;
   logic [BEAT_BITS-1:0] buf_rdata;
   logic read_valid_q;
   logic head_beat_valid;
@@ -277,7 +290,8 @@ module cll_rx_decode
 
   assign buf_we = beat_valid_i && !flush_i;
   assign buf_rd_next = buf_rd_q + {{BUF_AW{1'b0}}, emit};
-  assign buf_re = (buf_rd_next != buf_wr_q) && !flush_i;
+  assign buf_drain_end = buf_rd_q + (BUF_AW + 1)'(BEATS) - (BUF_AW + 1)'(emit_index_q);
+  assign buf_re = flush_i ? (drain && !emit_last) : (buf_rd_next != buf_wr_q);
 
   cll_ram_1r1w #(
       .WIDTH(BEAT_BITS),
@@ -299,9 +313,9 @@ module cll_rx_decode
       buf_rd_q     <= '0;
       read_valid_q <= 1'b0;
     end else if (flush_i) begin
-      buf_wr_q     <= '0;
-      buf_rd_q     <= '0;
-      read_valid_q <= 1'b0;
+      buf_wr_q     <= drain ? buf_drain_end : buf_rd_q;
+      buf_rd_q     <= buf_rd_next;
+      read_valid_q <= buf_re;
     end else begin
       buf_wr_q     <= buf_wr_q + {{BUF_AW{1'b0}}, buf_we};
       buf_rd_q     <= buf_rd_next;
@@ -337,19 +351,14 @@ module cll_rx_decode
   end
 
   // Output, one beat a cycle, a flit's beats back to back
-  logic [BEAT_IDX_W-1:0] emit_index_q;
-  logic mid_flit;
-  logic emit_last;
   logic [BEAT_BITS-1:0] out_error;
   cll_rx_beat_t out_d;
   logic out_valid_q;
   cll_rx_beat_t out_q;
   cll_dec_events_t events_q;
 
-  assign mid_flit = (emit_index_q != '0);
-  assign emit_last = (32'(emit_index_q) == BEATS - 1);
-  assign emit = !flush_i && head_beat_valid && (mid_flit || head_ready);
-  assign pop = emit && emit_last;
+  assign emit = (!flush_i || mid_flit) && head_beat_valid && (mid_flit || head_ready);
+  assign pop  = emit && emit_last;
 
   cll_fec_err_beat u_out_error (
       .fix_i       (head_fix),
@@ -375,10 +384,6 @@ module cll_rx_decode
       emit_index_q <= '0;
       out_valid_q  <= 1'b0;
       out_q        <= '0;
-      events_q     <= '0;
-    end else if (flush_i) begin
-      emit_index_q <= '0;
-      out_valid_q  <= 1'b0;
       events_q     <= '0;
     end else begin
       out_valid_q <= emit;
@@ -430,8 +435,8 @@ module cll_rx_decode
       complete_pending_a,
       !complete || (!ready_q[complete_index] && ({1'b0, complete_index - rec_rd_index} < rec_wr_q - rec_rd_q)),
       clk_i, rst_ni)
-  `CLL_ASSERT(head_beat_ready_a, flush_i || !(mid_flit || head_ready) || head_beat_valid, clk_i,
-              rst_ni)
+  `CLL_ASSERT(head_beat_ready_a,
+              (flush_i && !mid_flit) || !(mid_flit || head_ready) || head_beat_valid, clk_i, rst_ni)
 
   // Output flits whole, first beat before last
   logic out_in_flit_q;
@@ -439,14 +444,14 @@ module cll_rx_decode
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       out_in_flit_q <= 1'b0;
-    end else if (flush_i) begin
-      out_in_flit_q <= 1'b0;
     end else if (out_valid_q) begin
       out_in_flit_q <= !out_q.last;
     end
   end
 
+  // No flush cuts a flit at the output
   `CLL_ASSERT(out_first_opens_a, !out_valid_q || (out_q.first == !out_in_flit_q), clk_i, rst_ni)
+  `CLL_ASSERT(out_beats_back_to_back_a, !out_in_flit_q || out_valid_q, clk_i, rst_ni)
   `CLL_ASSERT(
       out_good_rule_a,
       !out_valid_q || (out_q.status.good == (!out_q.status.crc_fail && !out_q.status.uncorrectable)),
@@ -470,8 +475,8 @@ module cll_rx_decode
       arrival_q   <= '0;
       departure_q <= '0;
     end else if (flush_i) begin
-      arrival_q   <= '0;
-      departure_q <= '0;
+      arrival_q   <= departure_q + 8'(drain);
+      departure_q <= departure_q + 8'(pop);
     end else begin
       if (push) begin
         arrival_q <= arrival_q + 1'b1;

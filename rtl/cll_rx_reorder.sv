@@ -1,8 +1,9 @@
 // Receive reorder engine. A good data flit numbered E goes straight to the unpacker
 // while nothing is buffered, and any other good data flit inside the window is
 // written to the reorder RAM at entry seq mod REORDER_DEPTH and released in order once
-// E has passed it. A flit is classified on its first beat and committed on its last,
-// so a flit cut short by a flush leaves no trace.
+// E has passed it. A flit is classified on its first beat and committed on its last.
+// The decode section finishes every flit it has started to emit, so a flush never
+// reaches this engine, and only a partner restart drops a flit in progress.
 
 `include "cll_assert.svh"
 
@@ -171,7 +172,7 @@ module cll_rx_reorder
       end
     end
     action_d = action;
-    if ((in_beat_valid && in_i.last) || link_ctrl_i.flush || fresh) begin
+    if ((in_beat_valid && in_i.last) || fresh) begin
       action_d = ACT_DROP;
     end
   end
@@ -184,7 +185,7 @@ module cll_rx_reorder
   logic commit_idle_nak;
 
   assign commit_idle_nak = in_i.first ? idle_nak : idle_nak_q;
-  assign commit = in_beat_valid && in_i.last && !link_ctrl_i.flush && !fresh;
+  assign commit = in_beat_valid && in_i.last && !fresh;
   assign commit_seq = in_i.first ? seq : commit_seq_q;
 
   // Run of buffered successors after E
@@ -365,7 +366,7 @@ module cll_rx_reorder
   always_comb begin
     out_valid_d = 1'b0;
     out_d = in_i;
-    if (in_beat_valid && action == ACT_PASS && !link_ctrl_i.flush && !fresh) begin
+    if (in_beat_valid && action == ACT_PASS && !fresh) begin
       out_valid_d = 1'b1;
     end else if (read_valid_q) begin
       out_valid_d = 1'b1;
@@ -390,7 +391,7 @@ module cll_rx_reorder
   cll_ro_events_t events_d;
   logic first_good;
 
-  assign first_good = in_beat_valid && in_i.first && !link_ctrl_i.flush;
+  assign first_good = in_beat_valid && in_i.first;
 
   always_comb begin
     events_d = '0;
@@ -450,8 +451,12 @@ module cll_rx_reorder
         idle_nak_q   <= idle_nak;
         fb_o         <= fb_d;
       end
+      // A restart drops the flit in progress, so its last beat must not NAK
+      if (fresh) begin
+        idle_nak_q <= 1'b0;
+      end
 
-      write_valid_q <= in_beat_valid && action == ACT_STORE && !link_ctrl_i.flush && !fresh;
+      write_valid_q <= in_beat_valid && action == ACT_STORE && !fresh;
       write_last_q  <= in_i.last;
       write_row_q   <= row_of(entry_of(commit_seq), in_beat);
       write_entry_q <= entry_of(commit_seq);
@@ -496,8 +501,7 @@ module cll_rx_reorder
   `CLL_ASSERT_NEVER(store_twice_a, commit && action == ACT_STORE && occupied_q[entry_of(commit_seq
                     )], clk_i, rst_ni)
   `CLL_ASSERT_NEVER(output_collision_a,
-                    in_beat_valid && action == ACT_PASS && !link_ctrl_i.flush && read_valid_q,
-                    clk_i, rst_ni)
+                    in_beat_valid && action == ACT_PASS && !fresh && read_valid_q, clk_i, rst_ni)
   `CLL_ASSERT_NEVER(write_read_same_entry_a,
                     write_valid_q && read_enable && write_entry_q == entry_of(release_q), clk_i,
                     rst_ni)
@@ -510,9 +514,12 @@ module cll_rx_reorder
   `CLL_ASSERT(first_beat_starts_flit_a, !(in_beat_valid && !in_i.first) || in_beat_q != '0, clk_i,
               rst_ni)
 
-  // The decode section must not cut a flit that has started to leave, because its
-  // first beats may already be with the unpacker.
-  `CLL_ASSERT_NEVER(flush_cuts_passed_flit_a, link_ctrl_i.flush && action_q == ACT_PASS, clk_i,
-                    rst_ni)
+  // Every beat of a passed flit reaches the unpacker, even across a flush, and no
+  // other flit starts before its last beat, because the first beats cannot be
+  // recalled from the unpacker.
+  `CLL_ASSERT(
+      passed_flit_whole_a,
+      !(action_q == ACT_PASS && in_valid_i) || fresh || (in_beat_valid && !in_i.first && out_valid_d),
+      clk_i, rst_ni)
 
 endmodule

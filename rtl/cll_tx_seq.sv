@@ -360,7 +360,9 @@ module cll_tx_seq
   end
 
   assign new_beats = new_image;
-  assign ram_req = a_valid_q && !a_abort_q && (a_kind_q != KIND_IDLE);
+  // A new flit writes every beat even when flushed, because go-back-N after the
+  // retrain reads its entry back whole. Only replay reads stop at the flush.
+  assign ram_req = a_valid_q && ((a_kind_q == KIND_NEW) || (a_kind_q == KIND_REPLAY && !a_abort_q));
   assign ram_we = (a_kind_q == KIND_NEW);
   assign ram_addr = ROW_ADDR_W'((ROW_ADDR_W'(entry_of(
       a_seq_q

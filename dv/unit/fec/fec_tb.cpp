@@ -379,8 +379,9 @@ void finish_rx(const RxCollector& out, const RxFlit& expect, bool clean_latency,
 }
 
 // Drives flits into the decode section and checks every output flit in order.
-// flush_at or reset_at (beat index) interrupts the stream once; flits not yet
-// complete at the output by then are dropped from the expected queue.
+// flush_at or reset_at (beat index) interrupts the stream once. A reset drops
+// every flit not yet complete at the output. A flush drops them too, except the
+// flit whose first beat has already appeared, which must come out whole.
 RxStats run_rx(Bench& bench, std::vector<RxFlit>& flits, Pace pace, std::mt19937_64& rng, int interrupt_at = -1,
                bool interrupt_is_reset = false, bool clean_latency = true) {
   RxStats stats;
@@ -415,10 +416,12 @@ RxStats run_rx(Bench& bench, std::vector<RxFlit>& flits, Pace pace, std::mt19937
         next_beat = 0;
         next_flit++;
       }
-      expected.clear();
-      out.active = false;
       pacer = Pacer(pace, &rng);
-      if (interrupt_is_reset) continue;
+      if (interrupt_is_reset) {
+        expected.clear();
+        out.active = false;
+        continue;
+      }
     } else if (feeding && pacer.ready(bench.cycle)) {
       RxFlit& rx = flits[next_flit];
       bench.top->rx_valid_i = 1;
@@ -439,11 +442,6 @@ RxStats run_rx(Bench& bench, std::vector<RxFlit>& flits, Pace pace, std::mt19937
     }
 
     bench.settle();
-    // Outputs in the flush cycle itself still belong to the old flits
-    if (flush_cycle) {
-      bench.edge();
-      continue;
-    }
     if (bench.top->rx_valid_o) {
       idle = 0;
       if (bench.top->rx_first_o) {
@@ -490,6 +488,16 @@ RxStats run_rx(Bench& bench, std::vector<RxFlit>& flits, Pace pace, std::mt19937
       }
     } else if (!feeding) {
       idle++;
+    }
+    // Only the flit already leaving survives the flush
+    if (flush_cycle) {
+      if (out.active && !expected.empty()) {
+        RxFlit* leaving = expected.front();
+        expected.clear();
+        expected.push_back(leaving);
+      } else {
+        expected.clear();
+      }
     }
     bench.edge();
 

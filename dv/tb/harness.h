@@ -1,0 +1,336 @@
+// Two-instance link harness: clocks, PHY and channel, AXI traffic, APB and checks
+
+#pragma once
+
+#include <array>
+#include <cstdint>
+#include <deque>
+#include <functional>
+#include <memory>
+#include <random>
+#include <stdexcept>
+#include <string>
+#include <vector>
+
+#include "Vcll_link.h"
+#include "cll_ref.h"
+#include "verilated.h"
+
+#ifndef TB_MAX_LANES
+#define TB_MAX_LANES 4
+#endif
+#ifndef TB_NUM_VC
+#define TB_NUM_VC 4
+#endif
+
+namespace tb {
+
+constexpr int kLanes = TB_MAX_LANES;
+constexpr int kChannels = TB_NUM_VC;
+constexpr int kWordBytes = 32;
+constexpr int kAxisBytes = 64;
+constexpr int kAxisSlots = 4;
+constexpr int kSlotBytes = 16;
+constexpr int kMaxMessageSlots = 16;
+constexpr uint64_t kCorePeriod = 2778;  // ps
+constexpr uint64_t kLanePeriod = 4000;  // ps
+constexpr int kSides = 2;               // 0 is instance A, 1 is instance B
+
+using LaneWord = std::array<uint8_t, kWordBytes>;
+
+// Raised to end a test early; the message says why
+class TestAbort : public std::runtime_error {
+ public:
+  using std::runtime_error::runtime_error;
+};
+
+class Checks {
+ public:
+  bool check(bool ok, const std::string& name, const std::string& detail = "");
+  void note(const std::string& text);
+  int passed() const { return passed_; }
+  int failed() const { return failed_; }
+
+ private:
+  int passed_ = 0;
+  int failed_ = 0;
+};
+
+// Message bytes: slot 0 holds an identifying header, the rest is seeded noise
+struct MessageHeader {
+  bool valid = false;
+  int side = 0;
+  int channel = 0;
+  int slots = 0;
+  uint32_t index = 0;
+};
+
+std::vector<uint8_t> make_message(uint64_t seed, int side, int channel, uint32_t index, int slots);
+void seal_message(std::vector<uint8_t>* bytes);
+MessageHeader parse_header(const uint8_t* slot0);
+std::string describe(const MessageHeader& header);
+
+// Messages accepted at one slave port, kept for the scoreboard and the wire check
+struct SentMessage {
+  std::vector<uint8_t> bytes;
+  uint32_t index = 0;
+  uint64_t first_time = 0;  // ps, first beat accepted
+  bool complete = false;
+  bool aborted = false;  // cut by a reset of the sending side
+};
+
+// Per source channel: exactly-once, in-order delivery at the partner's master port
+class ChannelScoreboard {
+ public:
+  std::vector<SentMessage> sent;
+  uint64_t loss_before = 0;   // messages first accepted before this may be lost
+  bool loss_open = false;     // a partner reset whose end is not known yet
+  int truncations_allowed = 0;
+
+  uint64_t delivered = 0, lost = 0, truncated = 0, errors = 0;
+
+  bool may_lose(const SentMessage& message) const;
+  bool deliver(const std::vector<uint8_t>& bytes, std::string* error);
+  size_t outstanding() const;  // not yet delivered and not allowed to be lost
+  size_t undelivered() const { return sent.size() - cursor_; }
+
+ private:
+  size_t cursor_ = 0;
+};
+
+struct SourceConfig {
+  bool enabled = false;
+  int min_slots = 1;
+  int max_slots = kMaxMessageSlots;
+  std::vector<int> slot_choices;  // when set, message sizes are drawn from it
+  double valid_prob = 1.0;        // chance to offer a beat in a free cycle
+  bool every_other_cycle = false;
+  double null_slot_prob = 0.0;   // chance a beat carries null slots
+  double empty_last_prob = 0.0;  // chance a message ends with an empty TLAST beat
+  int empty_last_pause_min = 24;
+  int empty_last_pause_max = 64;
+  int message_gap_max = 0;  // idle cycles between messages
+  uint64_t max_messages = UINT64_MAX;
+  double training_payload_prob = 0.0;  // message slots copied from a valid training word
+};
+
+// AXI4-Stream source for one slave port
+class Source {
+ public:
+  SourceConfig config;
+  uint64_t accepted_messages = 0;
+  uint64_t accepted_beats = 0;
+
+  void setup(int side, int channel, uint64_t seed, ChannelScoreboard* board, std::mt19937_64* rng);
+  void drive(uint64_t now);
+  void accept(uint64_t now);
+  void abort_message();  // reset of the sending side
+  bool force_offer = false;  // offer a beat at the next drive whatever the gaps
+  bool busy() const { return presenting_ || in_message_; }
+  bool valid() const { return presenting_; }
+  const uint8_t* data() const { return data_.data(); }
+  uint8_t keep_slots() const { return keep_; }
+  bool last() const { return last_; }
+
+ private:
+  void start_message();
+  void build_beat();
+
+  int side_ = 0;
+  int channel_ = 0;
+  uint64_t seed_ = 0;
+  ChannelScoreboard* board_ = nullptr;
+  std::mt19937_64* rng_ = nullptr;
+
+  bool presenting_ = false;
+  std::array<uint8_t, kAxisBytes> data_{};
+  uint8_t keep_ = 0;
+  bool last_ = false;
+
+  bool in_message_ = false;
+  bool first_beat_ = true;
+  bool empty_last_ = false;
+  bool empty_pending_ = false;
+  std::vector<uint8_t> message_;
+  int placed_slots_ = 0;
+  int wait_cycles_ = 0;
+  uint32_t next_index_ = 0;
+};
+
+// AXI4-Stream sink for one master port
+class Sink {
+ public:
+  double ready_prob = 1.0;
+  bool ready = true;
+
+  void setup(int side, int channel, std::mt19937_64* rng) {
+    side_ = side;
+    channel_ = channel;
+    rng_ = rng;
+  }
+  void drive();
+  // One core edge: stability checks and the handshake. Returns true when a word moved.
+  bool sample(bool valid, const uint8_t* data, const uint8_t* keep_bytes, bool last, std::string* error,
+              bool* message_done);
+  void reset();  // reset of the receiving side drops the partial message
+  std::vector<uint8_t> message;
+  uint64_t words = 0;
+  int last_slots = 0;  // kept slots of the latest word taken
+
+ private:
+  int side_ = 0;
+  int channel_ = 0;
+  std::mt19937_64* rng_ = nullptr;
+  bool held_ = false;
+  std::array<uint8_t, kAxisBytes> held_data_{};
+  std::array<uint8_t, kAxisBytes / 8> held_keep_{};
+  bool held_last_ = false;
+};
+
+// APB4 master
+struct ApbOp {
+  uint16_t address = 0;
+  bool write = false;
+  uint32_t wdata = 0;
+  uint8_t strobe = 0xF;
+  bool done = false;
+  uint32_t rdata = 0;
+  bool error = false;
+  uint64_t wait_cycles = 0;
+};
+
+class ApbDriver {
+ public:
+  void drive(Vcll_link* model, bool in_reset);
+  void sample(Vcll_link* model);
+  void submit(ApbOp* op) { queue_.push_back(op); }
+  bool idle() const { return queue_.empty() && state_ == State::kIdle; }
+  void hold_access_in_reset(uint16_t address);  // PSEL and PENABLE high while reset is asserted
+  void drop();
+
+ private:
+  enum class State { kIdle, kSetup, kAccess, kHeld };
+  State state_ = State::kIdle;
+  std::deque<ApbOp*> queue_;
+  uint16_t held_address_ = 0;
+};
+
+// Channel errors for one direction
+struct ErrorConfig {
+  double symbol_error_rate = 0.0;  // per byte
+  double burst_rate = 0.0;         // per lane word, a burst of up to 8 bytes
+  double flit_corrupt_rate = 0.0;  // per flit, every codeword beyond repair
+  double flit_share = 0.0;         // bursts placed at random to keep this share of flits damaged
+  int flit_burst_min = 1;          // flits in a row when a flit is corrupted
+  int flit_burst_max = 1;
+};
+
+// One direction of the channel, from the sender's transmit lanes to the receiver's
+class Channel {
+ public:
+  int lane_map[kLanes];           // sender physical lane to receiver physical lane
+  uint64_t delay[kLanes];         // ps, by sender lane
+  bool lost[kLanes] = {};         // by receiver lane
+  ErrorConfig errors;
+  uint64_t symbol_errors = 0, bursts = 0, corrupted_flits = 0, overruns = 0;
+
+  void setup(uint64_t base_delay, const int skew_words[kLanes], bool reversed, std::mt19937_64* rng);
+  uint64_t push(const LaneWord words[kLanes], unsigned valid_mask, uint64_t now);
+  void deliver(uint64_t now, LaneWord out[kLanes], unsigned* valid_mask, uint64_t column[kLanes]);
+  // Damage the words of columns first..last still in flight, every codeword beyond repair
+  bool corrupt_columns(uint64_t first, uint64_t last);
+  void clear();
+
+ private:
+  struct InFlight {
+    uint64_t arrive;
+    uint64_t column;
+    LaneWord word;
+  };
+  std::deque<InFlight> queue_[kLanes];  // by receiver lane
+  uint64_t next_column_ = 0;
+  std::mt19937_64* rng_ = nullptr;
+};
+
+// PHY status and reset handshake for one lane
+struct PhyLane {
+  int ack_delay = 6;
+  int lock_delay = 20;
+  bool ack = false;
+  bool lock = false;
+  bool req_seen = false;
+  int count = 0;
+  uint64_t violations = 0;
+  uint64_t resets = 0;
+  void step(bool req, bool lane_lost, bool lane_in_reset);
+};
+
+// Decodes one direction's lane words at the sender's PHY transmit port
+struct FlitInfo {
+  int side;  // sender
+  bool is_new;
+  bool is_replay;
+  cll_ref::Lcw lcw;
+  const uint8_t* flit;
+  uint64_t first_column, last_column;
+  uint64_t time;  // ps, last column
+};
+
+class WireMonitor {
+ public:
+  WireMonitor();
+  void setup(int side, int replay_depth, int num_vc);
+  void column(const LaneWord words[kLanes], unsigned valid_mask, uint64_t column_id, uint64_t now);
+
+  std::function<void(const FlitInfo&)> on_flit;
+  std::function<void(int side, const std::string&)> on_error;
+  std::function<void(int side, uint8_t flags)> on_training_flags;
+  cll_ref::WireChecker wire{128};
+  std::unique_ptr<cll_ref::PackChecker> pack;
+  bool pack_enabled = true;
+  bool restart_pending = false;
+  bool debug = false;
+
+  bool in_flits() const { return mode_ == Mode::kFlits; }
+  int width() const { return width_; }
+  uint64_t trainings = 0;
+  uint64_t session_flits = 0;  // flits since the latest training
+  uint64_t flits = 0, new_data = 0, new_slots = 0, idle = 0, replays = 0;
+  uint64_t gaps = 0;       // columns without a word while sending flits
+  uint64_t cut_flits = 0;  // flits that stopped part way, legal only before training
+  uint64_t first_flit_time = 0;  // ps, first flit after the latest training
+  uint64_t fresh_restarts = 0;
+  uint64_t errors = 0;
+  uint64_t window_new_data = 0, window_slots = 0;
+  void start_window() {
+    window_new_data = 0;
+    window_slots = 0;
+  }
+
+ private:
+  enum class Mode { kTraining, kFlits };
+  bool try_order(const std::vector<int>& order);
+  bool find_order();
+  void training_column(const LaneWord words[kLanes], unsigned valid_mask);
+  void finish_flit();
+  void error(const std::string& text);
+  void trace(const std::string& text, unsigned mask);
+
+  int side_ = 0;
+  int num_vc_ = 4;
+  Mode mode_ = Mode::kTraining;
+  bool start_seen_ = false;
+  int width_ = 0;
+  int start_width_ = 0;
+  std::vector<int> flit_lanes_;  // physical lanes carrying flit data
+  std::vector<int> order_;       // logical lane to physical lane, once known
+  std::vector<std::array<LaneWord, kLanes>> columns_;
+  std::vector<unsigned> column_masks_;
+  uint64_t first_column_ = 0, last_column_ = 0;
+  uint64_t last_time_ = 0;
+  bool first_flit_pending_ = false;
+  bool cut_pending_ = false;
+  uint8_t flit_[256];
+};
+
+}  // namespace tb

@@ -1,0 +1,147 @@
+// Two cll_link instances, A and B, joined through the channel model
+
+#pragma once
+
+#include <map>
+#include <memory>
+
+#include "harness.h"
+
+#ifdef TB_TRACE
+#include "verilated_fst_c.h"
+#endif
+
+namespace tb {
+
+struct PairOptions {
+  uint64_t seed = 1;
+  bool trace = false;
+  std::string trace_prefix;
+  uint64_t channel_delay_cycles = 40;  // lane cycles each way
+  int skew[kSides][kLanes] = {};       // words, by sender lane
+  bool reversed[kSides] = {};          // channel crosses lanes, by sender
+  int replay_depth = 128;
+  uint64_t watchdog_cycles = 400000;  // core cycles without a delivered word
+};
+
+class LinkPair {
+ public:
+  LinkPair(Checks& checks, const PairOptions& options);
+  ~LinkPair();
+
+  Checks& checks;
+  PairOptions options;
+  std::mt19937_64 rng;
+  Source source[kSides][kChannels];
+  Sink sink[kSides][kChannels];
+  ChannelScoreboard board[kSides][kChannels];  // by sending side
+  Channel channel[kSides];                     // by sending side
+  PhyLane phy[kSides][kLanes];
+  WireMonitor monitor[kSides];  // by sending side
+  ApbDriver apb[kSides];
+
+  uint64_t now() const { return now_; }
+  uint64_t core_cycles(int side) const { return domains_[side * 2].rising; }
+  void run_cycles(uint64_t cycles);  // core cycles of A
+  bool run_until(const std::function<bool()>& done, uint64_t max_cycles);
+
+  void step_to_core_edge(int side);
+  void step_to_lane_edge(int side);
+  // Accesses on every core port of a side in the cycle that starts now
+  void access_now(int side, ApbOp* op);
+  void set_core_reset(int side, bool asserted);
+  void set_lane_reset(int side, bool asserted);
+  bool core_in_reset(int side) const { return core_reset_[side]; }
+  bool link_up(uint64_t min_flits = 16) const;
+  bool wait_link_up(uint64_t max_cycles, const std::string& name);
+
+  bool apb_read(int side, uint16_t address, uint32_t* data, bool* error, uint64_t max_cycles = 2000);
+  bool apb_write(int side, uint16_t address, uint32_t data, uint8_t strobe, bool* error,
+                 uint64_t max_cycles = 2000);
+
+  void enable_sources(bool on);
+  void set_ready_prob(double prob);
+  bool drain(uint64_t max_cycles);
+  void finish();  // end-of-test checks
+
+  // Whole-flit corruption: a test hook, then the random rate of the channel's errors
+  std::function<bool(const FlitInfo&)> corrupt_hook;
+  uint64_t corrupted[kSides] = {};
+  uint64_t sent_flits[kSides] = {};
+
+  // Receive latency at B, core cycles from the last lane word to the first message word
+  bool measure_latency = false;
+  std::vector<int> latencies;
+  uint64_t latency_unmatched = 0;
+
+  // Round trip from a new data flit at A's transmit port to the flit acking it arriving at A
+  uint64_t rtt_min = UINT64_MAX, rtt_max = 0, rtt_samples = 0;
+
+  uint64_t delivered_words[kSides] = {};  // at the master ports of each side
+  uint64_t delivered_slots[kSides] = {};
+  uint64_t reset_violations = 0;
+  std::vector<std::string> violation_log;
+
+ private:
+  struct Domain {
+    int side;
+    bool lane;
+    uint64_t half;
+    uint64_t phase;
+    uint64_t next;
+    bool level;
+    uint64_t rising;
+  };
+
+  void step();
+  void pre_edge(const Domain& domain);
+  void post_edge(const Domain& domain);
+  void eval(int side);
+  void drive_core(int side);
+  void drive_lane(int side);
+  void sample_core(int side);
+  void sample_lane(int side);
+  void on_flit(const FlitInfo& info);
+  void violation(const std::string& text);
+  void record_capture(int sender, uint64_t column, uint64_t time);
+  uint64_t capture_time(int sender, uint64_t column) const;
+  uint64_t core_edges_until(int side, uint64_t time) const;
+
+  std::unique_ptr<VerilatedContext> context_;
+  std::unique_ptr<Vcll_link> model_[kSides];
+#ifdef TB_TRACE
+  std::unique_ptr<VerilatedFstC> trace_[kSides];
+#endif
+  Domain domains_[4];
+  uint64_t now_ = 0;
+  bool core_reset_[kSides] = {true, true};
+  bool released_once_[kSides] = {};
+  bool lane_reset_[kSides] = {true, true};
+  uint64_t core_reset_lane_cycles_[kSides] = {};
+  uint64_t idle_cycles_ = 0;
+
+  // Words on each receiver lane and their column ids, for the latency probe
+  uint64_t presented_column_[kSides][kLanes] = {};
+  unsigned presented_mask_[kSides] = {};
+  struct Capture {
+    uint64_t column = UINT64_MAX;
+    uint64_t time = 0;
+  };
+  std::vector<Capture> capture_[kSides];  // by sender
+
+  // Per master port: edge at which the current word became visible
+  uint64_t visible_since_[kSides][kChannels] = {};
+  bool visible_[kSides][kChannels] = {};
+
+  bool in_message_[kSides][kChannels] = {};  // wire view, new data flits
+  std::map<uint64_t, uint64_t> probes_;      // channel and index to last column
+
+  bool rtt_sent_valid_[1024] = {};
+  uint64_t rtt_sent_time_[1024] = {};
+  uint16_t rtt_last_ack_ = 1023;
+
+  uint64_t relink_trainings_[kSides] = {};
+  int burst_left_[kSides] = {};
+};
+
+}  // namespace tb

@@ -1,0 +1,757 @@
+// Link tests on two instances: dv/tb/run.sh <test> [seed]
+
+#include <cstdio>
+#include <cstdlib>
+#include <cstring>
+#include <map>
+
+#include "link_pair.h"
+#include "register_map.h"
+
+namespace tb {
+namespace {
+
+constexpr uint64_t kTrainCycles = 300000;  // core cycles allowed for one training
+
+PairOptions default_options(uint64_t seed, bool trace, const std::string& name) {
+  PairOptions options;
+  options.seed = seed;
+  options.trace = trace;
+  options.trace_prefix = name;
+  std::mt19937_64 rng(seed * 7919 + 17);
+  for (auto& per_side : options.skew)
+    for (auto& skew : per_side) skew = int(rng() % 17);
+  return options;
+}
+
+void print_skew(Checks& checks, const PairOptions& options) {
+  for (int side = 0; side < kSides; side++) {
+    std::string text = std::string(side ? "B->A" : "A->B") + " lane skew (words):";
+    for (int lane = 0; lane < kLanes; lane++) text += " " + std::to_string(options.skew[side][lane]);
+    if (options.reversed[side]) text += ", lanes reversed";
+    checks.note(text);
+  }
+}
+
+bool bring_up(LinkPair& pair, const std::string& name) {
+  pair.run_cycles(8);
+  pair.set_lane_reset(0, false);
+  pair.set_lane_reset(1, false);
+  pair.run_cycles(3);
+  pair.set_core_reset(0, false);
+  pair.set_core_reset(1, false);
+  return pair.wait_link_up(kTrainCycles, name);
+}
+
+void mixed_traffic(LinkPair& pair, double ready_prob) {
+  for (int side = 0; side < kSides; side++)
+    for (int vc = 0; vc < kChannels; vc++) {
+      SourceConfig& config = pair.source[side][vc].config;
+      config = SourceConfig();
+      config.enabled = true;
+      config.valid_prob = 0.8;
+      config.null_slot_prob = 0.1;
+      config.empty_last_prob = 0.05;
+      config.message_gap_max = 4;
+    }
+  pair.set_ready_prob(ready_prob);
+}
+
+// Register access: a known read-only value and an error on an unmapped address
+void apb_basics(LinkPair& pair, Checks& checks) {
+  if (!regs::kKnown) {
+    checks.check(false, "APB", "register header sw/cll_regs.h not found");
+    return;
+  }
+  for (int side = 0; side < kSides; side++) {
+    const std::string name = std::string("APB ") + (side ? "B" : "A");
+    uint32_t data = 0;
+    bool error = false;
+    bool done = pair.apb_read(side, regs::kIdAddress, &data, &error);
+    char text[120];
+    std::snprintf(text, sizeof(text), "ID read 0x%08x, expected 0x%08x", data, regs::kIdValue);
+    checks.check(done && !error && data == regs::kIdValue, name + " ID", done ? text : "no PREADY");
+
+    done = pair.apb_read(side, regs::kUnmappedAddress, &data, &error);
+    std::snprintf(text, sizeof(text), "read of unmapped 0x%03x, PSLVERR %d", regs::kUnmappedAddress, error);
+    checks.check(done && error, name + " unmapped read", done ? text : "no PREADY");
+
+    done = pair.apb_write(side, regs::kUnmappedAddress, 0xFFFFFFFF, 0xF, &error);
+    std::snprintf(text, sizeof(text), "write to unmapped 0x%03x, PSLVERR %d", regs::kUnmappedAddress, error);
+    checks.check(done && error, name + " unmapped write", done ? text : "no PREADY");
+
+    // PSTRB on a writable register, restored afterwards
+    uint32_t before = 0;
+    done = pair.apb_read(side, regs::kStrobeAddress, &before, &error);
+    uint32_t value = before ^ regs::kStrobeFlip;
+    bool write_done = pair.apb_write(side, regs::kStrobeAddress, value, 0x1, &error);
+    uint32_t after = 0;
+    bool read_done = pair.apb_read(side, regs::kStrobeAddress, &after, &error);
+    uint32_t expected = (before & ~0xFFu) | (value & 0xFFu);
+    std::snprintf(text, sizeof(text), "0x%08x, byte 0 written with PSTRB 0001: read 0x%08x, expected 0x%08x",
+                  before, after, expected);
+    checks.check(done && write_done && read_done && after == expected, name + " PSTRB", text);
+    pair.apb_write(side, regs::kStrobeAddress, before, 0xF, &error);
+  }
+}
+
+// A statistics counter over APB; a failed read fails the check that uses it
+bool read_counter(LinkPair& pair, int side, unsigned index, uint32_t* value) {
+  bool error = false;
+  *value = 0;
+  return regs::kKnown && pair.apb_read(side, regs::counter(index), value, &error) && !error;
+}
+
+void counter_check(LinkPair& pair, Checks& checks, int side, unsigned index, const std::string& name,
+                   const std::function<bool(uint32_t)>& expect, const std::string& expected) {
+  uint32_t value = 0;
+  bool ok = read_counter(pair, side, index, &value);
+  std::string text = std::string(side ? "B " : "A ") + name + " counter " +
+                     (ok ? std::to_string(value) : std::string("not readable")) + ", expected " + expected;
+  checks.check(ok && expect(value), "counter " + name, text);
+}
+
+// clean_x4: training and mixed traffic both ways on a clean channel
+
+int test_clean_x4(Checks& checks, uint64_t seed, bool trace) {
+  PairOptions options = default_options(seed, trace, "clean_x4");
+  LinkPair pair(checks, options);
+  print_skew(checks, options);
+  if (!bring_up(pair, "training")) return 1;
+  checks.check(pair.monitor[0].width() == kLanes && pair.monitor[1].width() == kLanes, "width",
+               "x" + std::to_string(pair.monitor[0].width()) + " both ways");
+
+  mixed_traffic(pair, 0.8);
+  pair.run_cycles(30000);
+  apb_basics(pair, checks);
+  pair.drain(200000);
+  pair.finish();
+  return 0;
+}
+
+// fill: slot fill of new data flits under backlog
+
+void fill_phase(LinkPair& pair, Checks& checks, const std::string& name, uint64_t warm, uint64_t window) {
+  pair.run_cycles(warm);
+  pair.monitor[0].start_window();
+  pair.monitor[1].start_window();
+  uint64_t start = pair.now();
+  pair.run_cycles(window);
+  double flit_times = double(pair.now() - start) / 8000.0;
+  for (int side = 0; side < kSides; side++) {
+    const WireMonitor& monitor = pair.monitor[side];
+    double fill = monitor.window_new_data
+                      ? 100.0 * double(monitor.window_slots) / (14.0 * double(monitor.window_new_data))
+                      : 0.0;
+    char text[200];
+    std::snprintf(text, sizeof(text), "slot fill: %.2f%% (target >= 97%%) over %llu new data flits", fill,
+                  (unsigned long long)monitor.window_new_data);
+    std::string direction = side ? " B->A" : " A->B";
+    checks.check(monitor.window_new_data > 1000 && fill >= 97.0, "fill " + name + direction, text);
+
+    // Under backlog a new data flit should leave in every flit time
+    std::snprintf(text, sizeof(text), "%llu new data flits in %.0f flit times of 8 ns",
+                  (unsigned long long)monitor.window_new_data, flit_times);
+    checks.check(double(monitor.window_new_data) >= 0.99 * flit_times, "flit rate " + name + direction, text);
+  }
+}
+
+int test_fill(Checks& checks, uint64_t seed, bool trace) {
+  PairOptions options = default_options(seed, trace, "fill");
+  LinkPair pair(checks, options);
+  print_skew(checks, options);
+  if (!bring_up(pair, "training")) return 1;
+  pair.set_ready_prob(1.0);
+  checks.note("slot fill is counted on new data flits at the sender's PHY port, which on a clean channel is "
+              "what the receiver gets");
+
+  auto configure = [&pair](int channel, int min_slots, int max_slots, bool every_other) {
+    for (int side = 0; side < kSides; side++) {
+      SourceConfig& config = pair.source[side][channel].config;
+      config = SourceConfig();
+      config.enabled = true;
+      config.min_slots = min_slots;
+      config.max_slots = max_slots;
+      config.every_other_cycle = every_other;
+    }
+  };
+
+  for (int vc = 0; vc < kChannels; vc++) configure(vc, 1, 16, false);
+  fill_phase(pair, checks, "16-256 B on every channel", 4000, 20000);
+
+  configure(0, 1, 1, false);
+  for (int vc = 1; vc < kChannels; vc++) configure(vc, 1, 16, false);
+  fill_phase(pair, checks, "ch0 16 B only", 4000, 20000);
+
+  configure(0, 1, 1, false);
+  for (int vc = 1; vc < kChannels; vc++) configure(vc, 16, 16, false);
+  fill_phase(pair, checks, "ch0 16 B, others 256 B", 4000, 20000);
+
+  for (int vc = 0; vc < kChannels; vc++) configure(vc, 1, 16, true);
+  fill_phase(pair, checks, "word every other cycle", 4000, 20000);
+
+  pair.drain(200000);
+  pair.finish();
+  return 0;
+}
+
+// latency: last lane word of a clean flit at B to its message's first word at B
+
+int test_latency(Checks& checks, uint64_t seed, bool trace) {
+  PairOptions options = default_options(seed, trace, "latency");
+  LinkPair pair(checks, options);
+  print_skew(checks, options);
+  if (!bring_up(pair, "training")) return 1;
+  pair.set_ready_prob(1.0);
+  for (int side = 0; side < kSides; side++)
+    for (int vc = 0; vc < kChannels; vc++) {
+      SourceConfig& config = pair.source[side][vc].config;
+      config = SourceConfig();
+      config.enabled = true;
+      config.message_gap_max = 120;
+    }
+  pair.measure_latency = true;
+  pair.run_cycles(40000);
+  pair.measure_latency = false;
+
+  int worst = 0;
+  double sum = 0;
+  std::map<int, int> histogram;
+  for (int value : pair.latencies) {
+    worst = std::max(worst, value);
+    sum += value;
+    histogram[value]++;
+  }
+  std::string spread;
+  for (const auto& bin : histogram) spread += " " + std::to_string(bin.first) + ":" + std::to_string(bin.second);
+  checks.note("core cycles from the B edge that takes the flit's last lane word to the B edge that makes the "
+              "message's first word visible; histogram" + spread);
+  char text[160];
+  std::snprintf(text, sizeof(text), "receive latency: max %d cycles (target <= 12), mean %.2f over %zu flits", worst,
+                pair.latencies.empty() ? 0.0 : sum / double(pair.latencies.size()), pair.latencies.size());
+  checks.check(pair.latencies.size() >= 200 && worst <= 12, "latency", text);
+  checks.check(pair.latency_unmatched == 0, "latency probes", std::to_string(pair.latency_unmatched) +
+                                                                 " flits without a receive time");
+  pair.drain(200000);
+  pair.finish();
+  return 0;
+}
+
+// Resets of one domain in mid-traffic
+
+int test_reset(Checks& checks, uint64_t seed, bool trace, int side, bool core, bool blocked = false) {
+  std::string name = std::string(core ? "reset_core_" : "reset_lane_") + (side ? "b" : "a") + (blocked ? "_blocked" : "");
+  const char* who = side ? "B" : "A";
+  PairOptions options = default_options(seed, trace, name);
+  LinkPair pair(checks, options);
+  print_skew(checks, options);
+  if (!bring_up(pair, "training")) return 1;
+  mixed_traffic(pair, 0.7);
+  for (int s = 0; s < kSides; s++)
+    for (int vc = 0; vc < kChannels; vc++) pair.source[s][vc].config.min_slots = 4;
+
+  std::mt19937_64 rng(seed);
+  pair.run_cycles(6000 + rng() % 3000);
+
+  // The partner's channel 0 master port stalls, so its buffer holds slots and a
+  // half-delivered message when the reset comes
+  int partner = 1 - side;
+  if (blocked) {
+    pair.sink[partner][0].ready_prob = 0.0;
+    pair.run_cycles(3000);
+    checks.note(std::string(partner ? "B" : "A") + " m_axis ch0 stalled from 3000 cycles before the reset");
+  }
+  uint64_t trainings[kSides] = {pair.monitor[0].trainings, pair.monitor[1].trainings};
+  uint64_t fresh_before = pair.monitor[0].fresh_restarts + pair.monitor[1].fresh_restarts;
+  uint64_t reset_end = 0;
+  ApbOp first_read;
+  first_read.address = regs::kKnown ? regs::kIdAddress : 0;
+
+  if (core) {
+    pair.set_core_reset(side, true);
+    pair.apb[side].hold_access_in_reset(first_read.address);
+    pair.access_now(side, nullptr);
+    pair.run_cycles(40);
+    pair.step_to_core_edge(side);
+    pair.set_core_reset(side, false);
+    reset_end = pair.now();
+    pair.access_now(side, &first_read);
+  } else {
+    pair.set_lane_reset(side, true);
+    for (int i = 0; i < 30; i++) pair.step_to_lane_edge(side);
+    pair.set_lane_reset(side, false);
+    reset_end = pair.now();
+    pair.step_to_core_edge(side);
+    pair.access_now(side, &first_read);
+  }
+  checks.note(std::string(core ? "core" : "lane") + " reset of " + who + " released at " +
+              std::to_string(double(reset_end) * 1e-6) + " us");
+
+  bool apb_done = pair.run_until([&first_read] { return first_read.done; }, 2000);
+  if (!apb_done) pair.apb[side].drop();
+  char text[160];
+  std::snprintf(text, sizeof(text), "read issued in the first cycle after reset: %s, data 0x%08x, PSLVERR %d",
+                apb_done ? "completed" : "no PREADY", first_read.rdata, first_read.error);
+  bool data_ok = !regs::kKnown || first_read.rdata == regs::kIdValue;
+  checks.check(apb_done && !first_read.error && data_ok && regs::kKnown, "APB after reset", text);
+
+  bool retrained = pair.run_until(
+      [&] {
+        return pair.monitor[0].trainings > trainings[0] && pair.monitor[1].trainings > trainings[1] &&
+               pair.link_up();
+      },
+      kTrainCycles);
+  checks.check(retrained, "retrain after reset", retrained ? "both directions trained again" : "no new training");
+  if (blocked) {
+    pair.run_cycles(2000);
+    pair.sink[partner][0].ready_prob = 0.7;
+  }
+  uint64_t fresh = pair.monitor[0].fresh_restarts + pair.monitor[1].fresh_restarts - fresh_before;
+  if (core)
+    checks.check(fresh > 0, "fresh restart", std::to_string(fresh) + " sequence restarts seen on the wire");
+  else
+    checks.check(fresh == 0, "no fresh restart", std::to_string(fresh) + " sequence restarts seen on the wire");
+
+  pair.run_cycles(8000);
+  pair.drain(300000);
+
+  // The words offered in the first cycle after the reset were taken and delivered
+  int offered = 0;
+  for (int vc = 0; vc < kChannels; vc++)
+    for (const SentMessage& message : pair.board[side][vc].sent)
+      if (message.first_time > reset_end) {
+        offered++;
+        break;
+      }
+  if (core) {
+    counter_check(pair, checks, partner, regs::kPartnerFresh, "partner fresh",
+                  [](uint32_t value) { return value >= 1; }, "at least 1");
+    uint64_t truncated = 0;
+    for (int vc = 0; vc < kChannels; vc++) truncated += pair.board[side][vc].truncated;
+    counter_check(pair, checks, partner, regs::kRxTruncated, "truncated messages",
+                  [truncated](uint32_t value) { return value == truncated; },
+                  std::to_string(truncated) + " as seen at the master ports");
+  }
+  checks.check(offered == kChannels, "first-cycle words",
+               std::to_string(offered) + " of " + std::to_string(kChannels) + " channels took a message after the reset");
+  pair.finish();
+  return 0;
+}
+
+// Backlog on every channel both ways, sinks always ready
+void backlog_traffic(LinkPair& pair) {
+  for (int side = 0; side < kSides; side++)
+    for (int vc = 0; vc < kChannels; vc++) {
+      SourceConfig& config = pair.source[side][vc].config;
+      config = SourceConfig();
+      config.enabled = true;
+    }
+  pair.set_ready_prob(1.0);
+}
+
+std::string count_text(const char* what, uint64_t value) {
+  return std::string(what) + " " + std::to_string(value);
+}
+
+// errors: correctable symbol errors and bursts, then uncorrectable flits
+
+int test_errors(Checks& checks, uint64_t seed, bool trace) {
+  PairOptions options = default_options(seed, trace, "errors");
+  LinkPair pair(checks, options);
+  print_skew(checks, options);
+  if (!bring_up(pair, "training")) return 1;
+  mixed_traffic(pair, 0.9);
+
+  for (auto& direction : pair.channel) {
+    direction.errors.symbol_error_rate = 1e-3;
+    direction.errors.burst_rate = 1e-3;
+  }
+  uint64_t flits_before = pair.sent_flits[0] + pair.sent_flits[1];
+  uint64_t replays_before = pair.monitor[0].replays + pair.monitor[1].replays;
+  pair.run_cycles(30000);
+  uint64_t flits = pair.sent_flits[0] + pair.sent_flits[1] - flits_before;
+  uint64_t replays = pair.monitor[0].replays + pair.monitor[1].replays - replays_before;
+  uint64_t symbols = pair.channel[0].symbol_errors + pair.channel[1].symbol_errors;
+  uint64_t bursts = pair.channel[0].bursts + pair.channel[1].bursts;
+  char text[200];
+  std::snprintf(text, sizeof(text), "%llu symbol errors and %llu bursts over %llu flits, %llu flits replayed",
+                (unsigned long long)symbols, (unsigned long long)bursts, (unsigned long long)flits,
+                (unsigned long long)replays);
+  // About a quarter of all flits carry an error here; only the rare codeword with
+  // three or more hits may need a replay.
+  checks.check(symbols > 1000 && replays * 200 <= flits, "correctable errors", text);
+  for (int side = 0; side < kSides; side++)
+    counter_check(pair, checks, side, regs::kRxCorrectedSymbols, "corrected symbols",
+                  [](uint32_t value) { return value > 0; }, "above 0");
+
+  for (auto& direction : pair.channel) direction.errors.flit_corrupt_rate = 2e-3;
+  pair.run_cycles(30000);
+  for (auto& direction : pair.channel) direction.errors = ErrorConfig();
+  std::snprintf(text, sizeof(text), "%llu flits made uncorrectable, %llu flits replayed in all",
+                (unsigned long long)(pair.corrupted[0] + pair.corrupted[1]),
+                (unsigned long long)(pair.monitor[0].replays + pair.monitor[1].replays));
+  checks.check(pair.corrupted[0] + pair.corrupted[1] > 10 && pair.monitor[0].replays + pair.monitor[1].replays > 0,
+               "uncorrectable flits replayed", text);
+  uint64_t corrupted_a = pair.corrupted[0];
+  counter_check(pair, checks, 1, regs::kRxUncorrectable, "uncorrectable",
+                [corrupted_a](uint32_t value) { return value > 0 && value <= corrupted_a + 100; },
+                "above 0 and near the " + std::to_string(corrupted_a) + " flits damaged A->B");
+  pair.drain(300000);
+  pair.finish();
+  return 0;
+}
+
+// goodput: 1% of flits uncorrectable in bursts against an error-free run
+
+uint64_t goodput_run(Checks& checks, uint64_t seed, bool trace, double share, uint64_t* corrupted,
+                     uint64_t* flits) {
+  PairOptions options = default_options(seed, trace, share > 0 ? "goodput_errors" : "goodput_clean");
+  // 35 lane cycles each way give 400 to 430 ns from a flit leaving A to its ack
+  // arriving back, depending on the clock phases
+  options.channel_delay_cycles = 35;
+  LinkPair pair(checks, options);
+  if (!bring_up(pair, share > 0 ? "training, errored run" : "training, error-free run")) return 0;
+  backlog_traffic(pair);
+  for (auto& direction : pair.channel) {
+    direction.errors.flit_share = share;
+    direction.errors.flit_burst_min = 1;
+    direction.errors.flit_burst_max = 8;
+  }
+  pair.run_cycles(5000);
+  uint64_t slots_before = pair.delivered_slots[1];
+  uint64_t corrupted_before = pair.corrupted[0], flits_before = pair.sent_flits[0];
+  pair.run_cycles(60000);
+  uint64_t slots = pair.delivered_slots[1] - slots_before;
+  *corrupted = pair.corrupted[0] - corrupted_before;
+  *flits = pair.sent_flits[0] - flits_before;
+  for (auto& direction : pair.channel) direction.errors = ErrorConfig();
+  pair.drain(300000);
+  pair.finish();
+  checks.check(pair.rtt_samples > 0 && pair.rtt_min >= 400000, "round trip",
+               std::to_string(pair.rtt_min / 1000) + " ns at least, modeled round trip 400 ns");
+  return slots;
+}
+
+int test_goodput(Checks& checks, uint64_t seed, bool trace) {
+  uint64_t corrupted = 0, flits = 0;
+  uint64_t clean = goodput_run(checks, seed, trace, 0.0, &corrupted, &flits);
+  // 1% of the flits each way, in bursts of 1 to 8 flits
+  uint64_t errored = goodput_run(checks, seed, trace, 0.01, &corrupted, &flits);
+  double ratio = clean ? 100.0 * double(errored) / double(clean) : 0.0;
+  double share = flits ? 100.0 * double(corrupted) / double(flits) : 0.0;
+  char text[220];
+  std::snprintf(text, sizeof(text),
+                "goodput: %.2f%% of error-free (target >= 97%%), %llu vs %llu slots delivered at B, "
+                "%.2f%% of A->B flits uncorrectable",
+                ratio, (unsigned long long)errored, (unsigned long long)clean, share);
+  checks.check(share >= 0.9 && share <= 1.2, "uncorrectable share", text);
+  checks.check(clean > 0 && ratio >= 97.0, "goodput", text);
+  return 0;
+}
+
+// Corner cases driven by corrupting chosen flits on the wire
+
+bool is_nak_for(const cll_ref::Lcw& lcw, uint16_t seq) { return lcw.nak_seq == seq && lcw.nak_seq != lcw.ack; }
+
+int test_wrap_replay(Checks& checks, uint64_t seed, bool trace) {
+  PairOptions options = default_options(seed, trace, "wrap_replay");
+  LinkPair pair(checks, options);
+  if (!bring_up(pair, "training")) return 1;
+  backlog_traffic(pair);
+
+  // First copies of 1021, 1023 and 1 after the wrap, so replays straddle it
+  std::map<uint16_t, int> targets = {{1021, 0}, {1023, 0}, {1, 0}};
+  uint64_t new_flits = 0;
+  pair.corrupt_hook = [&](const FlitInfo& info) {
+    if (info.side != 0 || !info.lcw.is_data) return false;
+    auto target = targets.find(info.lcw.seq);
+    if (info.is_new) new_flits++;
+    if (target == targets.end() || new_flits < 1000) return false;
+    target->second++;
+    return info.is_new;
+  };
+  bool wrapped = pair.run_until([&] { return new_flits > 1200; }, 200000);
+  checks.check(wrapped, "sequence wrap", std::to_string(new_flits) + " new data flits A->B");
+  int replayed = 0;
+  for (const auto& target : targets) replayed += target.second >= 2;
+  checks.check(replayed == int(targets.size()), "selective replay across the wrap",
+               std::to_string(replayed) + " of 3 corrupted flits sent again, " +
+                   std::to_string(pair.monitor[0].replays) + " A->B flits replayed in all");
+  pair.corrupt_hook = nullptr;
+  pair.drain(300000);
+  pair.finish();
+  return 0;
+}
+
+int test_replay_timer(Checks& checks, uint64_t seed, bool trace) {
+  PairOptions options = default_options(seed, trace, "replay_timer");
+  LinkPair pair(checks, options);
+  if (!bring_up(pair, "training")) return 1;
+  backlog_traffic(pair);
+  pair.run_cycles(2000);
+
+  int target = -1, copies = 0;
+  uint64_t naks_dropped_after_replay = 0, naks_passed_after_replay = 0;
+  pair.corrupt_hook = [&](const FlitInfo& info) {
+    if (info.side == 0 && info.lcw.is_data) {
+      if (target < 0 && info.is_new) target = info.lcw.seq;
+      if (info.lcw.seq != target) return false;
+      copies++;
+      return copies <= 2;  // the original and the first replay
+    }
+    if (info.side == 1 && target >= 0 && is_nak_for(info.lcw, uint16_t(target))) {
+      if (copies < 2) return false;
+      if (copies == 2) {
+        naks_dropped_after_replay++;
+        return true;
+      }
+      naks_passed_after_replay++;
+    }
+    return false;
+  };
+  bool recovered = pair.run_until([&] { return copies >= 3; }, 100000);
+  char text[200];
+  std::snprintf(text, sizeof(text), "flit %d sent %d times, %llu NAKs for it lost after its first replay",
+                target, copies, (unsigned long long)naks_dropped_after_replay);
+  checks.check(recovered && naks_passed_after_replay == 0, "replay timer recovery", text);
+  counter_check(pair, checks, 0, regs::kTxReplayTimeouts, "replay timeouts", [](uint32_t value) { return value >= 1; },
+                "at least 1");
+  pair.corrupt_hook = nullptr;
+  pair.drain(300000);
+  pair.finish();
+  return 0;
+}
+
+int test_reorder_overflow(Checks& checks, uint64_t seed, bool trace) {
+#if defined(TB_REORDER_DEPTH) && TB_REORDER_DEPTH < 128
+  PairOptions options = default_options(seed, trace, "reorder_overflow");
+  LinkPair pair(checks, options);
+  checks.note("both ends built with REORDER_DEPTH " + std::to_string(TB_REORDER_DEPTH) + " and REPLAY_DEPTH 128");
+  if (!bring_up(pair, "training")) return 1;
+  backlog_traffic(pair);
+  pair.run_cycles(2000);
+  int target = -1;
+  uint64_t gbn = 0;
+  pair.corrupt_hook = [&](const FlitInfo& info) {
+    if (info.side == 1 && info.lcw.nak_gbn) gbn++;
+    if (info.side != 0 || !info.is_new || target >= 0) return false;
+    target = info.lcw.seq;
+    return true;
+  };
+  bool seen = pair.run_until([&] { return gbn > 0; }, 50000);
+  checks.check(seen, "go-back-N NAK after reorder overflow", std::to_string(gbn) + " flits from B with nak_gbn set");
+  counter_check(pair, checks, 1, regs::kRxReorderOverflows, "reorder overflows",
+                [](uint32_t value) { return value >= 1; }, "at least 1");
+  pair.corrupt_hook = nullptr;
+  pair.drain(300000);
+  pair.finish();
+#else
+  checks.check(false, "reorder_overflow", "needs the build with REORDER_DEPTH below REPLAY_DEPTH (run.sh builds it)");
+  (void)seed;
+  (void)trace;
+#endif
+  return 0;
+}
+
+int run_lane_loss(Checks& checks, uint64_t seed, bool trace, bool during_replay, const std::string& name) {
+  PairOptions options = default_options(seed, trace, name);
+  LinkPair pair(checks, options);
+  if (!bring_up(pair, "training")) return 1;
+  mixed_traffic(pair, 0.9);
+  pair.run_cycles(4000);
+  uint64_t trainings = pair.monitor[0].trainings;
+  int target = -1;
+  bool lost = false;
+  const int dead_lane = kLanes - 1;
+  if (during_replay) {
+    pair.corrupt_hook = [&](const FlitInfo& info) {
+      if (info.side != 0 || !info.lcw.is_data) return false;
+      if (target < 0 && info.is_new) {
+        target = info.lcw.seq;
+        return true;
+      }
+      if (!lost && info.is_replay && info.lcw.seq == target) {
+        pair.channel[0].lost[dead_lane] = true;
+        lost = true;
+      }
+      return false;
+    };
+    pair.run_until([&] { return lost; }, 50000);
+    checks.check(lost, "lane lost during replay", "B receive lane " + std::to_string(dead_lane));
+  } else {
+    pair.channel[0].lost[dead_lane] = true;
+    checks.note("B receive lane " + std::to_string(dead_lane) + " lost");
+  }
+  bool degraded = pair.run_until(
+      [&] { return pair.monitor[0].trainings > trainings && pair.link_up() && pair.monitor[0].width() < kLanes; },
+      4 * kTrainCycles);
+  checks.check(degraded, "degrade",
+               "width A->B x" + std::to_string(pair.monitor[0].width()) + ", B->A x" +
+                   std::to_string(pair.monitor[1].width()));
+  pair.corrupt_hook = nullptr;
+  uint32_t degrades[kSides] = {};
+  bool readable = read_counter(pair, 0, regs::kDegrades, &degrades[0]) && read_counter(pair, 1, regs::kDegrades, &degrades[1]);
+  checks.check(readable && degrades[0] + degrades[1] >= 1, "counter degrades",
+               "A " + std::to_string(degrades[0]) + ", B " + std::to_string(degrades[1]) + ", expected at least 1 in all");
+  pair.run_cycles(10000);
+  pair.drain(400000);
+  pair.finish();
+  return 0;
+}
+
+// A lost data flit followed only by idle flits, under light traffic
+int test_lost_tail(Checks& checks, uint64_t seed, bool trace) {
+  PairOptions options = default_options(seed, trace, "lost_tail");
+  LinkPair pair(checks, options);
+  if (!bring_up(pair, "training")) return 1;
+  for (int side = 0; side < kSides; side++)
+    for (int vc = 0; vc < kChannels; vc++) {
+      SourceConfig& config = pair.source[side][vc].config;
+      config = SourceConfig();
+      config.enabled = true;
+      config.message_gap_max = 400;
+    }
+  uint64_t lost = 0;
+  pair.corrupt_hook = [&](const FlitInfo& info) {
+    if (info.side != 0 || !info.is_new || pair.rng() % 10 != 0) return false;
+    lost++;
+    return true;
+  };
+  pair.run_cycles(40000);
+  pair.corrupt_hook = nullptr;
+  pair.drain(300000);
+  checks.check(lost > 20 && pair.monitor[0].replays >= lost, "lost flits resent",
+               std::to_string(lost) + " new data flits lost A->B, " + std::to_string(pair.monitor[0].replays) +
+                   " replayed, " + std::to_string(pair.monitor[0].idle) + " idle flits");
+  pair.finish();
+  return 0;
+}
+
+int test_credit_corrupt(Checks& checks, uint64_t seed, bool trace) {
+  PairOptions options = default_options(seed, trace, "credit_corrupt");
+  LinkPair pair(checks, options);
+  if (!bring_up(pair, "training")) return 1;
+  backlog_traffic(pair);
+  for (int vc = 0; vc < kChannels; vc++) pair.sink[1][vc].ready_prob = 0.3;
+  uint64_t dropped = 0;
+  pair.corrupt_hook = [&](const FlitInfo& info) {
+    if (info.side != 1 || info.lcw.credit_vc != 0) return false;
+    if (pair.rng() % 4 == 0) return false;
+    dropped++;
+    return true;
+  };
+  pair.run_cycles(40000);
+  pair.corrupt_hook = nullptr;
+  checks.check(dropped > 100, "credit fields lost", std::to_string(dropped) + " B->A flits carrying ch0 credit corrupted");
+  pair.drain(300000);
+  pair.finish();
+  return 0;
+}
+
+int test_training_payload(Checks& checks, uint64_t seed, bool trace) {
+  PairOptions options = default_options(seed, trace, "training_payload");
+  LinkPair pair(checks, options);
+  if (!bring_up(pair, "training")) return 1;
+  mixed_traffic(pair, 1.0);
+  for (int side = 0; side < kSides; side++)
+    for (int vc = 0; vc < kChannels; vc++) {
+      pair.source[side][vc].config.training_payload_prob = 0.5;
+      pair.source[side][vc].config.null_slot_prob = 0.0;
+    }
+  uint64_t trainings[kSides] = {pair.monitor[0].trainings, pair.monitor[1].trainings};
+  pair.run_cycles(30000);
+  checks.check(pair.monitor[0].trainings == trainings[0] && pair.monitor[1].trainings == trainings[1],
+               "no retrain on training words in payload",
+               std::to_string(pair.monitor[0].trainings - trainings[0] + pair.monitor[1].trainings - trainings[1]) +
+                   " trainings during traffic");
+  pair.drain(300000);
+  pair.finish();
+  return 0;
+}
+
+int test_reversal(Checks& checks, uint64_t seed, bool trace) {
+  PairOptions options = default_options(seed, trace, "reversal");
+  options.reversed[0] = true;
+  options.reversed[1] = true;
+  LinkPair pair(checks, options);
+  print_skew(checks, options);
+  if (!bring_up(pair, "training")) return 1;
+  checks.check(pair.monitor[0].width() == kLanes && pair.monitor[1].width() == kLanes, "width",
+               "x" + std::to_string(pair.monitor[0].width()) + " both ways");
+  mixed_traffic(pair, 0.8);
+  pair.run_cycles(20000);
+  pair.drain(200000);
+  pair.finish();
+  return 0;
+}
+
+struct TestEntry {
+  const char* name;
+  std::function<int(Checks&, uint64_t, bool)> run;
+};
+
+const std::vector<TestEntry>& registry() {
+  static const std::vector<TestEntry> tests = {
+      {"clean_x4", test_clean_x4},
+      {"fill", test_fill},
+      {"latency", test_latency},
+      {"reset_core_a", [](Checks& c, uint64_t s, bool t) { return test_reset(c, s, t, 0, true); }},
+      {"reset_core_b", [](Checks& c, uint64_t s, bool t) { return test_reset(c, s, t, 1, true); }},
+      {"reset_lane_a", [](Checks& c, uint64_t s, bool t) { return test_reset(c, s, t, 0, false); }},
+      {"reset_lane_b", [](Checks& c, uint64_t s, bool t) { return test_reset(c, s, t, 1, false); }},
+      {"reset_core_a_blocked", [](Checks& c, uint64_t s, bool t) { return test_reset(c, s, t, 0, true, true); }},
+      {"errors", test_errors},
+      {"lost_tail", test_lost_tail},
+      {"goodput", test_goodput},
+      {"wrap_replay", test_wrap_replay},
+      {"replay_timer", test_replay_timer},
+      {"reorder_overflow", test_reorder_overflow},
+      {"lane_fail_replay", [](Checks& c, uint64_t s, bool t) { return run_lane_loss(c, s, t, true, "lane_fail_replay"); }},
+      {"lane_loss", [](Checks& c, uint64_t s, bool t) { return run_lane_loss(c, s, t, false, "lane_loss"); }},
+      {"credit_corrupt", test_credit_corrupt},
+      {"training_payload", test_training_payload},
+      {"reversal", test_reversal},
+  };
+  return tests;
+}
+
+}  // namespace
+}  // namespace tb
+
+int main(int argc, char** argv) {
+  const char* name = nullptr;
+  uint64_t seed = 1;
+  bool trace = false;
+  for (int i = 1; i < argc; i++) {
+    if (!std::strcmp(argv[i], "--trace"))
+      trace = true;
+    else if (!std::strcmp(argv[i], "--list")) {
+      for (const auto& test : tb::registry()) std::printf("%s\n", test.name);
+      return 0;
+    } else if (!name)
+      name = argv[i];
+    else
+      seed = std::strtoull(argv[i], nullptr, 0);
+  }
+  if (!name) {
+    std::fprintf(stderr, "usage: %s <test> [seed] [--trace] | --list\n", argv[0]);
+    return 2;
+  }
+
+  const tb::TestEntry* entry = nullptr;
+  for (const auto& test : tb::registry())
+    if (name == std::string(test.name)) entry = &test;
+  tb::Checks checks;
+  if (!entry) {
+    checks.check(false, "test", std::string("no test named ") + name);
+  } else {
+    std::printf("test %s, seed %llu\n", name, (unsigned long long)seed);
+    try {
+      if (entry->run(checks, seed, trace) != 0) checks.check(false, name, "stopped early");
+    } catch (const tb::TestAbort& abort) {
+      checks.check(false, name, abort.what());
+    }
+  }
+  std::printf("%d passed, %d failed\n", checks.passed(), checks.failed());
+  return checks.failed() == 0 && checks.passed() > 0 ? 0 : 1;
+}

@@ -171,7 +171,10 @@ flit's beats after its last beat (11 cycles at MAX_LANES = 4). We check its
 corrected CRC by running the error pattern alone through a second CRC checker
 and adding the raw residue, which works because the CRC is linear, so the raw
 beats are never read back for the check. Flits leave in arrival order, and a
-flit's first beat leaves only once its status is known. Bad flits are passed
+flit's first beat leaves only once its status is known. On a flush the section
+drops every flit that has not started to leave and finishes the one that has,
+so the reorder engine never sees a flit cut short and does not react to the
+flush itself. Bad flits are passed
 on with good at 0 for counting and for the training state machine, and no unit
 uses their fields. An uncorrectable flit gets no correction in any codeword
 and reports only the uncorrectable flag.
@@ -349,7 +352,9 @@ recovering one lost flit takes about two round trips plus the pipelines at
 both ends, which by hand comes close to the 128-flit window. That is why the
 flits queued between the mux and the PHY are kept to what avoids underrun
 (at most 6.5 flits at x4) instead of the full lane FIFOs, and why the receive
-pipeline is kept short. The goodput test measures the real margin.
+pipeline is kept short. The goodput test shows that this is not yet enough.
+The loop from a loss to its ack comes out longer than the window, and the
+verification plan lists the measured cause among its known issues.
 
 Credits are cumulative and counted in slots. The receiver advertises
 (RX_VC_SLOTS + freed) / 4 modulo 256, one channel per flit in rotation, and

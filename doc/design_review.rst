@@ -7,10 +7,10 @@ cases through it by hand, at limits, under errors and across resets, and by
 recomputing its budgets. Each row below is a fault shown that way, with its
 failing case, its severity, the change made to the architecture and the test
 or run that must show the change holds. DR-1 to DR-9 come from the first pass
-over the architecture and DR-10 to DR-14 from the second. The top-level tests
-named below are planned. Where a unit test already covers part of a fix, the
-last column says so, and "passes in make test (name)" means that the test
-passed in a full ``make test`` run of the current sources.
+over the architecture and DR-10 to DR-14 from the second. The last column
+names the unit and top-level tests that cover each fix. A top-level test said
+to pass passed at seeds 1, 2 and 3, and the figures and the tests still
+planned are listed in the verification plan.
 
 .. list-table::
    :header-rows: 1
@@ -29,9 +29,8 @@ passed in a full ``make test`` run of the current sources.
      - A flit equal to E passes straight through only when nothing is stored
        or being released. Otherwise it is stored and E moves past the whole
        stored run. Idle flits NAK only numbers neither stored nor NAKed
-     - Unit test dr1_gap_then_replay passes in make test (reorder,
-       reorder_d32_l8, reorder_d256_l2, reorder_d32_l4). lost_flit_run
-       planned
+     - Reorder bench case dr1_gap_then_replay (make test, reorder and its
+       three other sizes). Top-level lost_tail passes
    * - DR-2
      - At RX_VC_SLOTS = 512, limit minus sent is 512 modulo 1024 at start-up
        and after each drain. Read as a signed serial difference it is -512,
@@ -40,8 +39,8 @@ passed in a full ``make test`` run of the current sources.
      - The difference is compared unsigned and always lies between 0 and 512.
        RX_VC_SLOTS is at least 32
      - Packer bench credit checks (start-up credit, credit after a drain,
-       1024-slot wrap on every channel, at RX_VC_SLOTS 512 and 32) pass in
-       make test (packer). credit_start planned
+       1024-slot wrap on every channel, at RX_VC_SLOTS 512 and 32) in make
+       test (packer). Top-level credit_start planned
    * - DR-3
      - A message sent as one word of four slots without TLAST, then after a
        pause a word with no kept slot and TLAST. The flit with the four slots
@@ -52,7 +51,10 @@ passed in a full ``make test`` run of the current sources.
        word shows whether it ends there. A message with no kept slot is
        dropped and logged
      - Packer bench checks with empty TLAST words after pauses and empty
-       messages pass in make test (packer). empty_tlast planned
+       messages (make test, packer). At the top level, the mixed traffic of
+       clean_x4, errors, the reset tests, lane_loss, lane_fail_replay,
+       training_payload and reversal ends some messages with an empty TLAST
+       word after a pause, and these tests pass. empty_tlast planned
    * - DR-4
      - Channel 0 carrying 16-byte messages (one slot per word) and channels 1
        to 3 carrying 256-byte messages. A central packer reading two words a
@@ -62,9 +64,9 @@ passed in a full ``make test`` run of the current sources.
      - One packing lane per channel fills that channel's flit buffers ahead
        of the arbiter, which grants eligible flits first. The lanes together
        take up to four words a cycle
-     - Unit level only. Packer bench fill_mix (100.00%), fill_small
-       (99.85%) and fill_half (97.22%) pass in make test (packer). Top-level
-       fill planned
+     - Top-level fill passes at 100.00% slot fill on all four mixes in
+       both directions (make test, link). Packer bench fill cases (make
+       test, packer)
    * - DR-5
      - Flits 200 to 203 lost forward and their four NAKs lost backward. The
        timer resent one flit per period, the window filled and about 370
@@ -74,8 +76,10 @@ passed in a full ``make test`` run of the current sources.
      - The receiver NAKs a number again when it is still missing one re-NAK
        interval later, so lost NAKs and replays recover together. The
        sender's timer stays as the backstop
-     - Reorder unit tests nak_list_and_renak and random_lost_naks pass in
-       make test (reorder). goodput and nak_train_lost planned
+     - Reorder bench cases nak_list_and_renak and random_lost_naks (make
+       test, reorder). Top-level goodput runs and still misses the target at
+       95.1% to 96.6% of error-free goodput (make test, link_goodput, a
+       known failure). nak_train_lost planned
    * - DR-6
      - A's core resets while B holds 400 undelivered slots and a
        half-delivered message. A restarts with nothing sent and a 512-slot
@@ -87,9 +91,9 @@ passed in a full ``make test`` run of the current sources.
        its packer drops the rest of a message whose head was discarded, the
        fresh side waits for a credit field, and the partner rebases its
        receive accounting to its real free space
-     - Unit halves only. Packer bench partner restarts and unpacker bench
-       truncation checks pass in make test (packer, unpacker).
-       reset_core_a and reset_core_b planned
+     - Top-level reset_core_a, reset_core_b and reset_core_a_blocked
+       pass. Packer bench partner restarts and unpacker bench truncation
+       checks (make test, packer, unpacker)
    * - DR-7
      - At MAX_LANES = 8 a flit arrives every 1.44 core cycles. Eight banks took
        14 slots in two cycles and a flit-wide single-port reorder RAM wrote a
@@ -101,8 +105,8 @@ passed in a full ``make test`` run of the current sources.
        beat read every cycle
      - MAX_LANES 8 unit builds pass in make test (aligner_lanes8,
        training_lanes8, fec_unit_l8, reorder_d32_l8, and the unpacker's
-       MAX_LANES 8 build).
-       rate_x8 planned
+       MAX_LANES 8 build). The top level has not run at 8 lanes, and rate_x8
+       is planned
    * - DR-8
      - A payload whose 32 bytes form a valid training word for lane 0 made the
        receiver retrain while active. The replay after retrain carried the
@@ -110,9 +114,9 @@ passed in a full ``make test`` run of the current sources.
      - livelock
      - While active, a lane word counts as a training word only inside a flit
        that failed its CRC, and retrain needs several such flits in a row
-     - Aligner bench check that a training word in payload is not taken as
-       one passes in make test (aligner, aligner_lanes2, aligner_lanes8).
-       training_payload planned
+     - Top-level training_payload passes. Aligner bench check that a
+       training word in payload is not taken as one (make test, aligner,
+       aligner_lanes2, aligner_lanes8)
    * - DR-9
      - The CRC sat after the decoder, so a clean flit paid the zero check, the
        CRC of each beat and the compare in series. With the synchronizer at 4
@@ -121,9 +125,8 @@ passed in a full ``make test`` run of the current sources.
      - The CRC runs on the raw beats beside the syndromes and stands for a
        clean flit. Only corrected flits are checked again. The budget counts
        4 cycles for the synchronizer and totals 10
-     - Unit level only. The decode section's clean-flit latency of 2 cycles,
-       last beat in to first beat out, passes in make test (fec_unit).
-       Top-level latency planned
+     - Top-level latency passes with 11 core cycles at most (make test,
+       link)
    * - DR-10
      - After A's core reset, B's packer still held flits with the tail of a
        message whose head had gone out before the reset and was lost at A.
@@ -132,9 +135,9 @@ passed in a full ``make test`` run of the current sources.
      - At a partner restart the packer empties all flit buffers and drops the
        rest of any message whose TLAST it has not accepted, counted and
        logged
-     - Packer bench partner restarts, with messages dropped and no tail
-       sent, pass in make test (packer). reset_core_a and reset_core_b
-       planned
+     - Top-level reset_core_a, reset_core_b and reset_core_a_blocked
+       pass. Packer bench partner restarts, with messages dropped and no tail
+       sent (make test, packer)
    * - DR-11
      - A reset side set fresh only for the first training after the reset.
        When that training failed before the partner saw the flag, the next
@@ -145,7 +148,9 @@ passed in a full ``make test`` run of the current sources.
        fresh_ack. The partner restarts on fresh, which is harmless to repeat,
        and answers with fresh_ack. No start marker is sent before the fresh
        side has seen fresh_ack
-     - fresh_retry planned
+     - Top-level reset_core_a and reset_core_b pass with the fresh restart
+       seen on the wire, but no test yet makes a training fail after a core
+       reset. fresh_retry planned
    * - DR-12
      - At a partner restart the credit manager set sent to zero while the
        packer still held slots taken under the old count. Once those went
@@ -155,9 +160,9 @@ passed in a full ``make test`` run of the current sources.
      - Since DR-10 empties the flit buffers, sent restarts at zero with
        nothing outstanding, and a channel packs nothing until its first new
        credit field arrives
-     - Packer bench check that nothing is packed before the first credit,
-       across partner restarts, passes in make test (packer). reset_core_a
-       and reset_core_b with backlog planned
+     - Top-level reset_core_a, reset_core_b and reset_core_a_blocked
+       pass. Packer bench check that nothing is packed before the first
+       credit, across partner restarts (make test, packer)
    * - DR-13
      - A source pausing for one cycle made its partly filled flit close and
        be granted. With sources offering a word every other cycle, flits left
@@ -165,8 +170,9 @@ passed in a full ``make test`` run of the current sources.
      - target missed
      - A flit that can no longer grow joins the round robin but keeps taking
        slots until it is granted, so under backlog each granted flit is full
-     - Unit level only. Packer bench fill_half at 97.22% passes in make
-       test (packer). Top-level fill with sources every other cycle planned
+     - Top-level fill passes at 100% with sources offering a word every
+       other cycle (make test, link). Packer bench fill_half (make test,
+       packer)
    * - DR-14
      - With the lane FIFOs allowed to fill (16 words per lane, 8 flits at x4)
        the queue after the flit mux added to the ack round trip, and the
@@ -177,13 +183,16 @@ passed in a full ``make test`` run of the current sources.
        underrun at each width
      - The transmit lane adapter moves a flit only while every lane FIFO
        holds fewer than 6 words, which bounds the queue at x4 to 3.5 flits in
-       the FIFOs plus 3 in its input buffer. The training bench check that a
-       transmit lane never idles under backlog passes in make test
-       (training). goodput and its peak unacknowledged flits planned
+       the FIFOs plus 3 in its input buffer. The training bench checks that a
+       transmit lane never idles under backlog (make test, training).
+       Top-level goodput still misses the target, as in DR-5, because the
+       replay loop is longer than the window. The peak number of
+       unacknowledged flits is not measured yet
 
 Two margins were noted that are not faults. The replay window after a loss
 comes close to 128 flits once the pipelines are added to the 400 ns channel,
-so the transmit and receive pipelines must stay short, and the goodput test
-will show the real peak. The FEC decoder stages and the slot shifters close
+so the transmit and receive pipelines must stay short. The goodput test has
+since shown that the loop from a loss to its ack is longer than the window,
+and the verification plan lists the measured cause among its known issues. The FEC decoder stages and the slot shifters close
 timing at 360 MHz with little margin by hand estimate, so they should be split
 further where synthesis shows it.

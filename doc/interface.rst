@@ -791,9 +791,11 @@ less than REORDER_DEPTH ahead of R, because otherwise its entry still holds
 flit R, which is waiting for release.
 
 A flit is classified on its first beat, but E, the stored entries and the NAK
-state change only on its last beat, so a flit cut short by a flush leaves
-nothing behind. The go-back-N NAK of a reorder overflow is queued on the first
-beat.
+state change only on its last beat. The go-back-N NAK of a reorder overflow is
+queued on the first beat. A flush never reaches the reorder engine, because
+the decode section finishes any flit it has started to emit (see `Retrain and
+resume`_). Only a partner restart drops a flit in progress here, and the
+restart clears the receive state in any case.
 
 A good idle flit whose seq is 1 to 511 ahead of E shows that the numbers from
 E to seq-1 were sent. The receiver queues a NAK for those below the smaller of
@@ -851,9 +853,12 @@ Retrain and resume
 Retrain keeps the sequence, replay, reorder, NAK and credit state of both
 sides. When it starts, the lane FIFOs, the transmit pipeline after the flit
 mux and the receive pipeline up to the reorder engine are emptied, so flits in
-those places are lost and their feedback with them. A flit that has started to
-leave the decode section must not be cut, because the reorder engine may
-already have passed its first beats to the unpacker.
+those places are lost and their feedback with them. There are two exceptions.
+A flit that has started to leave the decode section is finished and handled
+by the reorder engine like any other flit, because its first beats may
+already have reached the unpacker. A new data flit that the flush stops on
+its way out keeps its sequence number, and its replay entry is still written
+whole, so the go-back-N after resume sends it.
 
 During configure each side advertises its E. On entering active each sender
 clears its NAK FIFO, any scheduled timer replay and the replay count. If the
@@ -1344,8 +1349,10 @@ are given in `When requests meet`_.
    * - Several retrain causes in one cycle
      - One retrain, and each cause is counted
    * - Flush while a flit is leaving the decode section
-     - The flit is finished first, because its first beats may already have
-       reached the unpacker
+     - The decode section finishes the flit and the reorder engine handles
+       it as usual, because its first beats may already have reached the
+       unpacker. Flits in the decode section that have not started to leave
+       are dropped
    * - Lane loss during a replay
      - Retrain with the replay state kept. After training the sender resends
        go-back-N from the partner's E at the new width, and nothing is lost
@@ -1416,8 +1423,8 @@ Each counterexample has a directed test.
      - Pass-through only when R = E with nothing stored and no release in
        flight. Otherwise the flit is stored and E moves past every stored
        successor
-     - reorder unit test ``dr1_gap_then_replay``. Top-level lost_flit_run
-       (planned)
+     - reorder unit test ``dr1_gap_then_replay``. Top-level lost_tail, and
+       lost_flit_run (planned)
    * - A window of 4 at 3-bit numbers, half the space. The receiver took a
        stale replay for a new number
      - The window is at most REPLAY_DEPTH and below 512, and the receiver
@@ -1429,7 +1436,7 @@ Each counterexample has a directed test.
      - Both are kept. Re-NAK alone recovers every loss while flits flow, and
        the timer is the backstop for a link that returns nothing
      - reorder unit tests ``nak_list_and_renak`` and ``random_lost_naks``.
-       Top-level nak_train_lost and replay_timer (planned)
+       Top-level replay_timer, and nak_train_lost (planned)
    * - A stale ack behind the window counted as an error. After a retrain
        the partner's ack lags the E it advertised, so such acks are normal
      - An ack or NAK 1 to 512 behind the window is ignored without a count
@@ -1440,7 +1447,7 @@ Each counterexample has a directed test.
      - s = E is stored only while it is less than REORDER_DEPTH ahead of R,
        and otherwise dropped with a go-back-N NAK
      - reorder unit tests ``overflow_go_back_n`` and ``random_overflow``.
-       Top-level reorder_overflow (planned)
+       Top-level reorder_overflow
 
 Four more variants passed, and the rules they touch were settled as follows:
 

@@ -12,9 +12,9 @@ model disagree, the specification decides which one is fixed.
 
 ``make test`` runs every test listed in ``dv/tests.list``, one command per
 test, and fails when any test fails that is not named in
-``dv/known_failures.list``. A status of "passes in make test (name)" below
-means that test passed in a full ``make test`` run of the current sources.
-Everything else is marked planned or not yet run.
+``dv/known_failures.list``. The status columns below say which tests exist
+and what their last recorded runs gave. A test marked planned has not been
+written.
 
 Reference model
 ===============
@@ -46,31 +46,59 @@ Two-instance harness
 ====================
 
 The harness in ``dv/tb`` is a Verilator C++ testbench with two ``cll_link``
-instances, A and B. The core clocks run at 360 MHz and the lane clocks at
-250 MHz, with phases that change with the seed. Assertions are on, and each
-build starts from a random initial state (``--x-assign unique
---x-initial unique`` with a per-test seed).
+instances, A and B, built once and run as ``dv/tb/run.sh <test> [seed]``. The
+core clocks run at 360 MHz and the lane clocks at 250 MHz, with phases that
+change with the seed. Assertions are on, and each build starts from a random
+initial state (``--x-assign unique --x-initial unique`` with a per-test seed).
 
-The PHY and channel model handles each lane and direction. It delays words so
-that the modeled round trip is 400 ns, adds a per-lane skew of 0 to 16 words,
-can cross lanes to model lane reversal, and injects random symbol errors,
-burst errors, whole-flit corruption and lane loss (valid and lock low). It
-also models PHY lock, signal detect and the reset request and acknowledge
-handshake. Errors and lane loss are off in the clean tests.
+The PHY and channel model handles each lane and direction. It delays every
+word by a fixed number of lane cycles each way, adds a per-lane skew of 0 to
+16 words drawn from the seed, can cross lanes to model lane reversal, and
+injects random symbol errors, bursts of up to 8 bytes on one lane, whole-flit
+corruption and lane loss (valid and lock low). It also models PHY lock, signal
+detect and the reset request and acknowledge handshake. Errors and lane loss
+are off unless a test turns them on.
 
-Traffic generators drive all slave ports with messages of 16 to 256 bytes,
-random TVALID gaps, null slots inside messages and, after pauses of several
-flit times, words with no kept slot and TLAST set. The master ports see random
-TREADY backpressure. Each message carries an identifier and a checksum in its
-bytes. The scoreboard checks that each accepted message arrives once, on the
-same channel, in order, with intact bytes, whole-slot TKEEP from slot 0 and
-TLAST on its last word, and after a drain that nothing is missing. A wire
+Every top-level test prints the round trip from a new flit leaving A's PHY
+port to the ack that covers it arriving back at A. The default delay is 40
+lane cycles each way, and the goodput test sets 35 to come close to the
+required 400 ns:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Channel delay each way
+     - Round trip measured (make test)
+   * - 40 lane cycles (default)
+     - 448 to 476 ns
+   * - 35 lane cycles (goodput)
+     - 407 to 413 ns
+
+Traffic generators drive all slave ports with messages of 16 to 256 bytes.
+Depending on the test they add random TVALID gaps, null slots inside
+messages, and messages ended after a pause of 24 to 64 cycles by a word with
+no kept slot and TLAST set. The master ports see random TREADY backpressure
+where the test asks for it. Each message carries an identifier and a checksum
+in its bytes. The scoreboard checks that each accepted message arrives once,
+on the same channel, in order, with intact bytes, whole-slot TKEEP from slot 0
+and TLAST on its last word, and after a drain that nothing is missing. A wire
 monitor decodes both directions and checks each flit with the model for CRC,
-parity and the LCW rules (idle seq equal to the next number, a data seq
-either new or a resend with the same payload, acks monotonic, slot map
-consistent with the payload). A cycle watchdog fails a test that stops making
-progress. An APB driver reads and writes registers, using ``sw/cll_regs.h``
-for the offsets.
+parity and the LCW rules (idle seq equal to the next number, a data seq either
+new or a resend with the same payload, acks monotonic, slot map consistent
+with the payload). The harness also fails a test when TREADY, master TVALID or
+PREADY is high while its core is in reset, or when a lane word is sent in a
+lane reset or more than four lane cycles into a core reset. A watchdog fails a
+test that stops transferring messages while traffic is pending. An APB driver reads and writes registers, using ``sw/cll_regs.h`` for
+the offsets.
+
+The harness has these limits today:
+
+- Only MAX_LANES 4 and NUM_VC 4 are built at the top level.
+- Both ends share one build, so the two ends cannot have different depths.
+  reorder_overflow therefore runs with REORDER_DEPTH 32 at both ends.
+- Latency is measured at B only, and goodput in the A to B direction only.
+- The error log and the interrupt are not checked at the top level.
 
 Unit testbenches
 ================
@@ -161,7 +189,8 @@ time), and the others do not yet.
        symbol errors per codeword corrected with the right count. Bursts of
        up to 8 bytes on one lane at x4, x2 and x1 corrected. Three or more
        errors not accepted with wrong bytes. Flits leave in order. Clean-flit
-       latency, flush and reset in mid-traffic
+       latency. Reset in mid-traffic, and a flush in mid-traffic after which
+       a flit that had started to leave comes out whole
      - fec_unit, fec_unit_l2, fec_unit_l8
    * - ``dv/unit/fec`` (soak)
      - cll_crc64_gen, cll_fec_enc, cll_rx_decode
@@ -172,83 +201,18 @@ time), and the others do not yet.
 
 The sequencer bench is the thinnest. It runs at one size only, has no random
 traffic, and never drives the NAK input from the reorder side
-(``nak_valid_i`` is tied low), so the NAK path between the two units is first
-exercised at the top level. ``dv/unit/fecsmoke`` is an older smoke test of the
-decode section against Python vectors and is not part of ``make test``.
+(``nak_valid_i`` is tied low), so the NAK path between the two units is
+exercised only at the top level. ``dv/unit/fecsmoke`` is an older smoke test
+of the decode section against Python vectors and is not part of ``make test``.
 
 The benches that use ``--timing`` drive their inputs with blocking writes on
 the falling clock edge. With two nonblocking writes to one signal in one time
 step (the end of one flit and the start of the next), Verilator applied them
 out of program order.
 
-A full ``make test`` run of the current sources passed all 19 tests:
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 20 50
-
-   * - Test
-     - Result
-     - Notes
-   * - packer
-     - 125 passed, 0 failed
-     - Two builds (RX_VC_SLOTS 512 and 32)
-   * - aligner
-     - 362 passed, 0 failed
-     -
-   * - aligner_lanes2
-     - 242 passed, 0 failed
-     -
-   * - aligner_lanes8
-     - 482 passed, 0 failed
-     -
-   * - training
-     - 40 passed, 0 failed
-     -
-   * - training_lanes2
-     - 40 passed, 0 failed
-     -
-   * - training_lanes8
-     - 40 passed, 0 failed
-     -
-   * - unpacker
-     - 134 passed, 0 failed
-     - Four builds
-   * - regs
-     - 334 passed, 0 failed
-     - Three builds
-   * - reorder
-     - 11 passed, 0 failed
-     - REORDER_DEPTH 128, MAX_LANES 4, seed 1
-   * - reorder_d32_l8
-     - 11 passed, 0 failed
-     - Seed 3
-   * - reorder_d256_l2
-     - 11 passed, 0 failed
-     - Seed 1
-   * - reorder_d32_l4
-     - 11 passed, 0 failed
-     - Seed 1
-   * - tx_seq
-     - 9 passed, 0 failed
-     - REPLAY_DEPTH 32, MAX_LANES 4 only
-   * - ref_model
-     - 3318 passed, 0 failed
-     - Seed 20261220, reedsolo check included
-   * - fec_unit
-     - 92 passed, 0 failed
-     -
-   * - fec_unit_l2
-     - 92 passed, 0 failed
-     -
-   * - fec_unit_l8
-     - 92 passed, 0 failed
-     -
-   * - fec_soak
-     - 6 passed, 0 failed
-     - 200,000 flits, of which 50,380 clean, 86,139 corrected, 45,930
-       uncorrectable and 17,551 miscorrected by the FEC and caught by the
-       CRC. No corrupted payload accepted
+Each bench prints its own pass count in its ``make test`` log. This document
+records the bench figures that feed the targets (see `Measurements`_) and does
+not repeat the check counts.
 
 Protocol model
 ==============
@@ -260,22 +224,31 @@ leaves out and the rules its counterexamples led to are in the Protocol model
 section of the interface specification, together with the directed test for
 each counterexample.
 
-The model was cut from five data items to four after a run with five items
-passed the five-minute limit on a loaded machine. With four items ``make model``
-explored 5,648,666 states and 30,794,459 rules in 131 s with no invariant,
-assertion or liveness failure.
+The model sends four data items. With five items a run passed the five-minute
+limit, so the model was cut to four.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Run
+     - Result
+   * - make model
+     - 5,648,666 states and 30,794,459 rules in 131 s, with no invariant,
+       assertion or liveness failure
 
 Top-level tests
 ===============
 
 Top-level tests run in the two-instance harness at x4 with the default build
-unless the table says otherwise, on fixed seeds. Each is run by name with
-``dv/tb/run.sh <name> [seed]``. The harness is being built, none of these
-tests is in ``dv/tests.list`` yet, and all are planned.
+unless the table says otherwise. ``make test`` runs them at seed 1 in four
+entries of ``dv/tests.list``: link, link_resets, link_reorder_overflow and
+link_goodput. Every test that exists was also run at seeds 2 and 3, and the
+status column gives the result over seeds 1 to 3.
 
 .. list-table::
    :header-rows: 1
-   :widths: 17 47 26 10
+   :widths: 17 47 24 12
 
    * - Test
      - Stimulus and checks
@@ -283,49 +256,95 @@ tests is in ``dv/tests.list`` yet, and all are planned.
      - Status
    * - clean_x4
      - Training, then mixed traffic on all channels in both directions over a
-       clean channel. Scoreboard and wire monitor
+       clean channel, with random TREADY. A known register read and an
+       unmapped address over APB. Scoreboard and wire monitor
      - Training reaches active on both sides. Each channel carries messages
        spanning flits
-     - planned
+     - passes
    * - fill
-     - Backlog on four channels with 16 to 256-byte messages, then one
-       channel of 16-byte messages against three of 256 bytes, then sources
-       offering a word every other cycle. Slot fill of new data flits
+     - Backlog in both directions in four phases: 16 to 256-byte messages on
+       every channel, channel 0 with 16-byte messages only, channel 0 with
+       16 bytes against 256 bytes on the others, and sources offering a word
+       every other cycle. Slot fill of new data flits of at least 97% over
+       more than 1,000 flits, and a new data flit in at least 99% of flit
+       times, in each phase and direction
      - Flit granted because its port ran dry. Flit granted full
-     - planned
+     - passes
    * - latency
-     - Light traffic, TREADY high, many clock phases. Core cycles from the
-       last lane word of a flit at B's receive port to the first word of a
-       message starting in its slot 0
+     - Light traffic with gaps of up to 120 cycles, TREADY high, clock phases
+       from the seed. Core cycles at B from the edge that takes a flit's last
+       lane word to the edge that shows the first word of a message starting
+       in it
      - Pass-through in the reorder engine and the unpacker
-     - planned
+     - passes
    * - errors
-     - Random symbol errors (corrected) and uncorrectable flits (replayed) in
-       both directions
+     - Random symbol errors and single-lane bursts in both directions, with
+       at most one flit in 200 replayed, then uncorrectable flits, which must
+       be replayed. Corrected symbol and uncorrectable counters read over APB
      - Corrected flit followed by a clean flit waiting behind it. Selective
        replay
-     - planned
+     - passes
    * - goodput
-     - Backlog with 1% of flits uncorrectable, in bursts, in both directions,
-       over a 400 ns round trip. Goodput against the same run with no errors,
-       and the peak number of unacknowledged flits
+     - Backlog in both directions, once with no errors and once with 1% of
+       flits uncorrectable in bursts of 1 to 8 flits, at a channel delay of
+       35 lane cycles. Slots delivered at B over 60,000 cycles, against the
+       error-free run
      - Re-NAK. Window full
-     - planned
+     - fails, known issue
+   * - lost_tail
+     - Light traffic with gaps of up to 400 cycles, and one in ten new data
+       flits from A lost, so that many losses are followed only by idle
+       flits. Every lost flit is resent
+     - NAK from an idle flit
+     - passes
    * - wrap_replay
-     - A flit lost just below sequence number 1023, so that the NAK and the
-       selective replay cross the wrap
+     - Backlog, with the first copies of flits 1021, 1023 and 1 lost after
+       more than 1,000 new flits, so that NAKs and selective replays cross
+       the wrap
      - Replay of a flit with seq above the receiver's E across 1023 to 0
-     - planned
+     - passes
    * - replay_timer
-     - A flit lost, its replay corrupted again and the NAK for the replay lost,
-       with re-NAK off (renak_interval = 0) so that only the timer can
-       recover it
+     - A flit lost, its first replay lost too, and every NAK for it after
+       that replay lost, so that only the replay timer can recover it. The
+       replay timeout counter is read over APB
      - Replay timeout with the flit then delivered
-     - planned
+     - passes
    * - reorder_overflow
-     - A at REPLAY_DEPTH 128 and B at REORDER_DEPTH 32, a flit lost so that
-       more than 32 later flits arrive before its replay
+     - Both ends at REORDER_DEPTH 32 and REPLAY_DEPTH 128, backlog, one flit
+       lost so that more than 32 later flits arrive before its replay. A
+       go-back-N NAK and the reorder overflow counter
      - Reorder overflow and the go-back-N that follows
+     - passes
+   * - lane_fail_replay
+     - A flit lost to start a replay, then lane 3 lost as its replay goes
+       out. The link retrains at a lower width, the degrade counter moves and
+       all messages arrive
+     - Retrain with replay entries outstanding. Degrade x4 to x2
+     - passes
+   * - lane_loss
+     - Lane 3 lost under mixed traffic. The link retrains at a lower width
+       and all messages arrive
+     -
+     - passes
+   * - credit_corrupt
+     - Backlog with B's master ports ready 30% of the time, so credit limits
+       the rate, and three in four flits from B that carry channel 0's credit
+       field corrupted beyond the FEC. The channel keeps running and drains
+     - Corrupted flit with a credit field for a channel at zero credit
+     - passes
+   * - training_payload
+     - Half of the messages carry slots equal to valid training words. No
+       retrain during traffic
+     - Training word inside a good flit ignored
+     - passes
+   * - reversal
+     - The channel model reverses the lanes in both directions. Training at
+       x4 and mixed traffic
+     - Reversal detected at x4 and after a degrade
+     - passes
+   * - lost_flit_run
+     - Flit 100 lost and 101 to 140 good, then the replay
+     - Release of a stored run
      - planned
    * - window_wrap
      - REPLAY_DEPTH 256 with B's acks held back so that the window reaches
@@ -337,22 +356,6 @@ tests is in ``dv/tests.list`` yet, and all are planned.
        that B's ack lags the E it advertises. Transmit protocol errors must
        stay at zero
      - Ack behind the window after resume
-     - planned
-   * - lane_fail_replay
-     - A flit lost to start a replay, then lane 2 lost during the go-back-N.
-       The link retrains at x2 and all messages arrive
-     - Retrain with replay entries outstanding. Degrade x4 to x2
-     - planned
-   * - credit_corrupt
-     - RX_VC_SLOTS 32 so that credit limits the rate, and a flit carrying a
-       channel's credit field corrupted beyond the FEC. The channel keeps
-       running on the next field and reaches full credit after a drain
-     - Corrupted flit with a credit field for a channel at zero credit
-     - planned
-   * - lost_flit_run
-     - Flit 100 lost and 101 to 140 good, then the replay. Also a lost tail
-       followed only by idle flits
-     - Release of a stored run. NAK from an idle flit
      - planned
    * - credit_start
      - Start-up at RX_VC_SLOTS 512 and 32, a full drain, and more than 1024
@@ -373,17 +376,9 @@ tests is in ``dv/tests.list`` yet, and all are planned.
      - MAX_LANES 8, one channel at full rate, a replay and its drain
      - Reorder release while new flits arrive every 1.44 cycles
      - planned
-   * - training_payload
-     - Payloads equal to valid training words on all lanes
-     - Training word inside a good flit ignored
-     - planned
    * - degrade
      - Lanes lost one after another, x4 to x2 to x1, then link down at x1
      - Each width. Link down interrupt
-     - planned
-   * - reversal
-     - The channel model reverses the lanes
-     - Reversal detected at x4 and after a degrade
      - planned
    * - fresh_retry
      - Core reset of A while training keeps failing, so A must hold fresh
@@ -404,102 +399,225 @@ tests is in ``dv/tests.list`` yet, and all are planned.
 Reset tests
 -----------
 
-Each reset is applied alone, in mid-traffic, with messages spanning flits and
-a blocked master port on the partner. In the first cycle after the reset ends,
-the test offers a word on each slave port, starts an APB read and sends lane
-words. During the reset the test checks that
-TREADY, PREADY and the master TVALID stay low and that no lane word is sent.
+Each reset is applied alone to one side, in mid-traffic, with messages of 64
+to 256 bytes. In a core reset the APB driver holds an access open through the
+reset. In the first core cycle after the reset ends it issues a read of the
+ID register, which must complete with the right value and no PSLVERR. The
+sources keep offering words across the release, and every channel must take
+a message after the reset and deliver it. Both directions must train again.
+The reset rules of the harness (see `Two-instance harness`_) apply throughout.
 
 .. list-table::
    :header-rows: 1
-   :widths: 17 57 16 10
+   :widths: 20 54 16 10
 
    * - Test
      - Checks
      - Cover points
      - Status
    * - reset_core_a, reset_core_b
-     - Core reset of one side. The reset side loses what was in flight. The
-       partner keeps message framing. A message is delivered whole or not at
-       all, except one truncated at a partner restart, which must be a prefix
-       of the sent message and is counted as truncated. All messages accepted
-       after the reset are delivered
+     - Core reset of one side. A sequence restart is seen on the wire. The
+       reset side loses what was in flight, and the partner keeps message
+       framing. A message is delivered whole or not at all, except one
+       truncated at a partner restart, which must be a prefix of the sent
+       message. The partner's partner_fresh counter is at least 1 and its
+       truncated message counter equals the truncations seen at the master
+       ports
      - Partner restart with a half-delivered message. Packer rest dropped
-     - planned
+     - passes
+   * - reset_core_a_blocked
+     - As reset_core_a, with B's channel 0 master port stalled from 3,000
+       cycles before the reset until 2,000 cycles after the retrain, so that
+       B holds buffered slots and a half-delivered message when A resets
+     - Partner restart with a half-delivered message
+     - passes
    * - reset_lane_a, reset_lane_b
-     - Lane reset of one side. The link retrains and no message is lost or
-       repeated
+     - Lane reset of one side. The link retrains with no sequence restart,
+       and no message is lost or repeated
      - Retrain caused by a lane reset
-     - planned
+     - passes
 
 Measurements
 ============
 
-Each target is measured at x4. A result is written here only when the named
-test has produced it.
+Each target is measured at x4 by the test named. The required figures are
+those of the specification.
 
 .. list-table::
    :header-rows: 1
-   :widths: 36 14 18 12 20
+   :widths: 30 11 23 36
 
    * - Target
      - Required
-     - Test
-     - Make target
+     - Test (make target)
      - Result
    * - Payload slots filled under backlog, 16 to 256-byte messages mixed over
        four channels
      - at least 97%
-     - fill
-     - make test
-     - not yet measured
+     - fill (make test, link)
+     - 100.00% in all four phases, both directions
    * - Goodput with 1% of flits uncorrectable in bursts, 400 ns round trip,
        against error-free goodput
      - at least 97%
-     - goodput
-     - make test
-     - not yet measured
+     - goodput (make test, link_goodput)
+     - 95.1% to 96.6% over seeds 1 to 3, target missed
    * - Corrupted messages over 200,000 flits with random and burst symbol
        errors at the FEC testbench
      - zero
-     - fec_soak
-     - make test
-     - 0 of 200,000 flits
+     - fec_soak (make test)
+     - 0. Of the 200,000 flits at seed 1, 50,380 were clean, 86,139
+       corrected, 45,930 uncorrectable and 17,551 failed the CRC, and no
+       corrupted payload was accepted
    * - Core cycles from the last lane word of a clean flit to its first
        message word
      - at most 12
-     - latency
-     - make test
-     - not yet measured
+     - latency (make test, link)
+     - 11 at most, mean 9.01, over about 2,500 flits across clock phases
 
-The unit benches measure parts of these targets. They do not replace the
-top-level figures, because the packer bench models the sequencer and the
-partner, and the latency figures cover two steps of the path only.
+The unit benches measure parts of these targets on their own. The packer
+bench models the sequencer and the partner, so its fill figures do not
+replace the top-level ones.
 
 .. list-table::
    :header-rows: 1
    :widths: 44 20 36
 
    * - Unit figure
-     - Test
+     - Test (make test)
      - Result
    * - Slot fill, 16 to 256-byte messages on four channels (fill_mix)
      - packer
-     - 100.00% over 19,000 flits
+     - 100.00%
    * - Slot fill, one channel of 16-byte messages against three of 256 bytes
        (fill_small)
      - packer
-     - 99.85% over 19,000 flits
+     - 99.85%
    * - Slot fill, sources offering a word every other cycle (fill_half)
      - packer
-     - 97.22% over 19,000 flits
-   * - Decode section, last beat in to first beat out of a clean flit
-     - fec_unit, fec_unit_l2, fec_unit_l8
-     - 2 cycles for an isolated flit. Up to 11 cycles at MAX_LANES 4 for a
-       clean flit queued behind corrected ones
-   * - Unpacker, beat to master port TVALID, pass-through and RAM path
-     - unpacker
-     - 2 and 4 cycles in all four builds
+     - 97.22%
+
+fill_half offers about 6.8 slots a cycle against 7 of capacity, so it has
+little margin above the target.
+
+Coverage
+========
+
+``make coverage`` builds the harness with Verilator line and user coverage,
+runs every top-level test at seed 1 in the default build (and
+reorder_overflow in its REORDER_DEPTH 32 build), and merges the counts of the
+tests that pass. goodput fails, so its run is left out of the figures.
+Exclusions are listed in ``dv/coverage/exclusions.txt``, each with its reason.
+The cover points of the tables above are cover properties in
+``dv/coverage/cll_cover_points.sv``, and ``dv/coverage/cover_points.txt``
+maps each one to its property or says why it has none. The unit benches are
+not part of the coverage run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 15 45
+
+   * - Measure
+     - Required
+     - Result (make coverage)
+   * - RTL line and branch points
+     - 90%
+     - 94.33% (1,048 of 1,111, with 26 excluded)
+   * - Test plan cover points
+     - all 43
+     - 22 hit. 16 have no test or no visible signal yet, and 5 are not hit
+       (x1 width, link down, reversal after a degrade, interrupt cleared,
+       empty message)
+
+The files with the lowest figures are:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - File
+     - Lines and branches hit
+   * - ``rtl/cll_regs.sv``
+     - 63.77%
+   * - ``rtl/cll_regs_log.sv``
+     - 69.05%
+   * - ``rtl/cll_fec_err_beat.sv``
+     - 83.33%
+   * - ``rtl/cll_ltssm.sv``
+     - 86.60%
+
+``make coverage`` fails because of the cover points, and it is not part of
+``make ci``.
+
+Formal
+======
+
+``make formal`` runs every SymbiYosys proof under ``formal/`` and then the
+same properties as concurrent SVA in Verilator (``dv/formal_sva``). A full
+run takes about 5 minutes. A proof that ends with a counterexample and is
+listed in ``formal/known_failures.list`` is reported without failing the run.
+A proof error, an undecided result or a time-out always fails it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 44 18 18
+
+   * - Proof
+     - Size and properties
+     - Mode and depth
+     - Result
+   * - async_fifo.traffic
+     - Lane FIFO at DEPTH 4 with both clocks free. Every word popped was
+       pushed, in order, none invented or repeated, no write into a full
+       FIFO, and a pending word offered within three read clocks
+     - bmc, 40
+     - pass
+   * - async_fifo.flush
+     - As traffic, with flushes on either side at any time. Across a clear
+       words may be dropped but are never repeated or reordered
+     - bmc, 44
+     - pass
+   * - async_fifo.reset
+     - As flush, with resets of either side at any time
+     - bmc, 44
+     - found a reset-during-clear bug in the lane FIFO, see
+       `Known issues and weaknesses`_
+   * - credit_mgr.main
+     - Two credit managers facing each other at NUM_VC 2 and RX_VC_SLOTS 32,
+       with lost and delayed credit fields and a core reset of either side.
+       The receive buffer never holds more than was advertised, and nothing
+       is offered after a restart before that channel's first field
+     - k-induction, 8
+     - proved
+   * - credit_mgr.fresh_field
+     - As main, with a credit field meeting the partner_fresh pulse, which
+       must be dropped
+     - bmc, 16
+     - pass
+   * - rx_reorder
+     - Reorder engine at REORDER_DEPTH 32 and MAX_LANES 8 under good, bad,
+       duplicate and out-of-window flits. Released numbers consecutive and
+       each carrying the payload it came with, NAKs only for numbers not
+       yet received, and the ack moving within three cycles
+     - bmc, 10
+     - pass
+   * - tx_seq
+     - Sequencer at REPLAY_DEPTH 32 and MAX_LANES 8 with retrains. The window
+       never exceeds REPLAY_DEPTH, every copy of a flit carries what the
+       packer gave for it, new flits take consecutive numbers, and nothing
+       leaves while the link is inactive
+     - bmc, 14
+     - pass
+
+The bounded proofs hold only up to their depth. The rx_reorder and tx_seq
+depths are where the run time became too long, as noted in their ``.sby``
+files.
+
+The reorder engine no longer reacts to a flush, because the decode section
+finishes any flit it has started to emit. Its assertion
+``passed_flit_whole_a`` checks that every beat of a passed flit reaches the
+unpacker and that no other flit starts before its last beat. The sequencer
+writes every beat of a new flit into the replay RAM even when a flush catches
+it, so its entry is whole for the go-back-N after resume.
 
 Mutation testing
 ================
@@ -544,54 +662,55 @@ test against it. A mutant whose test fails is killed. A test that times out
 after 900 seconds counts as a survivor, and so does a row whose test is
 missing. A row whose line no longer reads as its old text, or which does not
 build, is reported as such. ``dv/mutants/waived.list`` takes at most two
-waivers with a reason each and holds none. The flow has not yet been run on
-the table, so there are no results yet.
-
-Formal
-======
-
-SymbiYosys proofs are being written in ``formal/`` for the credit manager,
-the sequencer, the reorder engine and the asynchronous FIFO, and ``make
-formal`` does not exist yet. Each bounded proof will state its depth, and
-each property will also run as concurrent SVA in Verilator. No proof has been
-run, and formal is planned.
+waivers, each with a reason. Results are pending.
 
 Known issues and weaknesses
 ===========================
 
-``dv/known_failures.list`` is empty. The following weaknesses are known from
-reading the code and the runs above.
+``dv/known_failures.list`` names link_goodput. The other rows below are known
+from the runs above or from reading the code.
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 60
+   :widths: 34 66
 
    * - Issue
      - Reason and status
-   * - A flush can cut a flit that is leaving the decode section at
-       MAX_LANES 2 and 4
-     - The specification requires that such a flit is finished, because its
-       first beats may already be with the unpacker. As read, the decode
-       section stops its output on flush in mid-flit, and the fec bench
-       expects that. The reorder engine's assertion
-       ``flush_cuts_passed_flit_a`` fires if it happens. No test yet drives a
-       retrain in mid-flit through both units
-   * - The sequencer and the reorder engine have not run together
-     - The sequencer bench ties the NAK input low, and only the top-level
-       harness will join them
+   * - Goodput is below 97% (link_goodput)
+     - Every error burst stalls the sender on the 128-flit window. The loop
+       from a loss to the ack that covers its replay takes about 420 core
+       cycles (about 145 flit times), while the window lasts 369 cycles.
+       About 50 cycles each way come from the design itself (the transmit
+       queue of 6 lane words plus 3 credited flits, lane skew of up to 16
+       words and the receive pipeline). A lost replay also waits one to two
+       re-NAK intervals (512 cycles by default). Open
+   * - Test plan cover points missing or not hit
+     - 16 cover points have no test or no visible signal yet, and 5 are not
+       hit. ``make coverage`` fails and stays out of CI until they are
+   * - Lane FIFO reset during a clear handshake
+     - async_fifo.reset in ``make formal`` found that a reset of one side
+       during a clear handshake leaves stale request and acknowledge levels,
+       which complete a later clear on one side only. The proof is listed in
+       ``formal/known_failures.list``
+   * - Top-level tests still planned
+     - lost_flit_run, window_wrap, retrain_stored, credit_start, empty_tlast,
+       nak_train_lost, rate_x8, degrade, fresh_retry, build_matrix and
+       regs_top are not written. Their cover points are among those missing
+   * - Harness limits
+     - Only MAX_LANES 4 and NUM_VC 4 run at the top level, both ends share
+       one build, latency is measured at B only, goodput in the A to B
+       direction only, and the error log and interrupt are not checked at
+       the top level
    * - The reorder, sequencer, unpacker and register benches start from
        zero-initialized state
      - The requirement is a random initial state. These benches neither build
        with ``--x-assign unique --x-initial unique`` nor ask for random reset
        at run time
    * - Mutation rows are 20 control and 10 data
-     - The requirement is half in control logic
-   * - ``make model`` ran past five minutes
-     - The liveness check did not finish on a loaded machine. The run is to
-       be repeated on an idle one, and the model cut down if it still runs
-       past the limit
-   * - Every top-level target and DR test
-     - Planned, waiting for the harness
+     - The requirement is half in control logic. The per-unit draw rounds an
+       odd share toward control
+   * - Mutation results
+     - ``make mutants`` results are pending
 
 CI and sign-off targets
 =======================
@@ -621,19 +740,17 @@ The CI runs ``bash .ci/run``, which installs ``dv/requirements.txt`` and runs
      - CI
    * - make coverage
      - Line and branch coverage of the RTL (90% required, each exclusion with
-       a reason) and the cover points above
-     - CI once all units run at the top level (not yet in the Makefile)
+       a reason) and the test plan's cover points
+     - not in ``make ci``, because it fails on the cover points
    * - make formal
-     - SymbiYosys proofs at small sizes of ordering, single ownership, nothing
-       lost or duplicated and bounded progress, each property also run as SVA
-       in Verilator. A bounded proof states its depth
-     - CI once all units run at the top level (not yet in the Makefile)
+     - SymbiYosys proofs at small sizes, each property also run as SVA in
+       Verilator. A bounded proof states its depth
+     - not yet in ``make ci``
    * - make mutants
      - 30 one-line RTL faults drawn across the units, half in control logic,
        each applied to a copy and run against the test named in its row.
        These are deliberate test bugs and not part of the product
-     - planned for CI, each unit's share once that unit's tests pass. Not yet
-       in ``make ci`` and not yet run
+     - not yet in ``make ci``, results pending
    * - make model
      - The Murphi protocol model with rumur
      - outside CI

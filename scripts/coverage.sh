@@ -71,7 +71,7 @@ for test in "${tests[@]}"; do
       echo "test $test: no coverage data written"
       status=1
     fi
-  elif printf '%s\n' "${known[@]}" | grep -qx "$test"; then
+  elif printf '%s\n' "${known[@]}" | grep -qxE "(link_)?$test"; then
     echo "test $test: FAIL, known issue, left out of the figures (${seconds:-?} s) $summary"
   else
     echo "test $test: FAIL, left out of the figures (${seconds:-?} s) $summary, log $out/runs/$test.log"

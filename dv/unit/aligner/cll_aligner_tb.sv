@@ -1,5 +1,7 @@
 // Aligner and de-striping under test, with the link control brought out as plain ports
 
+`include "cll_assert.svh"
+
 module cll_aligner_tb
   import cll_pkg::*;
 (
@@ -79,6 +81,22 @@ module cll_aligner_tb
   for (genvar p = 0; p < MAX_LANES; p++) begin : g_ts
     assign ts_o[p] = LANE_W'(ts[p]);
   end
+
+  // A column stream opens with a first column after reset, flush or restart
+  logic stream_open_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stream_open_q <= 1'b0;
+    end else if (flush_i || restart_i) begin
+      stream_open_q <= 1'b0;
+    end else if (col_valid_o && col_first_o) begin
+      stream_open_q <= 1'b1;
+    end
+  end
+
+  `CLL_ASSERT(stream_opens_with_first_a, col_valid_o && !flush_i && !stream_open_q |-> col_first_o,
+              clk_i, rst_ni)
 
   assign beat_first_o = beat.first;
   assign beat_last_o  = beat.last;

@@ -1,6 +1,8 @@
 // One link end for the training bench: LTSSM, lane adapters, aligner and
 // de-striping, with a flit source standing in for the transmit pipeline
 
+`include "cll_assert.svh"
+
 module cll_train_side_tb
   import cll_pkg::*;
 #(
@@ -292,6 +294,31 @@ module cll_train_side_tb
       .lanes_reversed_o(reversed_o),
       .events_o        (events)
   );
+
+  // Link control rules the sequencer and de-striper rely on. A column stream
+  // opens with a first column after reset, flush or restart, and resume comes
+  // only after active has been low for longer than any flit takes in stage A
+  // of the sequencer.
+  logic stream_open_q;
+  logic [BEATS_PER_FLIT:0] active_history_q;
+
+  always_ff @(posedge clk_i or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      stream_open_q    <= 1'b0;
+      active_history_q <= '0;
+    end else begin
+      if (link_ctrl.flush || align_restart) begin
+        stream_open_q <= 1'b0;
+      end else if (col_valid && col_first) begin
+        stream_open_q <= 1'b1;
+      end
+      active_history_q <= {active_history_q[BEATS_PER_FLIT-1:0], link_ctrl.active};
+    end
+  end
+
+  `CLL_ASSERT(stream_opens_with_first_a,
+              col_valid && !link_ctrl.flush && !stream_open_q |-> col_first, clk_i, core_rst_n)
+  `CLL_ASSERT(resume_after_idle_a, link_ctrl.resume |-> active_history_q == '0, clk_i, core_rst_n)
 
   assign state_o = state;
   assign events_o = events;

@@ -156,6 +156,9 @@ class Bench {
   // Lane loss in the direction from end s on its transmit lane
   void lose_lane(int s, int lane) { phy_[1 - s].lost[cross_[lane]] = true; }
 
+  // Words towards end s are lost on every lane while lock and signal stay up
+  void mute(int s, bool on) { mute_[s] = on; }
+
   void init() {
     for (int s = 0; s < 2; s++) {
       auto& e = end(s);
@@ -244,7 +247,7 @@ class Bench {
     for (int j = 0; j < kLanes; j++) {
       auto& q = channel_[s][j];
       if (!q.empty() && q.front().due <= now_) {
-        if (!phy.lost[j]) {
+        if (!phy.lost[j] && !mute_[s]) {
           valid |= 1u << j;
           for (int w = 0; w < kWordsPerLane; w++) e.phy_rx_data_i[j * kWordsPerLane + w] = q.front().data[w];
         }
@@ -319,6 +322,7 @@ class Bench {
   std::array<int, kLanes> cross_{};
   std::array<std::array<int, kLanes>, 2> skew_{};
   std::array<Phy, 2> phy_{};
+  std::array<bool, 2> mute_{};
   std::array<std::array<std::deque<LaneWord>, kLanes>, 2> channel_{};
   int64_t now_ = 0;
 };
@@ -433,6 +437,47 @@ void scenario(uint32_t seed, bool reversed, bool skewed, Checks& checks) {
   }
 }
 
+// End A hears nothing in configure, so its configure step times out at full
+// width. The link must come up one width narrower, not go down.
+void configure_timeout(uint32_t seed, Checks& checks) {
+  const std::string tag = "configure timeout:";
+  Bench b(seed);
+  b.init();
+  b.run(20);
+  b.release(0);
+  b.release(1);
+  b.run(20);
+  b.end(0).link_enable_i = 1;
+  b.end(1).link_enable_i = 1;
+
+  bool configuring = b.run_until(40000, [&] { return b.end(0).state_o == kConfigure; });
+  checks.check(configuring, tag + " end A reaches configure");
+  if (!configuring) return;
+  b.mute(0, true);
+  bool left = b.run_until(60000, [&] { return b.end(0).state_o != kConfigure; });
+  b.mute(0, false);
+  checks.check(left && b.end(0).state_o == kRetrain, tag + " end A retrains after the timeout",
+               "state " + std::to_string(b.end(0).state_o));
+
+  bool trained = b.run_until(120000, [&] { return both_active(b); });
+  checks.check(trained, tag + " both ends reach active");
+  checks.check(b.events[0][event_bit(kEvLinkDown)] == 0 && b.events[1][event_bit(kEvLinkDown)] == 0 &&
+                   b.events[0][event_bit(kEvTrainFail)] == 0 && b.events[1][event_bit(kEvTrainFail)] == 0,
+               tag + " no link down or training failure");
+  if (!trained) return;
+  const int narrow = kLanes > 1 ? kLanes / 2 : 1;
+  checks.check((1 << b.end(0).width_log2_o) == narrow && b.end(0).width_log2_o == b.end(1).width_log2_o,
+               tag + " one width narrower", "x" + std::to_string(1 << b.end(0).width_log2_o));
+  int before[2] = {b.rx[0].flits, b.rx[1].flits};
+  b.run(3000);
+  for (int s = 0; s < 2; s++) {
+    auto& r = b.rx[s];
+    checks.check(r.flits > before[s] + 100 && r.bad_data == 0 && r.bad_order == 0,
+                 tag + " flits at end " + std::string(1, char('A' + s)),
+                 std::to_string(r.flits - before[s]) + " flits");
+  }
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -441,6 +486,7 @@ int main(int argc, char** argv) {
   Checks checks;
   scenario(seed, false, false, checks);
   scenario(seed + 1, true, true, checks);
+  configure_timeout(seed + 2, checks);
   std::printf("%d passed, %d failed\n", checks.passed, checks.failed);
   return checks.failed == 0 ? 0 : 1;
 }

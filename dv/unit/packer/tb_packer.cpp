@@ -129,6 +129,8 @@ struct Mode {
   int flit_delay = 40;
   int credit_delay = 40;
   int drain_max = 4;
+  long fresh_at = -1;        // one extra partner restart at this cycle
+  bool check_order = false;  // after warmup every channel always has a full flit
 };
 
 struct Channel {
@@ -286,6 +288,7 @@ class Bench {
   }
 
   void plan_fresh() {
+    if (mode_.fresh_at >= 0) fresh_cycles_.push_back(mode_.fresh_at);
     for (int i = 0; i < mode_.fresh_count; i++) {
       fresh_cycles_.push_back((i + 1) * mode_.cycles / (mode_.fresh_count + 1) +
                               rng_.range(0, 200));
@@ -642,6 +645,11 @@ class Bench {
                        "cycle %ld unused slot %d not zero", cycle, k);
       }
     }
+    if (mode_.check_order && cycle >= mode_.warmup && last_taken_vc_ >= 0) {
+      checks_.expect(vc == (last_taken_vc_ + 1) % kVc, "flits granted round robin in channel order",
+                     "cycle %ld channel %d after channel %d", cycle, vc, last_taken_vc_);
+    }
+    last_taken_vc_ = vc;
     Channel& ch = channels_[vc];
     ch.in_packer -= count;
     checks_.expect(ch.in_packer >= 0, "messages delivered intact and in order",
@@ -786,6 +794,7 @@ class Bench {
   long reset_ended_ = -1;
   long next_slot_ = 0;
   long slot_index_ = 0;
+  int last_taken_vc_ = -1;
   int rotation_ = 0;
   bool after_fresh_ = false;
   long delivered_ = 0;
@@ -820,7 +829,10 @@ int main(int argc, char** argv) {
       tests.push_back(argv[i]);
     }
   }
-  if (tests.empty()) tests = {"random", "fill_mix", "fill_small", "fill_half", "fill_half_x4", "fill_half_long"};
+  if (tests.empty()) {
+    tests = {"random",       "fill_mix",       "fill_small",    "fill_half",
+             "fill_half_x4", "fill_half_long", "startup_fresh", "arbitration_order"};
+  }
 
   int passed = 0;
   int failed = 0;
@@ -867,6 +879,20 @@ int main(int argc, char** argv) {
       mode = uniform_mode(test, kMsgMaxSlots, kMsgMaxSlots);
       mode.half_rate = true;
       fill_test = true;
+    } else if (test == "startup_fresh") {
+      // Both ends start fresh, so the first training restarts the partner
+      // before any word has been offered credit
+      mode = uniform_mode(test, 1, kMsgMaxSlots);
+      mode.dense = false;
+      mode.p_gap = 0.2;
+      mode.gap_max = 4;
+      mode.fresh_at = 2;
+    } else if (test == "arbitration_order") {
+      // Flit slots far apart, so every channel has a full flit at each grant
+      mode = uniform_mode(test, kMsgMaxSlots, kMsgMaxSlots);
+      mode.interval_min = 8;
+      mode.interval_max = 8;
+      mode.check_order = true;
     } else {
       std::printf("unknown test %s\n", test.c_str());
       failed++;
@@ -886,6 +912,10 @@ int main(int argc, char** argv) {
                                      [](const Bench& b) { return b.resets_seen_ == 2 && b.first_cycle_offers_ > 0; }});
       bench.requirements_.push_back({"partner restarts exercised",
                                      [](const Bench& b) { return b.fresh_seen_ == 3 && b.lost_ > 0; }});
+    }
+    if (test == "startup_fresh") {
+      bench.requirements_.push_back({"restart before any traffic loses nothing",
+                                     [](const Bench& b) { return b.fresh_seen_ == 1 && b.lost_ == 0; }});
     }
     bench.requirements_.push_back({"1024-slot credit wrap crossed on every channel", [](const Bench& b) {
                                      for (const auto& ch : b.channels_)

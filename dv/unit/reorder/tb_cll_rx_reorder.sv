@@ -544,6 +544,38 @@ module tb_cll_rx_reorder
     finish_test("nak_list_and_renak", e0);
   endtask
 
+  // A gap that ends at the top reorder entry, with nothing due before it. The
+  // consumer pops in the first cycle a NAK is offered, and the lowest number
+  // must still come first.
+  task automatic test_nak_order_top_entry();
+    int unsigned e0 = errors;
+    int unsigned first_missing;
+    int unsigned above;
+    reset_all();
+    pop_period = 1;
+    first_missing = REORDER_DEPTH - REORDER_DEPTH / 4;
+    above = REORDER_DEPTH + 4;
+    for (int unsigned i = 0; i < first_missing; i++) send_data(i);
+    wait_released(first_missing, 50);
+    idle_cycles(5);
+    nak_log.delete();
+    send_data(above);
+    // Re-NAKs come one interval later, well after this wait
+    idle_cycles(2 * (above - first_missing) + 10);
+    if (nak_log.size() != above - first_missing) begin
+      fail($sformatf("%0d NAKs for %0d missing numbers", nak_log.size(), above - first_missing));
+    end
+    foreach (nak_log[i]) begin
+      if (nak_log[i].gbn || nak_log[i].abs_seq != first_missing + i) begin
+        fail($sformatf("NAK %0d names %0d", i, nak_log[i].abs_seq));
+        break;
+      end
+    end
+    for (int unsigned i = first_missing; i < above; i++) send_data(i);
+    wait_released(above + 1, 4 * REORDER_DEPTH * BEATS_PER_FLIT + 100);
+    finish_test("nak_order_top_entry", e0);
+  endtask
+
   task automatic test_tail_loss();
     int unsigned e0 = errors;
     reset_all();
@@ -657,6 +689,7 @@ module tb_cll_rx_reorder
     test_pass_latency();
     test_dr1();
     test_nak_list();
+    test_nak_order_top_entry();
     test_tail_loss();
     test_overflow();
     test_duplicates_and_bad();

@@ -117,6 +117,42 @@ module tb_cll_tx_seq
     end
   end
 
+  // Flit events against the flits that left, counted even when a flush drops them later
+  int unsigned line_new = 0;
+  int unsigned line_replay = 0;
+  int unsigned line_idle = 0;
+  int unsigned line_slots = 0;
+  int unsigned event_new = 0;
+  int unsigned event_replay = 0;
+  int unsigned event_idle = 0;
+  int unsigned event_slots = 0;
+  bit sent_before[SEQ_SPACE];
+
+  always @(posedge clk) begin
+    if (rst_n && link_ctrl.resume && link_ctrl.partner_fresh) begin
+      foreach (sent_before[i]) sent_before[i] = 1'b0;
+    end
+    if (rst_n && beat_valid && beat.last) begin
+      cll_lcw_t lcw;
+      lcw = beat.data[LCW_BYTE*8-(BEATS_PER_FLIT-1)*BEAT_BITS+:LCW_BITS];
+      if (!lcw.is_data) begin
+        line_idle++;
+      end else if (sent_before[lcw.seq]) begin
+        line_replay++;
+      end else begin
+        line_new++;
+        line_slots += lcw.slot_count;
+        sent_before[lcw.seq] = 1'b1;
+      end
+    end
+    if (rst_n) begin
+      event_new += events.data_flit;
+      event_replay += events.replay_flit;
+      event_idle += events.idle_flit;
+      event_slots += events.slots;
+    end
+  end
+
   task automatic cycles(input int unsigned n);
     repeat (n) @(negedge clk);
   endtask
@@ -309,6 +345,25 @@ module tb_cll_tx_seq
     if (acked != '1) fail("ack not restarted");
     if (flits.size() == 0 || !flits[0].is_data || flits[0].seq != 0) fail("no restart at seq 0");
     check("partner_fresh", e0);
+
+    // Every flit that left is counted once, by kind
+    e0 = errors;
+    cycles(4);
+    if (event_new != line_new || event_replay != line_replay || event_idle != line_idle) begin
+      fail($sformatf(
+           "flit events new %0d replay %0d idle %0d, line new %0d replay %0d idle %0d",
+           event_new,
+           event_replay,
+           event_idle,
+           line_new,
+           line_replay,
+           line_idle
+           ));
+    end
+    if (event_slots != line_slots)
+      fail($sformatf("slot event sum %0d, line %0d", event_slots, line_slots));
+    if (line_new == 0 || line_replay == 0 || line_idle == 0) fail("a flit kind never left");
+    check("flit_events", e0);
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "sequencer testbench failed");

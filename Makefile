@@ -7,7 +7,7 @@ BUILD ?= build
 
 all: lint elab test
 
-ci: lint elab test
+ci: lint elab test formal mutants
 
 lint:
 	@bash scripts/lint.sh

@@ -65,19 +65,55 @@ make mutants   # one-line RTL faults against their tests
 ```
 
 CI runs `bash .ci/run`. `make synth` and `make pnr` run the ASAP7 flow outside
-CI.
+CI. `make pnr` lays out the default build unit by unit from one configuration
+and SDC (`syn/config.mk`, `syn/constraint.sdc`), and a unit past 40,000 cells
+(the packer) needs a reduced build, which has not been chosen yet.
 
 ## Measured results
 
-All targets are at x4.
+All targets are at x4 with the default build, measured in the two-instance
+harness or the FEC bench on fixed seeds.
 
 | Target | Required | Measured by | Result |
 |---|---|---|---|
-| Payload slots filled under backlog, 16 to 256-byte messages over four channels | at least 97% | `make test` (fill) | not yet measured |
-| Goodput with 1% of flits uncorrectable in bursts, 400 ns round trip | at least 97% of error-free | `make test` (goodput) | not yet measured |
-| Corrupted messages over 200,000 flits with random and burst symbol errors | zero | `make test` (FEC soak) | not yet measured |
-| Last lane word of a clean flit to its first message word | at most 12 core cycles | `make test` (latency) | not yet measured |
+| Payload slots filled under backlog, 16 to 256-byte messages over four channels | at least 97% | `make test` (link, test fill) | 100.00% on all four traffic mixes, both directions |
+| Goodput with 1% of flits uncorrectable in bursts, 400 ns round trip | at least 97% of error-free | `make test` (link_goodput) | 95.63% at seed 1 (95.1% to 96.6% over seeds 1 to 3), missed |
+| Corrupted payloads accepted over 200,000 flits with random and burst symbol errors | zero | `make test` (fec_soak) | 0 of 200,000 |
+| Last lane word of a clean flit to its first message word | at most 12 core cycles | `make test` (link, test latency) | at most 11, mean 9.0, over 2,509 flits |
+| RTL line and branch coverage | at least 90% | `make coverage` | 94.33%, but 21 of 43 cover points missed |
+
+The mutation flow (`make mutants`) kills 28 of its 30 one-line faults and
+waives two as equivalent in use, with the reasons in `dv/mutants/waived.list`.
+`make formal` proves the credit manager by k-induction and checks the lane
+FIFO, the reorder engine and the sequencer by bounded model checking (depths
+in the test plan). `make model` checks the replay protocol at 3-bit sequence
+numbers, 5,648,666 states in 131 s.
+
+CI runs `make ci`, which is `lint elab test formal mutants`. Coverage, the
+protocol model, synthesis and layout run outside CI.
 
 ## Known issues
 
-- The receive and transmit units are being integrated; see the test plan.
+- Goodput under 1% uncorrectable flits is 95.1% to 96.6% of error-free goodput
+  against the 97% target. Every error burst stalls the sender on the 128-flit
+  window, because the loop from a loss to its ack is about 420 core cycles
+  (about 145 flit times). About 50 cycles each way come from the transmit
+  queue, the lane skew and the receive pipeline, and a lost replay waits one
+  to two re-NAK intervals. The goodput test stays in `make test` as a listed
+  known failure.
+- `make coverage` reaches 94.33% of lines and branches but misses 21 of the
+  43 cover points of the test plan (16 have no test or no visible signal
+  yet), so it fails and stays out of CI.
+- Top-level tests run only at MAX_LANES 4 and NUM_VC 4, and both ends share
+  one build. The other builds are covered by lint and the unit benches only.
+- The held fresh flag across a failed training (a start marker lost during
+  the restart handshake) has no directed test yet.
+- The mutation table has 20 rows in control logic and 10 in data paths,
+  against half in control logic, because each unit's odd share was rounded
+  toward control. Rows can only be added, so the split stays.
+- The reorder, sequencer, unpacker and register benches start from
+  zero-initialized state rather than a random one.
+- `make synth` of the whole design and `make pnr` of every unit have not
+  completed. Only the credit manager has been laid out (no violations, setup
+  slack 1,620 ps at WC). The packer, CRC, FEC encoder and unpacker meet
+  2.78 ns after synthesis, before placement.

@@ -1,8 +1,10 @@
 // Asynchronous FIFO with Gray-coded pointers and a two-sided clear.
-// Either side can request a clear (flush or its own reset). The request is
-// acknowledged by the other side once it has zeroed its pointer, and neither
-// side moves data until the four-phase handshake has finished, so both ends
-// restart from an empty FIFO and nothing is accepted while one side is in reset.
+// Either side can request a clear with a flush. The request is acknowledged by
+// the other side once it has zeroed its pointer, and neither side moves data
+// until the four-phase handshake has finished, so both ends restart empty.
+// A reset of either side resets both halves, handshake and synchronizers
+// included, because a half reset alone would leave old request and acknowledge
+// levels in flight that the other half could take for a new handshake.
 
 `include "cll_assert.svh"
 
@@ -51,6 +53,27 @@ module cll_async_fifo #(
 
   logic [WIDTH-1:0] mem[DEPTH];
 
+  // A reset of the other side, released on this side's clock
+  logic w_peer_rst_n;
+  logic r_peer_rst_n;
+  logic w_rst_n;
+  logic r_rst_n;
+
+  cll_rst_sync u_read_rst_in_w (
+      .clk_i (wclk_i),
+      .rst_ni(rrst_ni),
+      .rst_no(w_peer_rst_n)
+  );
+
+  cll_rst_sync u_write_rst_in_r (
+      .clk_i (rclk_i),
+      .rst_ni(wrst_ni),
+      .rst_no(r_peer_rst_n)
+  );
+
+  assign w_rst_n = wrst_ni && w_peer_rst_n;
+  assign r_rst_n = rrst_ni && r_peer_rst_n;
+
   // Cross-domain handshake and pointer signals
   logic w_req;
   logic w_ack_q;
@@ -70,7 +93,7 @@ module cll_async_fifo #(
       .WIDTH(PTR_W + 2)
   ) u_to_write_sync (
       .clk_i (wclk_i),
-      .rst_ni(wrst_ni),
+      .rst_ni(w_rst_n),
       .d_i   ({r_req, r_ack_q, rgray_q}),
       .q_o   ({r_req_in_w, r_ack_in_w, rgray_in_w})
   );
@@ -79,7 +102,7 @@ module cll_async_fifo #(
       .WIDTH(PTR_W + 2)
   ) u_to_read_sync (
       .clk_i (rclk_i),
-      .rst_ni(rrst_ni),
+      .rst_ni(r_rst_n),
       .d_i   ({w_req, w_ack_q, wgray_q}),
       .q_o   ({w_req_in_r, w_ack_in_r, wgray_in_r})
   );
@@ -142,8 +165,8 @@ module cll_async_fifo #(
     end
   end
 
-  always_ff @(posedge wclk_i or negedge wrst_ni) begin
-    if (!wrst_ni) begin
+  always_ff @(posedge wclk_i or negedge w_rst_n) begin
+    if (!w_rst_n) begin
       w_state_q   <= CLEAR_REQ;
       w_pending_q <= 1'b0;
       w_ack_q     <= 1'b0;
@@ -220,8 +243,8 @@ module cll_async_fifo #(
     end
   end
 
-  always_ff @(posedge rclk_i or negedge rrst_ni) begin
-    if (!rrst_ni) begin
+  always_ff @(posedge rclk_i or negedge r_rst_n) begin
+    if (!r_rst_n) begin
       r_state_q   <= CLEAR_REQ;
       r_pending_q <= 1'b0;
       r_ack_q     <= 1'b0;
@@ -236,14 +259,22 @@ module cll_async_fifo #(
     end
   end
 
-  // Checks
+  // Checks also follow the reset inputs. A reset synchronizer that starts in
+  // reset without a falling edge keeps its random simulation value until its
+  // first clock edge.
+  logic w_check_n;
+  logic r_check_n;
+
+  assign w_check_n = w_rst_n && rrst_ni;
+  assign r_check_n = r_rst_n && wrst_ni;
+
   `CLL_ASSERT_INIT(depth_pow2_a, (DEPTH >= 4) && ((DEPTH & (DEPTH - 1)) == 0))
-  `CLL_ASSERT_NEVER(write_overflow_a, wvalid_i && !w_hold && wfull, wclk_i, wrst_ni)
-  `CLL_ASSERT_NEVER(read_underflow_a, rready_i && !rvalid_o, rclk_i, rrst_ni)
-  `CLL_ASSERT(fill_in_range_a, w_hold || (wfill <= PTR_W'(DEPTH)), wclk_i, wrst_ni)
-  `CLL_ASSERT(hold_keeps_empty_w_a, !w_hold || (wbin_d == '0), wclk_i, wrst_ni)
-  `CLL_ASSERT(hold_keeps_empty_r_a, !r_hold || (rbin_d == '0), rclk_i, rrst_ni)
-  `CLL_ASSERT(ack_only_when_empty_w_a, !w_ack_q || (wgray_q == '0), wclk_i, wrst_ni)
-  `CLL_ASSERT(ack_only_when_empty_r_a, !r_ack_q || (rgray_q == '0), rclk_i, rrst_ni)
+  `CLL_ASSERT_NEVER(write_overflow_a, wvalid_i && !w_hold && wfull, wclk_i, w_check_n)
+  `CLL_ASSERT_NEVER(read_underflow_a, rready_i && !rvalid_o, rclk_i, r_check_n)
+  `CLL_ASSERT(fill_in_range_a, w_hold || (wfill <= PTR_W'(DEPTH)), wclk_i, w_check_n)
+  `CLL_ASSERT(hold_keeps_empty_w_a, !w_hold || (wbin_d == '0), wclk_i, w_check_n)
+  `CLL_ASSERT(hold_keeps_empty_r_a, !r_hold || (rbin_d == '0), rclk_i, r_check_n)
+  `CLL_ASSERT(ack_only_when_empty_w_a, !w_ack_q || (wgray_q == '0), wclk_i, w_check_n)
+  `CLL_ASSERT(ack_only_when_empty_r_a, !r_ack_q || (rgray_q == '0), rclk_i, r_check_n)
 
 endmodule

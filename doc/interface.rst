@@ -916,8 +916,9 @@ A flit buffer becomes eligible for arbitration when it is full, or when its
 channel accepts no word in a cycle because the port offers none or the credit
 does not cover it. Waiting for flit buffer room does not make a buffer
 eligible. The arbiter grants a flit round robin over the channels among the
-eligible flits, and when no channel has one it grants a non-empty open flit in
-the same order. It decides whenever no flit is granted and again in the cycle
+eligible flits, searching in increasing channel number from the channel after
+the last one granted (channel 0 first after reset), and when no channel has
+one it grants a non-empty open flit in the same order. It decides whenever no flit is granted and again in the cycle
 the granted flit is taken, so flits can be taken back to back. A granted flit
 stays on offer and keeps taking slots until the sequencer takes it. Under
 backlog every flit taken is full, and under light traffic a message waits at

@@ -579,8 +579,9 @@ A proof error, an undecided result or a time-out always fails it.
    * - async_fifo.reset
      - As flush, with resets of either side at any time
      - bmc, 44
-     - found a reset-during-clear bug in the lane FIFO, see
-       `Known issues and weaknesses`_
+     - pass. The first run found a reset-during-clear bug in the lane FIFO,
+       fixed by resetting both halves of the clear handshake when either
+       side is reset
    * - credit_mgr.main
      - Two credit managers facing each other at NUM_VC 2 and RX_VC_SLOTS 32,
        with lost and delayed credit fields and a core reset of either side.
@@ -661,8 +662,21 @@ units with an odd share get the extra row in control.
 test against it. A mutant whose test fails is killed. A test that times out
 after 900 seconds counts as a survivor, and so does a row whose test is
 missing. A row whose line no longer reads as its old text, or which does not
-build, is reported as such. ``dv/mutants/waived.list`` takes at most two
-waivers, each with a reason. Results are pending.
+build, is reported as such. A row whose text has moved is found at the
+nearest line with the same text. Each test first runs on the unchanged RTL,
+and a mutant whose test already fails there is not judged and counts as a
+survivor. ``dv/mutants/waived.list`` takes at most two waivers, each with a
+reason.
+
+In the last full run 28 mutants were killed and two were waived. Five
+survivors of the first run got new bench cases that kill them (packer
+arbitration_order for m01, packer startup_fresh for m03, training configure
+timeout for m11, tx_seq flit_events for m15, reorder nak_order_top_entry for
+m17). The two waivers, m10 and m16, change a reset value that is rewritten
+before it is read under every input the design produces. Each rule they rely
+on is checked by a bench assertion (stream_opens_with_first_a and
+resume_after_idle_a), which was shown to fire on a deliberately broken copy.
+Neither was proved equivalent with eqy.
 
 Known issues and weaknesses
 ===========================
@@ -687,11 +701,6 @@ from the runs above or from reading the code.
    * - Test plan cover points missing or not hit
      - 16 cover points have no test or no visible signal yet, and 5 are not
        hit. ``make coverage`` fails and stays out of CI until they are
-   * - Lane FIFO reset during a clear handshake
-     - async_fifo.reset in ``make formal`` found that a reset of one side
-       during a clear handshake leaves stale request and acknowledge levels,
-       which complete a later clear on one side only. The proof is listed in
-       ``formal/known_failures.list``
    * - Top-level tests still planned
      - lost_flit_run, window_wrap, retrain_stored, credit_start, empty_tlast,
        nak_train_lost, rate_x8, degrade, fresh_retry, build_matrix and
@@ -709,14 +718,14 @@ from the runs above or from reading the code.
    * - Mutation rows are 20 control and 10 data
      - The requirement is half in control logic. The per-unit draw rounds an
        odd share toward control
-   * - Mutation results
-     - ``make mutants`` results are pending
+   * - Mutation waivers not proved
+     - m10 and m16 are waived on bench assertions, not on an eqy proof
 
 CI and sign-off targets
 =======================
 
 The CI runs ``bash .ci/run``, which installs ``dv/requirements.txt`` and runs
-``make ci`` (lint, elab and test).
+``make ci`` (lint, elab, test, formal and mutants).
 
 .. list-table::
    :header-rows: 1
@@ -745,12 +754,12 @@ The CI runs ``bash .ci/run``, which installs ``dv/requirements.txt`` and runs
    * - make formal
      - SymbiYosys proofs at small sizes, each property also run as SVA in
        Verilator. A bounded proof states its depth
-     - not yet in ``make ci``
+     - CI
    * - make mutants
      - 30 one-line RTL faults drawn across the units, half in control logic,
        each applied to a copy and run against the test named in its row.
        These are deliberate test bugs and not part of the product
-     - not yet in ``make ci``, results pending
+     - CI
    * - make model
      - The Murphi protocol model with rumur
      - outside CI

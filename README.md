@@ -111,6 +111,8 @@ protocol model, synthesis and layout run outside CI.
 - The mutation table has 20 rows in control logic and 10 in data paths,
   against half in control logic, because each unit's odd share was rounded
   toward control. Rows can only be added, so the split stays.
+- The two waived mutants (m10 and m16) rest on bench assertions, not on an
+  eqy equivalence proof.
 - The reorder, sequencer, unpacker and register benches start from
   zero-initialized state rather than a random one.
 - `make synth` of the whole design and `make pnr` of every unit have not

@@ -115,7 +115,11 @@ protocol model, synthesis and layout run outside CI.
   eqy equivalence proof.
 - The reorder, sequencer, unpacker and register benches start from
   zero-initialized state rather than a random one.
-- `make synth` of the whole design and `make pnr` of every unit have not
-  completed. Only the credit manager has been laid out (no violations, setup
-  slack 1,620 ps at WC). The packer, CRC, FEC encoder and unpacker meet
-  2.78 ns after synthesis, before placement.
+- `make synth` of the whole design has not completed. Its technology mapping
+  ran for over an hour on this machine and was stopped. `make pnr` has laid
+  out only the credit manager (no DRC violation, setup slack 1,620 ps at WC).
+  Unit synthesis with the same configuration (`bash syn/run.sh synth DIR
+  UNIT`) meets 2.78 ns at WC before placement for the packer (+929 ps), the
+  CRC generator and checker, the FEC encoder, the decode section with the FEC
+  decoder (+529 ps, 85,802 cells and 23 macros) and the unpacker. The other
+  units have not been timed.

@@ -199,6 +199,38 @@ oldest due entry after E, and the result is registered as the NAK head. The
 head is held back for one cycle after every pop so that a popped number is not
 offered twice, and a head whose flit has arrived in the meantime is dropped.
 
+NAK of a failed flit
+--------------------
+
+The decode section passes a failed flit on in arrival order with good at 0,
+and the reorder engine sees its status on the first beat. While the link is
+active and the flit holds no training word, the engine marks the NAK front F
+due at once and moves it on by one, unless F has reached R + REORDER_DEPTH.
+In the RTL F is ``nak_hi_q``, the register that already bounds the numbers
+marked for a NAK, and the sent bound S is a second register beside it. We
+keep the mark a single entry so that it uses the existing range decode of the
+NAK tracker with a count of one.
+
+A new NAK must reach the control fill in the cycle after it is known. The
+head register normally lags the due bits by one cycle, because the priority
+tree reads the registered bits. When no entry is due, nothing older can be
+ahead of a new mark, so the tracker loads the first marked number straight
+into the head register. The failed flit's NAK, and the first NAK of a gap
+found by a good flit, are therefore on ``nak_o`` one cycle after the beat
+that showed them.
+
+Pulling F back to S clears the due, NAKed and aged bits of a range of
+entries. This is a second range decode of the same shape as the mark, so it
+costs 128 comparators of 7 bits at the default depth and no search. It runs
+on the last beat of a good idle flit and in the resume cycle, and never in
+the same cycle as the mark of a failed flit.
+
+For example, E = R = 300 and S = F = 305, with 301 to 304 stored and 300
+NAKed. Flits 305 and 306 fail. On the first beat of each, 305 and then 306
+are marked due and F moves to 307, and both NAKs can leave before flit 307
+has even arrived. Before this change flit 307 would have marked them, a burst
+later.
+
 The unpacker writes a flit's slots into the buffer of its channel and reads
 message words of four slots, or fewer at a message end. A channel whose buffer
 is empty and whose master port is ready passes slots straight from the

@@ -728,11 +728,13 @@ unacknowledged flit.
    * - An unacknowledged flit
      - A selective NAK enters the sender's NAK FIFO. A go-back-N NAK starts a
        go-back-N from that flit
-   * - The next number to be sent
-     - A selective NAK is ignored and counted as a transmit protocol error. A
-       go-back-N NAK asks for nothing and is ignored without a count
-   * - Further ahead, up to 511 ahead of the oldest unacknowledged flit
-     - Ignored and counted as a transmit protocol error
+   * - The next number to be sent, or further ahead up to 511 ahead of the
+       oldest unacknowledged flit
+     - A selective NAK is ignored without a count, because the NAK of a
+       failed flit can name a number that has not been sent yet (see `NAK of
+       a failed flit`_). A go-back-N NAK for the next number asks for nothing
+       and is ignored without a count. A go-back-N NAK further ahead is
+       ignored and counted as a transmit protocol error
    * - 1 to 512 behind the oldest unacknowledged flit
      - Ignored without a count
 
@@ -755,8 +757,9 @@ Receiver and reorder buffer
 ---------------------------
 
 A flit that fails the CRC or is uncorrectable is dropped whole, link control
-included, and counted. The loss shows up through the sequence numbers of later
-good flits.
+included, and counted. Its loss is NAKed at once as described in `NAK of a
+failed flit`_, and it also shows up through the sequence numbers of later good
+flits.
 
 The receiver keeps E, the next expected number, and R, the oldest number not
 yet released to the unpacker. R equals E when the reorder buffer holds nothing
@@ -804,14 +807,65 @@ beyond the window are NAKed by a later flit once the window has moved. A good
 idle flit whose seq is behind E is a receive protocol error, and its feedback
 fields are still used.
 
-Released flits leave to the unpacker whole and in sequence order. The
-unpacker drops a released data flit whose slot_vc is not below NUM_VC without
-a count, since a correct partner never sends one.
+NAK of a failed flit
+~~~~~~~~~~~~~~~~~~~~
 
-For example, with E = R = 100, flit 100 is lost and flits 101 to 140 arrive
-good. Flit 101 queues a NAK for 100, and 101 to 140 are stored. When the
-replay of 100 arrives it is stored too, E moves to 141, and 100 to 140 are
-released in order. The ack sent back moves from 99 to 140 as they leave.
+A failed flit most often is the next new data flit, so the receiver NAKs a
+number at once instead of waiting for the next good flit to show the gap. For
+this it keeps two more numbers:
+
+- F, the NAK front, is the lowest number at or after E that is neither stored
+  nor NAKed. Every number from E to F-1 is stored or NAKed, and F is at most
+  R + REORDER_DEPTH.
+- S, the sent bound, is one past the highest number that good flits have
+  shown to be sent. A good data flit s that is 0 to 511 ahead of E raises S to
+  s + 1 when that is further ahead, and a good idle flit that is 0 to 511
+  ahead of E sets S to its seq.
+
+A flit fails when it fails the CRC or is uncorrectable. While the link is
+active, a failed flit with no training word in it queues a NAK for F and
+advances F by one, provided F is less than REORDER_DEPTH ahead of R. One
+failed flit queues at most one such NAK. Failed flits seen while the link is
+not active, or that contain a training word, queue nothing.
+
+Flits arrive in the order they were sent, so every flit sent before the
+failed one has normally arrived already, good or failed. F then names the
+failed flit itself when that flit was new data and every failed flit since
+the last good idle flit was new data too. Otherwise F names a number that the
+sender had not yet sent when it sent the failed flit. Such a NAK does no
+harm:
+
+- If the sender has not sent F by the time the NAK arrives, it ignores the
+  NAK (see `NAK and replay`_).
+- If it has, it resends the flit. The receiver discards the copy as a
+  duplicate when the first one arrived good.
+- If flit F arrives good before the NAK leaves, the NAK is withheld like any
+  other.
+
+Because the receiver counts F as NAKed, a real loss of that number is not
+NAKed again by a later good flit, and only the re-NAK or the replay timer
+would recover it. Two rules bound this:
+
+- When a good idle flit sets S, or at every resume, and F is ahead of S, the
+  receiver clears the NAK state of the numbers from S to F-1 and moves F back
+  to S. No flit from S onward had been sent when the idle left, and after a
+  resume the go-back-N from E resends every flit that was sent, so a later
+  good flit NAKs again whichever of them goes missing.
+- The failed flit NAKs only while the link is active and only when it holds
+  no training word, so the garbage around a retrain does not run F up to the
+  window end.
+
+For example, with E = R = S = F = 200 and the sender under backlog, flits 200
+to 202 fail. Each failed flit queues one NAK, for 200, 201 and 202, and F
+moves to 203. Flit 203 arrives good, is stored, and raises S to 204. The three
+NAKs leave on the next three outgoing flits, without waiting for flit 203.
+
+In a second example the sender has stopped at a full window and sends idle
+flits carrying seq 200, with E = R = S = F = 200. One idle fails and queues a
+NAK for 200, and F moves to 201. The sender ignores that NAK because it has
+not sent flit 200. The next good idle sets S to 200, so the NAK state of 200
+is cleared and F returns to 200. If flit 200 is later sent and lost, the next
+good flit NAKs it at once.
 
 The receiver sends at most one NAK per outgoing flit. A waiting go-back-N NAK
 goes first, and it names E as it stands when the flit is sent. Otherwise the
@@ -1136,13 +1190,13 @@ the counter and log layout.
      - IRQ
    * - CRC failure
      - CRC checker
-     - Flit dropped, loss found from the next good number
+     - Flit dropped, NAK of the NAK front while active
      - CRC failures
      - no
      - no
    * - FEC uncorrectable
      - FEC decoder
-     - Flit dropped, loss found from the next good number
+     - Flit dropped, NAK of the NAK front while active
      - uncorrectable flits
      - no
      - no
@@ -1170,14 +1224,15 @@ the counter and log layout.
      - re-NAKs
      - no
      - no
-   * - Ack or NAK naming a number not yet sent, or partner E outside the
-       window at resume
+   * - Ack or go-back-N NAK naming a number not yet sent, or partner E
+       outside the window at resume
      - sequencer
      - Ignored
      - transmit protocol errors
      - yes
      - yes
-   * - Ack or NAK 1 to 512 behind the window
+   * - Ack or NAK 1 to 512 behind the window, selective NAK for a number not
+       yet sent
      - sequencer
      - Ignored
      - none
@@ -1323,6 +1378,10 @@ are given in `When requests meet`_.
    * - Flit arriving for a number that is at the head of the receiver's NAK
        queue
      - The NAK is withheld and the flit is used
+   * - NAK taken by an outgoing flit in the cycle a good idle flit or a
+       resume clears its number's NAK state
+     - The NAK is sent. The sender ignores it if it has not sent the flit,
+       and otherwise sends one extra copy that the receiver discards
    * - Slot arriving at the packer in the cycle its flit is taken
      - The slot goes to the channel's next flit buffer
    * - Credit taken and credit field received for one channel in one cycle

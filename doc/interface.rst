@@ -819,8 +819,8 @@ this it keeps two more numbers:
   R + REORDER_DEPTH.
 - S, the sent bound, is one past the highest number that good flits have
   shown to be sent. A good data flit s that is 0 to 511 ahead of E raises S to
-  s + 1 when that is further ahead, and a good idle flit that is 0 to 511
-  ahead of E sets S to its seq.
+  s + 1, and a good idle flit that is 0 to 511 ahead of E raises S to its seq,
+  each only when that is further ahead.
 
 A flit fails when it fails the CRC or is uncorrectable. While the link is
 active, a failed flit with no training word in it queues a NAK for F and
@@ -846,11 +846,11 @@ Because the receiver counts F as NAKed, a real loss of that number is not
 NAKed again by a later good flit, and only the re-NAK or the replay timer
 would recover it. Two rules bound this:
 
-- When a good idle flit sets S, or at every resume, and F is ahead of S, the
-  receiver clears the NAK state of the numbers from S to F-1 and moves F back
-  to S. No flit from S onward had been sent when the idle left, and after a
-  resume the go-back-N from E resends every flit that was sent, so a later
-  good flit NAKs again whichever of them goes missing.
+- After each good idle flit, and at every resume, the receiver clears the
+  NAK state of the numbers from S to F-1, if F is ahead of S, and moves F
+  back to S. No flit from S onward had been sent when the idle left, and
+  after a resume the go-back-N from E resends every flit that was sent, so a
+  later good flit NAKs again whichever of them goes missing.
 - The failed flit NAKs only while the link is active and only when it holds
   no training word, so the garbage around a retrain does not run F up to the
   window end.
@@ -863,8 +863,8 @@ NAKs leave on the next three outgoing flits, without waiting for flit 203.
 In a second example the sender has stopped at a full window and sends idle
 flits carrying seq 200, with E = R = S = F = 200. One idle fails and queues a
 NAK for 200, and F moves to 201. The sender ignores that NAK because it has
-not sent flit 200. The next good idle sets S to 200, so the NAK state of 200
-is cleared and F returns to 200. If flit 200 is later sent and lost, the next
+not sent flit 200. After the next good idle S is still 200, so the NAK state
+of 200 is cleared and F returns to 200. If flit 200 is later sent and lost, the next
 good flit NAKs it at once.
 
 The receiver sends at most one NAK per outgoing flit. A waiting go-back-N NAK

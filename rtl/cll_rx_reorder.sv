@@ -2,8 +2,10 @@
 // while nothing is buffered, and any other good data flit inside the window is
 // written to the reorder RAM at entry seq mod REORDER_DEPTH and released in order once
 // E has passed it. A flit is classified on its first beat and committed on its last.
-// The decode section finishes every flit it has started to emit, so a flush never
-// reaches this engine, and only a partner restart drops a flit in progress.
+// A failed flit NAKs the NAK front on its first beat, because it most often is the
+// next new data flit. The decode section finishes every flit it has started to emit,
+// so a flush never reaches this engine, and only a partner restart drops a flit in
+// progress.
 
 `include "cll_assert.svh"
 
@@ -78,6 +80,8 @@ module cll_rx_reorder
   logic [SEQ_W-1:0] release_d;
   logic [SEQ_W-1:0] nak_hi_q;
   logic [SEQ_W-1:0] nak_hi_d;
+  logic [SEQ_W-1:0] sent_q;
+  logic [SEQ_W-1:0] sent_d;
   logic [REORDER_DEPTH-1:0] occupied_q;
   logic [REORDER_DEPTH-1:0] occupied_d;
   logic [REORDER_DEPTH-1:0] complete_q;
@@ -106,7 +110,9 @@ module cll_rx_reorder
   row_t read_data;
 
   logic fresh;
-  assign fresh = link_ctrl_i.resume && link_ctrl_i.partner_fresh;
+  logic resume;
+  assign fresh  = link_ctrl_i.resume && link_ctrl_i.partner_fresh;
+  assign resume = link_ctrl_i.resume && !link_ctrl_i.partner_fresh;
 
   // Input beat numbering
   assign in_beat_valid = in_valid_i && in_i.status.good;
@@ -126,6 +132,7 @@ module cll_rx_reorder
   logic class_overflow;
   logic idle_nak;
   logic idle_behind;
+  logic seen_sent;
 
   assign seq = in_i.lcw.seq;
   assign ahead = seq - expected_q;
@@ -134,6 +141,7 @@ module cll_rx_reorder
   assign in_window = from_release < DEPTH_SEQ;
   assign is_ahead = (ahead != '0) && (ahead < HALF_SEQ);
   assign ram_empty = (held == '0) && !(|occupied_q) && !read_valid_q;
+  assign seen_sent = (ahead < HALF_SEQ);
 
   always_comb begin
     class_pass      = 1'b0;
@@ -183,8 +191,14 @@ module cll_rx_reorder
   logic [SEQ_W-1:0] commit_seq;
   logic idle_nak_q;
   logic commit_idle_nak;
+  logic seen_sent_q;
+  logic commit_seen_sent;
+  logic is_data_q;
+  logic commit_is_data;
 
   assign commit_idle_nak = in_i.first ? idle_nak : idle_nak_q;
+  assign commit_seen_sent = in_i.first ? seen_sent : seen_sent_q;
+  assign commit_is_data = in_i.first ? in_i.lcw.is_data : is_data_q;
   assign commit = in_beat_valid && in_i.last && !fresh;
   assign commit_seq = in_i.first ? seq : commit_seq_q;
 
@@ -210,6 +224,14 @@ module cll_rx_reorder
       .distance_o(run_length)
   );
 
+  // Failed flit while active, the whole flit known bad on its first beat
+  logic failed_flit;
+  logic early_nak;
+
+  assign failed_flit = in_valid_i && in_i.first && !in_i.status.good &&
+      !in_i.status.train_seen && link_ctrl_i.active && !link_ctrl_i.resume;
+  assign early_nak = failed_flit && ((nak_hi_q - release_q) < DEPTH_SEQ);
+
   // Missing numbers and window update
   logic mark_valid;
   logic [SEQ_W-1:0] mark_first;
@@ -220,6 +242,9 @@ module cll_rx_reorder
   logic gbn_request;
   logic [SEQ_W-1:0] window_end;
   logic [SEQ_W-1:0] advanced;
+  logic forget_valid;
+  logic [IDX_W:0] forget_count;
+  logic [SEQ_W-1:0] sent_seen;
 
   assign window_end = release_q + DEPTH_SEQ;
 
@@ -227,6 +252,8 @@ module cll_rx_reorder
     expected_d = expected_q;
     release_d  = release_q;
     nak_hi_d   = nak_hi_q;
+    sent_d     = sent_q;
+    forget_valid = 1'b0;
     occupied_d = occupied_q;
     complete_d = complete_q;
     mark_valid = 1'b0;
@@ -269,6 +296,10 @@ module cll_rx_reorder
       end
     end
 
+    if (early_nak) begin
+      mark_end = nak_hi_q + SEQ_W'(1);
+    end
+
     // NAK everything from nak_hi below the new flit
     if ((mark_end - expected_q) > (nak_hi_q - expected_q)) begin
       mark_valid = 1'b1;
@@ -280,6 +311,21 @@ module cll_rx_reorder
     end
     if ((expected_d - expected_q) > (nak_hi_d - expected_q)) begin
       nak_hi_d = expected_d;
+    end
+
+    // Sent bound: a data flit s shows s sent, an idle shows its seq the next. It
+    // only moves up, so stored flits stay below it even from a broken partner.
+    sent_seen = commit_is_data ? commit_seq + SEQ_W'(1) : commit_seq;
+    if (commit && commit_seen_sent && (sent_seen - expected_q) > (sent_q - expected_q)) begin
+      sent_d = sent_seen;
+    end
+
+    // Early NAKs from the sent bound up named numbers never sent, so forget them
+    forget_count = (IDX_W + 1)'(nak_hi_d - sent_d);
+    if (((commit && commit_seen_sent && !commit_is_data) || resume) &&
+        ((nak_hi_d - expected_q) > (sent_d - expected_q))) begin
+      forget_valid = 1'b1;
+      nak_hi_d = sent_d;
     end
 
     // Release reads the oldest complete entry, one beat a cycle
@@ -295,6 +341,8 @@ module cll_rx_reorder
       expected_d = '0;
       release_d  = '0;
       nak_hi_d   = '0;
+      sent_d     = '0;
+      forget_valid = 1'b0;
       occupied_d = '0;
       complete_d = '0;
       mark_valid = 1'b0;
@@ -303,6 +351,7 @@ module cll_rx_reorder
   end
 
   assign mark_count  = (IDX_W + 1)'(mark_end - mark_first);
+
   assign gbn_request = in_beat_valid && in_i.first && class_overflow && !fresh;
 
   // Release read
@@ -349,6 +398,9 @@ module cll_rx_reorder
       .mark_valid_i    (mark_valid),
       .mark_first_i    (entry_of(mark_first)),
       .mark_count_i    (mark_count),
+      .forget_valid_i  (forget_valid),
+      .forget_first_i  (entry_of(sent_d)),
+      .forget_count_i  (forget_count),
       .fill_valid_i    (fill_valid),
       .fill_entry_i    (fill_entry),
       .gbn_request_i   (gbn_request),
@@ -412,12 +464,15 @@ module cll_rx_reorder
       expected_q     <= '0;
       release_q      <= '0;
       nak_hi_q       <= '0;
+      sent_q         <= '0;
       occupied_q     <= '0;
       complete_q     <= '0;
       in_beat_q      <= '0;
       action_q       <= ACT_DROP;
       commit_seq_q   <= '0;
       idle_nak_q     <= 1'b0;
+      seen_sent_q    <= 1'b0;
+      is_data_q      <= 1'b0;
       release_beat_q <= '0;
       read_valid_q   <= 1'b0;
       read_beat_q    <= '0;
@@ -433,6 +488,7 @@ module cll_rx_reorder
       expected_q     <= expected_d;
       release_q      <= release_d;
       nak_hi_q       <= nak_hi_d;
+      sent_q         <= sent_d;
       occupied_q     <= occupied_d;
       complete_q     <= complete_d;
       action_q       <= action_d;
@@ -449,11 +505,14 @@ module cll_rx_reorder
       if (in_beat_valid && in_i.first) begin
         commit_seq_q <= seq;
         idle_nak_q   <= idle_nak;
+        seen_sent_q  <= seen_sent;
+        is_data_q    <= in_i.lcw.is_data;
         fb_o         <= fb_d;
       end
       // A restart drops the flit in progress, so its last beat must not NAK
       if (fresh) begin
-        idle_nak_q <= 1'b0;
+        idle_nak_q  <= 1'b0;
+        seen_sent_q <= 1'b0;
       end
 
       write_valid_q <= in_beat_valid && action == ACT_STORE && !fresh;
@@ -496,6 +555,8 @@ module cll_rx_reorder
               !(out_valid_o && out_o.first && out_seen_q) || out_o.lcw.seq == last_out_seq_q + 1'b1,
               clk_i, rst_ni)
   `CLL_ASSERT(release_not_past_expected_a, (expected_q - release_q) <= DEPTH_SEQ, clk_i, rst_ni)
+  `CLL_ASSERT(sent_not_behind_a, (sent_q - expected_q) < HALF_SEQ, clk_i, rst_ni)
+  `CLL_ASSERT_NEVER(early_nak_with_commit_a, early_nak && commit, clk_i, rst_ni)
   `CLL_ASSERT(nak_hi_in_window_a, (nak_hi_q - expected_q) <= (release_q + DEPTH_SEQ - expected_q),
               clk_i, rst_ni)
   `CLL_ASSERT_NEVER(store_twice_a, commit && action == ACT_STORE && occupied_q[entry_of(commit_seq

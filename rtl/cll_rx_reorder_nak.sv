@@ -24,6 +24,11 @@ module cll_rx_reorder_nak
     input logic [IDX_W-1:0] mark_first_i,
     input logic [  IDX_W:0] mark_count_i,
 
+    // Numbers [first, first + count) found never sent, so their NAK state goes
+    input logic             forget_valid_i,
+    input logic [IDX_W-1:0] forget_first_i,
+    input logic [  IDX_W:0] forget_count_i,
+
     // Entry taken by a stored or passed flit
     input logic             fill_valid_i,
     input logic [IDX_W-1:0] fill_entry_i,
@@ -58,15 +63,20 @@ module cll_rx_reorder_nak
   logic [15:0] tick_count_d;
   logic tick;
 
-  // Mark range decode
+  // Mark and forget range decode
   logic [DEPTH-1:0] mark_bits;
+  logic [DEPTH-1:0] forget_bits;
 
   always_comb begin
-    mark_bits = '0;
+    mark_bits   = '0;
+    forget_bits = '0;
     for (int unsigned i = 0; i < DEPTH; i++) begin
-      logic [IDX_W-1:0] offset;
-      offset = IDX_W'(i) - mark_first_i;
-      mark_bits[i] = mark_valid_i && ({1'b0, offset} < mark_count_i);
+      logic [IDX_W-1:0] mark_offset;
+      logic [IDX_W-1:0] forget_offset;
+      mark_offset = IDX_W'(i) - mark_first_i;
+      forget_offset = IDX_W'(i) - forget_first_i;
+      mark_bits[i] = mark_valid_i && ({1'b0, mark_offset} < mark_count_i);
+      forget_bits[i] = forget_valid_i && ({1'b0, forget_offset} < forget_count_i);
     end
   end
 
@@ -132,6 +142,10 @@ module cll_rx_reorder_nak
 
     due_d = due_d | (mark_bits & ~occupied_i);
 
+    due_d   = due_d & ~forget_bits;
+    naked_d = naked_d & ~forget_bits;
+    aged_d  = aged_d & ~forget_bits;
+
     if (fill_valid_i) begin
       due_d[fill_entry_i]   = 1'b0;
       naked_d[fill_entry_i] = 1'b0;
@@ -146,11 +160,26 @@ module cll_rx_reorder_nak
   end
 
   // The head register is one cycle behind the due bits, so it is dropped for a
-  // cycle after every pop to avoid offering the popped number twice.
+  // cycle after every pop to avoid offering the popped number twice. With nothing
+  // due, a new mark is loaded straight into the head to save that cycle, because
+  // no older number can be waiting.
+  logic head_bypass;
+  logic [IDX_W-1:0] mark_distance;
+
+  assign head_bypass = !head_found && mark_valid_i && !tick && !forget_valid_i;
+  assign mark_distance = mark_first_i - expected_i[IDX_W-1:0];
+
   always_comb begin
-    head_valid_d = head_found && !pop_head && !clear_i;
+    head_valid_d = (head_found && !pop_head) || head_bypass;
     head_entry_d = head_index;
-    head_seq_d = expected_i + SEQ_W'(head_distance);
+    head_seq_d   = expected_i + SEQ_W'(head_distance);
+    if (head_bypass) begin
+      head_entry_d = mark_first_i;
+      head_seq_d   = expected_i + SEQ_W'(mark_distance);
+    end
+    if (clear_i) begin
+      head_valid_d = 1'b0;
+    end
 
     gbn_pending_d = (gbn_pending_q && !pop_gbn) || gbn_request_i;
     if (clear_i) begin
@@ -186,5 +215,7 @@ module cll_rx_reorder_nak
   `CLL_ASSERT_NEVER(due_and_occupied_a, |(due_d & occupied_i), clk_i, rst_ni)
   `CLL_ASSERT_NEVER(due_and_naked_a, |(due_q & naked_q), clk_i, rst_ni)
   `CLL_ASSERT_NEVER(aged_without_nak_a, |(aged_q & ~naked_q), clk_i, rst_ni)
+  `CLL_ASSERT_NEVER(forget_stored_a, |(forget_bits & occupied_i), clk_i, rst_ni)
+  `CLL_ASSERT_NEVER(bypass_stored_a, head_bypass && occupied_i[mark_first_i], clk_i, rst_ni)
 
 endmodule

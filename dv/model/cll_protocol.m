@@ -1,7 +1,8 @@
 -- Ack, NAK and replay protocol of one link direction at 3-bit sequence numbers.
 -- Left out: the reverse data direction (feedback flits carry no data), credits,
 -- core reset and fresh restart, and timer values (expiry and re-NAK ticks are
--- free choices). Corruption is modeled as loss because a bad flit is dropped whole.
+-- free choices). A forward flit is either lost unseen or arrives failed, which
+-- NAKs the NAK front at once. A failed feedback flit is modeled as a lost one.
 
 const
   SEQ_SPACE : 8;
@@ -9,7 +10,7 @@ const
   REPLAY_DEPTH : 4;
   WINDOW : 3;            -- unacked flits, below SEQ_HALF as 511 is below 512
   REORDER_DEPTH : 2;
-  ITEMS : 4;
+  ITEMS : 3;
   FIRST_SEQ : 6;         -- start near the top so the numbers wrap
   CHANNEL_DEPTH : 2;
   LOSS_BUDGET : 2;
@@ -68,7 +69,8 @@ var
   -- receiver
   rx_expected : seq_t;
   rx_release : seq_t;
-  rx_nak_hi : seq_t;     -- every number in [E, nak_hi) is stored or NAKed
+  rx_nak_hi : seq_t;     -- NAK front: every number in [E, nak_hi) is stored or NAKed
+  rx_sent : seq_t;       -- sent bound: good flits showed every number below it sent
   rx_gbn : boolean;
   rx_buf : array [0..REORDER_DEPTH-1] of ro_entry_t;
   delivered : count_t;
@@ -284,13 +286,12 @@ begin
         assert d = outstanding() | d >= SEQ_HALF "go-back-N NAK ahead of the last flit sent";
       end;
     else
+      -- a selective NAK of a failed flit may name a number not sent yet
       if d < outstanding() then
         if tx_nak_count < TX_NAK_DEPTH then
           tx_naks[tx_nak_count] := f.nak_seq;
           tx_nak_count := tx_nak_count + 1;
         end;
-      else
-        assert d >= SEQ_HALF "NAK ahead of the last flit sent";
       end;
     end;
   end;
@@ -336,6 +337,37 @@ begin
   end;
 end;
 
+-- numbers from the sent bound up were NAKed early and never sent: forget them
+procedure rx_pull_back();
+begin
+  if dist(rx_nak_hi, rx_expected) > dist(rx_sent, rx_expected) then
+    while rx_nak_hi != rx_sent do
+      rx_nak_hi := (rx_nak_hi + SEQ_SPACE - 1) % SEQ_SPACE;
+      assert rx_buf[slot(rx_nak_hi)].due | rx_buf[slot(rx_nak_hi)].naked "pull-back over an unNAKed number";
+      assert !rx_buf[slot(rx_nak_hi)].valid "pull-back over a stored flit";
+      rx_clear_nak(rx_nak_hi);
+    end;
+  end;
+end;
+
+-- a flit seen ahead of E shows that its number was sent
+procedure rx_saw_sent(limit : seq_t);
+begin
+  if dist(limit, rx_expected) > dist(rx_sent, rx_expected) then
+    rx_sent := limit;
+  end;
+end;
+
+-- a failed flit NAKs the NAK front at once
+procedure rx_fail();
+begin
+  if dist(rx_nak_hi, rx_release) < REORDER_DEPTH then
+    assert !rx_buf[slot(rx_nak_hi)].valid "early NAK of a stored flit";
+    rx_buf[slot(rx_nak_hi)].due := true;
+    rx_nak_hi := inc(rx_nak_hi);
+  end;
+end;
+
 procedure rx_store(s : seq_t; i : item_t);
 begin
   rx_buf[slot(s)].valid := true;
@@ -356,11 +388,16 @@ begin
   old_expected := rx_expected;
 
   if !f.is_data then
+    if ahead < SEQ_HALF then
+      rx_saw_sent(f.seq);
+      rx_pull_back();
+    end;
     if ahead > 0 & ahead < SEQ_HALF then
       rx_nak_below(f.seq);
     end;
 
   elsif ahead = 0 then
+    rx_saw_sent(inc(f.seq));
     if rx_release = rx_expected & !rx_buffered() then
       -- pass through
       rx_deliver(f.item);
@@ -380,6 +417,7 @@ begin
     end;
 
   elsif ahead < SEQ_HALF then
+    rx_saw_sent(inc(f.seq));
     if dist(f.seq, rx_release) < REORDER_DEPTH then
       if !rx_buf[slot(f.seq)].valid then
         rx_nak_below(f.seq);
@@ -470,6 +508,15 @@ begin
   losses := losses + 1;
 end;
 
+rule "forward flit fails"
+  fwd_count > 0 & losses < LOSS_BUDGET
+==>
+begin
+  fwd_pop();
+  losses := losses + 1;
+  rx_fail();
+end;
+
 rule "feedback flit lost"
   bwd_count > 0 & losses < LOSS_BUDGET
 ==>
@@ -497,6 +544,7 @@ begin
   if d > 0 then
     tx_retire((rx_expected + SEQ_SPACE - 1) % SEQ_SPACE);
   end;
+  rx_pull_back();
   if rx_expected != tx_next then
     tx_gbn := true;
     tx_gbn_ptr := rx_expected;
@@ -545,6 +593,7 @@ begin
   rx_expected := FIRST_SEQ;
   rx_release := FIRST_SEQ;
   rx_nak_hi := FIRST_SEQ;
+  rx_sent := FIRST_SEQ;
   rx_gbn := false;
   for i : 0..REORDER_DEPTH-1 do
     rx_buf[i].valid := false;
@@ -563,6 +612,24 @@ invariant "reorder window"
 
 invariant "NAK range inside the reorder window"
   dist(rx_nak_hi, rx_expected) <= dist((rx_release + REORDER_DEPTH) % SEQ_SPACE, rx_expected);
+
+invariant "sent bound between E and the sender"
+  dist(rx_sent, rx_expected) <= dist(tx_next, rx_expected);
+
+invariant "NAK state matches the NAK front"
+  forall i : 0..REORDER_DEPTH-1 do
+    dist((rx_release + i) % SEQ_SPACE, rx_expected) < dist(rx_nak_hi, rx_expected)
+      -> (rx_buf[slot((rx_release + i) % SEQ_SPACE)].valid | rx_buf[slot((rx_release + i) % SEQ_SPACE)].due |
+          rx_buf[slot((rx_release + i) % SEQ_SPACE)].naked)
+  end;
+
+invariant "nothing stored or NAKed from the NAK front on"
+  forall i : 0..REORDER_DEPTH-1 do
+    (dist((rx_release + i) % SEQ_SPACE, rx_release) >= dist(rx_nak_hi, rx_release) &
+     dist((rx_release + i) % SEQ_SPACE, rx_release) < REORDER_DEPTH)
+      -> !(rx_buf[slot((rx_release + i) % SEQ_SPACE)].valid | rx_buf[slot((rx_release + i) % SEQ_SPACE)].due |
+           rx_buf[slot((rx_release + i) % SEQ_SPACE)].naked | rx_buf[slot((rx_release + i) % SEQ_SPACE)].aged)
+  end;
 
 invariant "sender window"
   outstanding() <= WINDOW;

@@ -200,6 +200,9 @@ module tb_cll_rx_reorder
 
   // Beat driver
   int unsigned gap_percent = 0;
+  bit bad_train_seen = 1'b0;
+  longint unsigned first_beat_at;
+  longint unsigned last_beat_at;
 
   task automatic idle_cycles(input int unsigned n);
     repeat (n) @(negedge clk);
@@ -224,6 +227,7 @@ module tb_cll_rx_reorder
     status = '0;
     status.good = good;
     status.crc_fail = !good;
+    status.train_seen = !good && bad_train_seen;
     if (!good) lcw.seq = SEQ_W'($urandom);
     if (good) begin
       cll_feedback_t f;
@@ -251,8 +255,9 @@ module tb_cll_rx_reorder
       end
       // The engine judges the window on the first beat, from the oldest number not
       // yet released, which ack_o shows
-      if (b == BEATS_PER_FLIT - 1)
-        window_end = to_abs(ack + SEQ_W'(1), released_abs) + REORDER_DEPTH;
+      if (b == 0) window_end = to_abs(ack + SEQ_W'(1), released_abs) + REORDER_DEPTH;
+      if (b == 0) first_beat_at = cycle;
+      if (b == BEATS_PER_FLIT - 1) last_beat_at = cycle;
       @(negedge clk);
     end
     in_valid = 1'b0;
@@ -298,6 +303,7 @@ module tb_cll_rx_reorder
     idle_cycles(3);
     cfg.renak_interval = 16'(RENAK_INTERVAL);
     link_ctrl.active = 1'b1;
+    bad_train_seen = 1'b0;
     rst_n = 1'b1;
     for (int unsigned i = 0; i < HISTORY; i++) received[i] = 1'b0;
     released_abs = 0;
@@ -679,6 +685,121 @@ module tb_cll_rx_reorder
     finish_test("partner_fresh", e0);
   endtask
 
+  // A failed flit NAKs the NAK front at once, one cycle after its first beat
+  task automatic test_early_nak_burst();
+    int unsigned e0 = errors;
+    longint unsigned bad_at;
+    reset_all();
+    for (int unsigned i = 0; i < 10; i++) send_data(i);
+    send_bad(10);
+    bad_at = first_beat_at;
+    send_bad(11);
+    send_bad(12);
+    idle_cycles(6);
+    if (nak_log.size() != 3 || nak_log[0].abs_seq != 10 || nak_log[1].abs_seq != 11 ||
+        nak_log[2].abs_seq != 12) begin
+      fail("three failed flits did not NAK 10, 11 and 12 in order");
+    end else if (nak_log[0].at != bad_at + 1) begin
+      fail($sformatf("NAK of a failed flit offered %0d cycles after its first beat",
+                     nak_log[0].at - bad_at));
+    end
+    send_data(13);
+    idle_cycles(6);
+    if (nak_log.size() != 3) fail("good flit after the burst NAKed again");
+    send_data(10);
+    send_data(11);
+    send_data(12);
+    wait_released(14, 100);
+    finish_test("early_nak_burst", e0);
+  endtask
+
+  // A gap found by a good flit is NAKed in the cycle after the flit's last beat
+  task automatic test_gap_nak_next_cycle();
+    int unsigned e0 = errors;
+    reset_all();
+    for (int unsigned i = 0; i < 10; i++) send_data(i);
+    send_data(12);
+    idle_cycles(6);
+    if (nak_log.size() != 2 || nak_log[0].abs_seq != 10 || nak_log[1].abs_seq != 11) begin
+      fail("gap 10 to 11 not NAKed in order");
+    end else if (nak_log[0].at != last_beat_at + 1) begin
+      fail($sformatf("NAK of a gap offered %0d cycles after the last beat",
+                     nak_log[0].at - last_beat_at));
+    end
+    send_data(10);
+    send_data(11);
+    wait_released(13, 100);
+    finish_test("gap_nak_next_cycle", e0);
+  endtask
+
+  // A failed idle NAKs a number not sent yet, and the next good idle forgets it, so
+  // the real loss of that number later is NAKed at once and not at the re-NAK
+  task automatic test_early_nak_idle_resync();
+    int unsigned e0 = errors;
+    reset_all();
+    for (int unsigned i = 0; i < 5; i++) send_data(i);
+    send_idle(5);
+    send_bad(5);
+    send_idle(5);
+    idle_cycles(4);
+    if (nak_count(5, 0) != 1) fail("failed idle did not NAK 5");
+    nak_log.delete();
+    send_data(6);
+    idle_cycles(6);
+    if (nak_count(5, 0) != 1) fail("loss of 5 after the idle not NAKed at once");
+    send_data(5);
+    wait_released(7, 100);
+    finish_test("early_nak_idle_resync", e0);
+  endtask
+
+  // A resume forgets early NAKs beyond the sent bound
+  task automatic test_early_nak_resume();
+    int unsigned e0 = errors;
+    reset_all();
+    for (int unsigned i = 0; i < 5; i++) send_data(i);
+    send_bad(5);
+    send_bad(6);
+    idle_cycles(4);
+    if (nak_count(5, 0) != 1 || nak_count(6, 0) != 1) fail("failed flits did not NAK 5 and 6");
+    nak_log.delete();
+    link_ctrl.resume = 1'b1;
+    link_ctrl.resume_seq = SEQ_W'(5);
+    @(negedge clk);
+    link_ctrl.resume = 1'b0;
+    send_data(6);
+    idle_cycles(6);
+    if (nak_count(5, 0) != 1) fail("missing 5 not NAKed at once after the resume");
+    if (nak_count(6, 0) != 0) fail("stored 6 NAKed");
+    send_data(5);
+    wait_released(7, 100);
+    finish_test("early_nak_resume", e0);
+  endtask
+
+  // No NAK from a failed flit while inactive, with a training word, or with F at the
+  // window end
+  task automatic test_early_nak_gated();
+    int unsigned e0 = errors;
+    reset_all();
+    for (int unsigned i = 0; i < 5; i++) send_data(i);
+    link_ctrl.active = 1'b0;
+    send_bad(5);
+    link_ctrl.active = 1'b1;
+    bad_train_seen = 1'b1;
+    send_bad(5);
+    bad_train_seen = 1'b0;
+    idle_cycles(4);
+    if (nak_log.size() != 0) fail("failed flit NAKed while inactive or with a training word");
+    for (int unsigned i = 6; i < 5 + REORDER_DEPTH; i++) send_data(i);
+    idle_cycles(4);
+    nak_log.delete();
+    send_bad(5 + REORDER_DEPTH);
+    idle_cycles(4);
+    if (nak_log.size() != 0) fail("failed flit NAKed beyond the window");
+    send_data(5);
+    wait_released(5 + REORDER_DEPTH, 4 * REORDER_DEPTH * BEATS_PER_FLIT + 100);
+    finish_test("early_nak_gated", e0);
+  endtask
+
   int unsigned seed = SEED;
 
   initial begin
@@ -694,6 +815,11 @@ module tb_cll_rx_reorder
     test_overflow();
     test_duplicates_and_bad();
     test_fresh();
+    test_early_nak_burst();
+    test_gap_nak_next_cycle();
+    test_early_nak_idle_resync();
+    test_early_nak_resume();
+    test_early_nak_gated();
     test_random("random_loss_wrap", 3000, REORDER_DEPTH, 4, 2, 2, 0, 20);
     test_random("random_lost_naks", 1500, REORDER_DEPTH, 6, 0, 0, 30, 0);
     test_random("random_overflow", 2000,

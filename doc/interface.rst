@@ -818,9 +818,9 @@ this it keeps two more numbers:
   nor NAKed. Every number from E to F-1 is stored or NAKed, and F is at most
   R + REORDER_DEPTH.
 - S, the sent bound, is one past the highest number that good flits have
-  shown to be sent. A good data flit s that is 0 to 511 ahead of E raises S to
-  s + 1, and a good idle flit that is 0 to 511 ahead of E raises S to its seq,
-  each only when that is further ahead.
+  shown to be sent. A good data flit s raises S to s + 1, and a good idle
+  flit raises S to its seq, each when the new value is 0 to 511 ahead of E
+  and further ahead than S.
 
 A flit fails when it fails the CRC or is uncorrectable. While the link is
 active, a failed flit with no training word in it queues a NAK for F and
@@ -1440,11 +1440,12 @@ requests collide and wraps the sequence numbers:
    * - Reorder buffer
      - 2 entries
    * - Data items sent
-     - 4 (the sequence numbers still wrap from 7 to 0)
+     - 3 (numbers 6, 7 and 0, so they still wrap)
    * - Channel in each direction
      - 2 flits
-   * - Flits lost
-     - 2 in total, forward or backward
+   * - Flits lost or failed
+     - 2 in total. A forward flit is lost unseen or arrives failed, and a
+       feedback flit is lost
    * - Retrains
      - 1 from lane failure, plus any number from the replay limit (limit 1)
    * - Sender NAK FIFO
@@ -1454,16 +1455,21 @@ It checks that the items are delivered exactly in the order 0, 1, 2 and so
 on, that a duplicate carries the payload already stored for its number, that
 no freed entry is replayed and no live entry overwritten, that every
 unacknowledged flit is held, that E and the NAK range stay inside the reorder
-window, that E never passes the sender, that ack and NAK never name a number
-not yet sent, and that the resume point lies inside the window. The liveness
-property is that from every reachable state all items are eventually
-delivered and acknowledged.
+window, that E never passes the sender, that ack and go-back-N NAK never name a
+number not yet sent, and that the resume point lies inside the window. For
+the NAK of a failed flit it also checks that the sent bound lies between E and
+the sender's next number, that every number from E to F-1 is stored or NAKed,
+and that no number from F to the window end is stored or carries NAK state.
+The liveness property is that from every reachable state all items are
+eventually delivered and acknowledged.
 
 The model leaves out the reverse data direction (feedback flits carry no
 data), credits, core reset and the fresh restart, timer values (timer expiry
-and re-NAK ticks are free choices), and the one-cycle hold of the NAK head
-after each NAK. A corrupted flit is modeled as a lost one, because a bad flit
-is dropped whole.
+and re-NAK ticks are free choices), the one-cycle hold of the NAK head after
+each NAK, and the training-word and link-active conditions of the failed-flit
+NAK (a flit lost unseen stands for them). It sends three items. With four, as
+before the NAK of a failed flit was added, it ran past five minutes on two
+threads. Rumur uses every hardware thread unless MODEL_THREADS is set.
 
 The invariant search finds no counterexample against the model as written.
 One-line variants of the model make the delivery order, duplicate payload,
@@ -1508,6 +1514,22 @@ Each counterexample has a directed test.
        and otherwise dropped with a go-back-N NAK
      - reorder unit tests ``overflow_go_back_n`` and ``random_overflow``.
        Top-level reorder_overflow
+   * - A sender that counts a selective NAK ahead of its next number as an
+       error. Flit 6 arrives, its timer replay fails, and the failed flit
+       NAKs 7, which the sender has not sent
+     - A selective NAK for the next number or beyond is ignored without a
+       count
+     - reorder unit test ``early_nak_burst`` for the NAK. The sender's side
+       needs a sequencer test that feeds it such a NAK
+   * - The NAK of a failed flit without the window check. F passed
+       R + REORDER_DEPTH and the NAK range left the reorder window
+     - A failed flit NAKs F only while F is less than REORDER_DEPTH ahead of R
+     - reorder unit test ``early_nak_gated``
+   * - Moving F back to S without clearing the NAK state. Flit 6 fails and
+       NAKs 6, a retrain moves F back to 6, and entry 6 keeps its due bit
+       beyond the NAK front
+     - The NAK state from S to F-1 is cleared whenever F moves back
+     - reorder unit tests ``early_nak_idle_resync`` and ``early_nak_resume``
 
 Four more variants passed, and the rules they touch were settled as follows:
 

@@ -111,7 +111,7 @@ module cll_rx_reorder
 
   logic fresh;
   logic resume;
-  assign fresh  = link_ctrl_i.resume && link_ctrl_i.partner_fresh;
+  assign fresh = link_ctrl_i.resume && link_ctrl_i.partner_fresh;
   assign resume = link_ctrl_i.resume && !link_ctrl_i.partner_fresh;
 
   // Input beat numbering
@@ -224,6 +224,12 @@ module cll_rx_reorder
       .distance_o(run_length)
   );
 
+  // The forget of a resume waits for a cycle with no flit at the input
+  logic resume_pending_q;
+  logic resume_forget;
+
+  assign resume_forget = (resume || resume_pending_q) && !in_valid_i;
+
   // Failed flit while active, the whole flit known bad on its first beat
   logic failed_flit;
   logic early_nak;
@@ -249,19 +255,19 @@ module cll_rx_reorder
   assign window_end = release_q + DEPTH_SEQ;
 
   always_comb begin
-    expected_d = expected_q;
-    release_d  = release_q;
-    nak_hi_d   = nak_hi_q;
-    sent_d     = sent_q;
+    expected_d   = expected_q;
+    release_d    = release_q;
+    nak_hi_d     = nak_hi_q;
+    sent_d       = sent_q;
     forget_valid = 1'b0;
-    occupied_d = occupied_q;
-    complete_d = complete_q;
-    mark_valid = 1'b0;
-    mark_first = nak_hi_q;
-    mark_end   = nak_hi_q;
-    fill_valid = 1'b0;
-    fill_entry = entry_of(commit_seq);
-    advanced   = expected_q;
+    occupied_d   = occupied_q;
+    complete_d   = complete_q;
+    mark_valid   = 1'b0;
+    mark_first   = nak_hi_q;
+    mark_end     = nak_hi_q;
+    fill_valid   = 1'b0;
+    fill_entry   = entry_of(commit_seq);
+    advanced     = expected_q;
 
     // Store completes on the write of its last beat
     if (write_valid_q && write_last_q) begin
@@ -316,14 +322,17 @@ module cll_rx_reorder
     // Sent bound: a data flit s shows s sent, an idle shows its seq the next. It
     // only moves up, so stored flits stay below it even from a broken partner.
     sent_seen = commit_is_data ? commit_seq + SEQ_W'(1) : commit_seq;
-    if (commit && commit_seen_sent && (sent_seen - expected_q) > (sent_q - expected_q)) begin
+    if (commit && commit_seen_sent && (sent_seen - expected_q) < HALF_SEQ &&
+        (sent_seen - expected_q) > (sent_q - expected_q)) begin
       sent_d = sent_seen;
     end
 
     // Early NAKs from the sent bound up named numbers never sent, so forget them
-    forget_count = (IDX_W + 1)'(nak_hi_d - sent_d);
-    if (((commit && commit_seen_sent && !commit_is_data) || resume) &&
-        ((nak_hi_d - expected_q) > (sent_d - expected_q))) begin
+    // after a good idle and at resume. Neither moves E or marks a number, so the
+    // range comes from registered state and stays off the priority tree's path.
+    forget_count = (IDX_W + 1)'(nak_hi_q - sent_d);
+    if (((commit && commit_seen_sent && !commit_is_data) || resume_forget) &&
+        ((nak_hi_q - expected_q) > (sent_d - expected_q))) begin
       forget_valid = 1'b1;
       nak_hi_d = sent_d;
     end
@@ -338,15 +347,15 @@ module cll_rx_reorder
     end
 
     if (fresh) begin
-      expected_d = '0;
-      release_d  = '0;
-      nak_hi_d   = '0;
-      sent_d     = '0;
+      expected_d   = '0;
+      release_d    = '0;
+      nak_hi_d     = '0;
+      sent_d       = '0;
       forget_valid = 1'b0;
-      occupied_d = '0;
-      complete_d = '0;
-      mark_valid = 1'b0;
-      fill_valid = 1'b0;
+      occupied_d   = '0;
+      complete_d   = '0;
+      mark_valid   = 1'b0;
+      fill_valid   = 1'b0;
     end
   end
 
@@ -461,43 +470,45 @@ module cll_rx_reorder
   // Registers
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      expected_q     <= '0;
-      release_q      <= '0;
-      nak_hi_q       <= '0;
-      sent_q         <= '0;
-      occupied_q     <= '0;
-      complete_q     <= '0;
-      in_beat_q      <= '0;
-      action_q       <= ACT_DROP;
-      commit_seq_q   <= '0;
-      idle_nak_q     <= 1'b0;
-      seen_sent_q    <= 1'b0;
-      is_data_q      <= 1'b0;
-      release_beat_q <= '0;
-      read_valid_q   <= 1'b0;
-      read_beat_q    <= '0;
-      write_valid_q  <= 1'b0;
-      write_last_q   <= 1'b0;
-      write_row_q    <= '0;
-      write_entry_q  <= '0;
-      out_valid_o    <= 1'b0;
-      fb_valid_o     <= 1'b0;
-      fb_o           <= '0;
-      events_o       <= '0;
+      expected_q       <= '0;
+      release_q        <= '0;
+      nak_hi_q         <= '0;
+      sent_q           <= '0;
+      resume_pending_q <= 1'b0;
+      occupied_q       <= '0;
+      complete_q       <= '0;
+      in_beat_q        <= '0;
+      action_q         <= ACT_DROP;
+      commit_seq_q     <= '0;
+      idle_nak_q       <= 1'b0;
+      seen_sent_q      <= 1'b0;
+      is_data_q        <= 1'b0;
+      release_beat_q   <= '0;
+      read_valid_q     <= 1'b0;
+      read_beat_q      <= '0;
+      write_valid_q    <= 1'b0;
+      write_last_q     <= 1'b0;
+      write_row_q      <= '0;
+      write_entry_q    <= '0;
+      out_valid_o      <= 1'b0;
+      fb_valid_o       <= 1'b0;
+      fb_o             <= '0;
+      events_o         <= '0;
     end else begin
-      expected_q     <= expected_d;
-      release_q      <= release_d;
-      nak_hi_q       <= nak_hi_d;
-      sent_q         <= sent_d;
-      occupied_q     <= occupied_d;
-      complete_q     <= complete_d;
-      action_q       <= action_d;
-      release_beat_q <= release_beat_d;
-      read_valid_q   <= read_enable;
-      read_beat_q    <= release_beat_q;
-      out_valid_o    <= out_valid_d;
-      fb_valid_o     <= first_good && !fresh;
-      events_o       <= events_d;
+      expected_q       <= expected_d;
+      release_q        <= release_d;
+      nak_hi_q         <= nak_hi_d;
+      sent_q           <= sent_d;
+      resume_pending_q <= (resume || resume_pending_q) && in_valid_i && !fresh;
+      occupied_q       <= occupied_d;
+      complete_q       <= complete_d;
+      action_q         <= action_d;
+      release_beat_q   <= release_beat_d;
+      read_valid_q     <= read_enable;
+      read_beat_q      <= release_beat_q;
+      out_valid_o      <= out_valid_d;
+      fb_valid_o       <= first_good && !fresh;
+      events_o         <= events_d;
 
       if (in_beat_valid) begin
         in_beat_q <= in_beat + BEAT_IDX_W'(1);
@@ -557,6 +568,7 @@ module cll_rx_reorder
   `CLL_ASSERT(release_not_past_expected_a, (expected_q - release_q) <= DEPTH_SEQ, clk_i, rst_ni)
   `CLL_ASSERT(sent_not_behind_a, (sent_q - expected_q) < HALF_SEQ, clk_i, rst_ni)
   `CLL_ASSERT_NEVER(early_nak_with_commit_a, early_nak && commit, clk_i, rst_ni)
+  `CLL_ASSERT_NEVER(forget_with_mark_a, forget_valid && mark_valid, clk_i, rst_ni)
   `CLL_ASSERT(nak_hi_in_window_a, (nak_hi_q - expected_q) <= (release_q + DEPTH_SEQ - expected_q),
               clk_i, rst_ni)
   `CLL_ASSERT_NEVER(store_twice_a, commit && action == ACT_STORE && occupied_q[entry_of(commit_seq

@@ -140,7 +140,7 @@ module cll_rx_reorder_nak
       aged_d[head_entry_q]  = 1'b0;
     end
 
-    due_d = due_d | (mark_bits & ~occupied_i);
+    due_d   = due_d | (mark_bits & ~occupied_i);
 
     due_d   = due_d & ~forget_bits;
     naked_d = naked_d & ~forget_bits;
@@ -166,19 +166,17 @@ module cll_rx_reorder_nak
   logic head_bypass;
   logic [IDX_W-1:0] mark_distance;
 
-  assign head_bypass = !head_found && mark_valid_i && !tick && !forget_valid_i;
+  assign head_bypass   = !head_found && mark_valid_i && !tick && !forget_valid_i && !clear_i;
   assign mark_distance = mark_first_i - expected_i[IDX_W-1:0];
 
   always_comb begin
-    head_valid_d = (head_found && !pop_head) || head_bypass;
+    head_valid_d = head_found && !pop_head && !clear_i;
     head_entry_d = head_index;
     head_seq_d   = expected_i + SEQ_W'(head_distance);
     if (head_bypass) begin
+      head_valid_d = 1'b1;
       head_entry_d = mark_first_i;
       head_seq_d   = expected_i + SEQ_W'(mark_distance);
-    end
-    if (clear_i) begin
-      head_valid_d = 1'b0;
     end
 
     gbn_pending_d = (gbn_pending_q && !pop_gbn) || gbn_request_i;

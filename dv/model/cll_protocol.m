@@ -353,7 +353,7 @@ end;
 -- a flit seen ahead of E shows that its number was sent
 procedure rx_saw_sent(limit : seq_t);
 begin
-  if dist(limit, rx_expected) > dist(rx_sent, rx_expected) then
+  if dist(limit, rx_expected) < SEQ_HALF & dist(limit, rx_expected) > dist(rx_sent, rx_expected) then
     rx_sent := limit;
   end;
 end;

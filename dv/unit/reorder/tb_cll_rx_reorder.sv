@@ -700,8 +700,8 @@ module tb_cll_rx_reorder
         nak_log[2].abs_seq != 12) begin
       fail("three failed flits did not NAK 10, 11 and 12 in order");
     end else if (nak_log[0].at != bad_at + 1) begin
-      fail($sformatf("NAK of a failed flit offered %0d cycles after its first beat",
-                     nak_log[0].at - bad_at));
+      fail($sformatf(
+           "NAK of a failed flit offered %0d cycles after its first beat", nak_log[0].at - bad_at));
     end
     send_data(13);
     idle_cycles(6);
@@ -723,8 +723,8 @@ module tb_cll_rx_reorder
     if (nak_log.size() != 2 || nak_log[0].abs_seq != 10 || nak_log[1].abs_seq != 11) begin
       fail("gap 10 to 11 not NAKed in order");
     end else if (nak_log[0].at != last_beat_at + 1) begin
-      fail($sformatf("NAK of a gap offered %0d cycles after the last beat",
-                     nak_log[0].at - last_beat_at));
+      fail($sformatf(
+           "NAK of a gap offered %0d cycles after the last beat", nak_log[0].at - last_beat_at));
     end
     send_data(10);
     send_data(11);
@@ -784,7 +784,7 @@ module tb_cll_rx_reorder
     link_ctrl.active = 1'b0;
     send_bad(5);
     link_ctrl.active = 1'b1;
-    bad_train_seen = 1'b1;
+    bad_train_seen   = 1'b1;
     send_bad(5);
     bad_train_seen = 1'b0;
     idle_cycles(4);

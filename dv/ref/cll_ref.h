@@ -185,9 +185,11 @@ struct Nak {
 class Receiver {
  public:
   Receiver(int reorder_depth, uint64_t renak_interval);
-  // A good flit; data flits released in order are appended to released.
-  // Release is immediate here, so R always equals E.
-  void accept(bool is_data, uint16_t seq, uint64_t now, std::vector<uint16_t>* released);
+  // A good flit; data flits released in order are appended to released, and
+  // the numbers it queued NAKs for to queued. Release is immediate here, so R
+  // always equals E.
+  void accept(bool is_data, uint16_t seq, uint64_t now, std::vector<uint16_t>* released,
+              std::vector<Nak>* queued = nullptr);
   // NAK for the next outgoing flit, if any (one per flit, oldest first)
   bool pop_nak(uint64_t now, Nak* nak);
   uint16_t expected() const { return expected_; }
@@ -198,6 +200,7 @@ class Receiver {
 
  private:
   void nak_missing_below(uint16_t seq, uint64_t now);
+  void classify(bool is_data, uint16_t seq, uint64_t now, std::vector<uint16_t>* released);
   int depth_;
   uint64_t renak_;
   uint16_t expected_ = 0;

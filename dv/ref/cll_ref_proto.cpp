@@ -223,8 +223,14 @@ void Receiver::nak_missing_below(uint16_t seq, uint64_t now) {
   }
 }
 
-void Receiver::accept(bool is_data, uint16_t seq, uint64_t now,
-                      std::vector<uint16_t>* released) {
+void Receiver::accept(bool is_data, uint16_t seq, uint64_t now, std::vector<uint16_t>* released,
+                      std::vector<Nak>* queued) {
+  size_t before = naks_.size();
+  classify(is_data, seq, now, released);
+  if (queued) queued->insert(queued->end(), naks_.begin() + long(before), naks_.end());
+}
+
+void Receiver::classify(bool is_data, uint16_t seq, uint64_t now, std::vector<uint16_t>* released) {
   int ahead = seq_diff(seq, expected_);
   if (!is_data) {
     if (ahead > 0 && ahead < kSeqHalf) nak_missing_below(seq, now);

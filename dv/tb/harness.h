@@ -273,7 +273,8 @@ struct FlitInfo {
   cll_ref::Lcw lcw;
   const uint8_t* flit;
   uint64_t first_column, last_column;
-  uint64_t time;  // ps, last column
+  uint64_t first_time;  // ps, first column
+  uint64_t time;        // ps, last column
 };
 
 class WireMonitor {
@@ -327,7 +328,7 @@ class WireMonitor {
   std::vector<std::array<LaneWord, kLanes>> columns_;
   std::vector<unsigned> column_masks_;
   uint64_t first_column_ = 0, last_column_ = 0;
-  uint64_t last_time_ = 0;
+  uint64_t first_time_ = 0, last_time_ = 0;
   bool first_flit_pending_ = false;
   bool cut_pending_ = false;
   uint8_t flit_[256];

@@ -81,7 +81,8 @@ LinkPair::LinkPair(Checks& checks_in, const PairOptions& options_in)
   for (auto& domain : domains_) domain.next = domain.phase;
 
   for (int side = 0; side < kSides; side++) {
-    uint64_t base = options.channel_delay_cycles * kLanePeriod;
+    uint64_t base = options.channel_delay_ps[side] ? options.channel_delay_ps[side]
+                                                   : options.channel_delay_cycles * kLanePeriod;
     channel[side].setup(base, options.skew[side], options.reversed[side], &rng);
     monitor[side].setup(side, options.replay_depth, kChannels);
     monitor[side].debug = std::getenv("TB_DEBUG") != nullptr;
@@ -398,6 +399,16 @@ uint64_t LinkPair::capture_time(int sender, uint64_t column) const {
   return entry.column == column ? entry.time : UINT64_MAX;
 }
 
+// The partner takes a word at the lane edge after the one at which it arrived.
+// Every lane is counted, which is right at full width.
+uint64_t LinkPair::receive_time(int sender, const FlitInfo& info) const {
+  uint64_t arrive = info.time + *std::max_element(channel[sender].delay, channel[sender].delay + kLanes);
+  const Domain& lane = domains_[(1 - sender) * 2 + 1];
+  uint64_t edge = arrive <= lane.phase ? lane.phase
+                                       : lane.phase + (arrive - lane.phase + kLanePeriod - 1) / kLanePeriod * kLanePeriod;
+  return edge + kLanePeriod;
+}
+
 uint64_t LinkPair::core_edges_until(int side, uint64_t time) const {
   const Domain& domain = domains_[side * 2];
   if (time < domain.phase) return 0;
@@ -423,6 +434,7 @@ void LinkPair::on_flit(const FlitInfo& info) {
     corrupt = true;
   }
   if (corrupt && channel[sender].corrupt_columns(info.first_column, info.last_column)) corrupted[sender]++;
+  if (flit_observer) flit_observer(info, corrupt, receive_time(sender, info));
 
   if (info.is_new) {
     int vc = info.lcw.slot_vc;

@@ -18,6 +18,7 @@ struct PairOptions {
   bool trace = false;
   std::string trace_prefix;
   uint64_t channel_delay_cycles = 40;  // lane cycles each way
+  uint64_t channel_delay_ps[kSides] = {};  // by sender, replaces the cycles when set
   int skew[kSides][kLanes] = {};       // words, by sender lane
   bool reversed[kSides] = {};          // channel crosses lanes, by sender
   int replay_depth = 128;
@@ -66,6 +67,9 @@ class LinkPair {
 
   // Whole-flit corruption: a test hook, then the random rate of the channel's errors
   std::function<bool(const FlitInfo&)> corrupt_hook;
+  // Every flit at a transmit port, whether it was damaged and when its last word reaches the partner
+  std::function<void(const FlitInfo&, bool corrupted, uint64_t received)> flit_observer;
+  uint64_t receive_time(int sender, const FlitInfo& info) const;
   uint64_t corrupted[kSides] = {};
   uint64_t sent_flits[kSides] = {};
 

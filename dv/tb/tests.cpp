@@ -6,6 +6,7 @@
 #include <map>
 
 #include "link_pair.h"
+#include "loop_probe.h"
 #include "register_map.h"
 
 namespace tb {
@@ -405,12 +406,14 @@ int test_errors(Checks& checks, uint64_t seed, bool trace) {
 
 uint64_t goodput_run(Checks& checks, uint64_t seed, bool trace, double share, uint64_t* corrupted,
                      uint64_t* flits) {
+  const std::string name = share > 0 ? "errored run" : "error-free run";
   PairOptions options = default_options(seed, trace, share > 0 ? "goodput_errors" : "goodput_clean");
   // 35 lane cycles each way give 400 to 430 ns from a flit leaving A to its ack
   // arriving back, depending on the clock phases
   options.channel_delay_cycles = 35;
   LinkPair pair(checks, options);
-  if (!bring_up(pair, share > 0 ? "training, errored run" : "training, error-free run")) return 0;
+  LoopProbe probe(pair, 128);
+  if (!bring_up(pair, "training, " + name)) return 0;
   backlog_traffic(pair);
   for (auto& direction : pair.channel) {
     direction.errors.flit_share = share;
@@ -418,21 +421,30 @@ uint64_t goodput_run(Checks& checks, uint64_t seed, bool trace, double share, ui
     direction.errors.flit_burst_max = 8;
   }
   pair.run_cycles(5000);
+  probe.clear_figures();
   uint64_t slots_before = pair.delivered_slots[1];
   uint64_t corrupted_before = pair.corrupted[0], flits_before = pair.sent_flits[0];
   pair.run_cycles(60000);
   uint64_t slots = pair.delivered_slots[1] - slots_before;
   *corrupted = pair.corrupted[0] - corrupted_before;
   *flits = pair.sent_flits[0] - flits_before;
+  pair.flit_observer = nullptr;
+  probe.finish();
+  probe.report(checks, "goodput " + name, share > 0);
   for (auto& direction : pair.channel) direction.errors = ErrorConfig();
   pair.drain(300000);
   pair.finish();
-  checks.check(pair.rtt_samples > 0 && pair.rtt_min >= 400000, "round trip",
-               std::to_string(pair.rtt_min / 1000) + " ns at least, modeled round trip 400 ns");
+
+  char text[160];
+  std::snprintf(text, sizeof(text), "goodput %s round trip: min %.3f ns, max %.3f ns (modeled round trip 400 ns)",
+                name.c_str(), double(pair.rtt_min) / 1000, double(pair.rtt_max) / 1000);
+  std::printf("MEASURED %s\n", text);
+  checks.check(pair.rtt_samples > 0 && pair.rtt_min >= 400000, "round trip", text);
   return slots;
 }
 
 int test_goodput(Checks& checks, uint64_t seed, bool trace) {
+  print_skew(checks, default_options(seed, false, "goodput"));
   uint64_t corrupted = 0, flits = 0;
   uint64_t clean = goodput_run(checks, seed, trace, 0.0, &corrupted, &flits);
   // 1% of the flits each way, in bursts of 1 to 8 flits

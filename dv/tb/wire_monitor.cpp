@@ -62,7 +62,10 @@ void WireMonitor::column(const LaneWord words[kLanes], unsigned valid_mask, uint
 
   std::array<LaneWord, kLanes> stored;
   for (int lane = 0; lane < kLanes; lane++) stored[size_t(lane)] = words[lane];
-  if (columns_.empty()) first_column_ = column_id;
+  if (columns_.empty()) {
+    first_column_ = column_id;
+    first_time_ = now;
+  }
   columns_.push_back(stored);
   column_masks_.push_back(valid_mask);
   last_column_ = column_id;
@@ -236,6 +239,7 @@ void WireMonitor::finish_flit() {
     info.flit = flit_;
     info.first_column = first_column_;
     info.last_column = last_column_;
+    info.first_time = first_time_;
     info.time = last_time_;
     on_flit(info);
   }

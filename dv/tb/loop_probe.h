@@ -1,4 +1,4 @@
-// Recovery loop timing at the PHY ports
+// Recovery loop timing at the PHY ports, and the channel delay for a 400 ns round trip
 
 #pragma once
 
@@ -68,5 +68,16 @@ class LoopProbe {
   End ends_[kSides];
   uint64_t first_sent_[kSides][cll_ref::kSeqSpace] = {};  // first word of a number's first copy
 };
+
+// Channel delays each way that put the least round trip at A between 400 and
+// 408 ns, found with short error-free runs of the given options
+struct RoundTripSetting {
+  bool found = false;
+  uint64_t delay_ps[kSides] = {};
+  double round_trip_ns = 0;
+  int runs = 0;
+};
+RoundTripSetting calibrate_round_trip(Checks& checks, const PairOptions& options,
+                                      const std::function<bool(LinkPair&)>& bring_up);
 
 }  // namespace tb

@@ -404,13 +404,11 @@ int test_errors(Checks& checks, uint64_t seed, bool trace) {
 
 // goodput: 1% of flits uncorrectable in bursts against an error-free run
 
-uint64_t goodput_run(Checks& checks, uint64_t seed, bool trace, double share, uint64_t* corrupted,
-                     uint64_t* flits) {
+uint64_t goodput_run(Checks& checks, uint64_t seed, bool trace, double share, const RoundTripSetting& setting,
+                     uint64_t* corrupted, uint64_t* flits) {
   const std::string name = share > 0 ? "errored run" : "error-free run";
   PairOptions options = default_options(seed, trace, share > 0 ? "goodput_errors" : "goodput_clean");
-  // 35 lane cycles each way give 400 to 430 ns from a flit leaving A to its ack
-  // arriving back, depending on the clock phases
-  options.channel_delay_cycles = 35;
+  for (int side = 0; side < kSides; side++) options.channel_delay_ps[side] = setting.delay_ps[side];
   LinkPair pair(checks, options);
   LoopProbe probe(pair, 128);
   if (!bring_up(pair, "training, " + name)) return 0;
@@ -436,22 +434,29 @@ uint64_t goodput_run(Checks& checks, uint64_t seed, bool trace, double share, ui
   pair.finish();
 
   char text[160];
-  std::snprintf(text, sizeof(text), "goodput %s round trip: min %.3f ns, max %.3f ns (modeled round trip 400 ns)",
+  std::snprintf(text, sizeof(text), "goodput %s round trip: min %.3f ns, max %.3f ns (least required 400 to 408 ns)",
                 name.c_str(), double(pair.rtt_min) / 1000, double(pair.rtt_max) / 1000);
   std::printf("MEASURED %s\n", text);
-  checks.check(pair.rtt_samples > 0 && pair.rtt_min >= 400000, "round trip", text);
+  checks.check(pair.rtt_samples > 0 && pair.rtt_min >= 400000 && pair.rtt_min <= 408000, "round trip", text);
   return slots;
 }
 
 int test_goodput(Checks& checks, uint64_t seed, bool trace) {
   print_skew(checks, default_options(seed, false, "goodput"));
+  RoundTripSetting setting = calibrate_round_trip(checks, default_options(seed, false, "goodput_calibration"),
+                                                  [](LinkPair& pair) { return bring_up(pair, "training"); });
+  char text[220];
+  std::snprintf(text, sizeof(text), "channel delay A->B %.3f ns, B->A %.3f ns, least round trip %.3f ns after %d runs",
+                double(setting.delay_ps[0]) / 1000, double(setting.delay_ps[1]) / 1000, setting.round_trip_ns,
+                setting.runs);
+  checks.check(setting.found, "round trip calibration", text);
+
   uint64_t corrupted = 0, flits = 0;
-  uint64_t clean = goodput_run(checks, seed, trace, 0.0, &corrupted, &flits);
+  uint64_t clean = goodput_run(checks, seed, trace, 0.0, setting, &corrupted, &flits);
   // 1% of the flits each way, in bursts of 1 to 8 flits
-  uint64_t errored = goodput_run(checks, seed, trace, 0.01, &corrupted, &flits);
+  uint64_t errored = goodput_run(checks, seed, trace, 0.01, setting, &corrupted, &flits);
   double ratio = clean ? 100.0 * double(errored) / double(clean) : 0.0;
   double share = flits ? 100.0 * double(corrupted) / double(flits) : 0.0;
-  char text[220];
   std::snprintf(text, sizeof(text),
                 "goodput: %.2f%% of error-free (target >= 97%%), %llu vs %llu slots delivered at B, "
                 "%.2f%% of A->B flits uncorrectable",

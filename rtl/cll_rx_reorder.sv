@@ -224,6 +224,11 @@ module cll_rx_reorder
       .distance_o(run_length)
   );
 
+  // A failed flit most often is new data only while the sender sends new data,
+  // which the last good data flit shows by raising the sent bound. Resends in a
+  // long go-back-N would otherwise NAK numbers the sender has not reached.
+  logic new_data_q;
+
   // The forget of a resume waits for a cycle with no flit at the input
   logic resume_pending_q;
   logic resume_forget;
@@ -236,7 +241,7 @@ module cll_rx_reorder
 
   assign failed_flit = in_valid_i && in_i.first && !in_i.status.good &&
       !in_i.status.train_seen && link_ctrl_i.active && !link_ctrl_i.resume;
-  assign early_nak = failed_flit && ((nak_hi_q - release_q) < DEPTH_SEQ);
+  assign early_nak = failed_flit && new_data_q && ((nak_hi_q - release_q) < DEPTH_SEQ);
 
   // Missing numbers and window update
   logic mark_valid;
@@ -251,6 +256,15 @@ module cll_rx_reorder
   logic forget_valid;
   logic [IDX_W:0] forget_count;
   logic [SEQ_W-1:0] sent_seen;
+  logic sent_raise;
+  logic [SEQ_W-1:0] front_ahead;
+  logic store_gap;
+  logic expected_moves;
+
+  assign front_ahead = nak_hi_q - expected_q;
+  assign store_gap = commit && action == ACT_STORE && commit_seq != expected_q;
+  assign expected_moves = commit && (action == ACT_PASS ||
+                                     (action == ACT_STORE && commit_seq == expected_q));
 
   assign window_end = release_q + DEPTH_SEQ;
 
@@ -290,50 +304,57 @@ module cll_rx_reorder
           advanced = window_end;
         end
         expected_d = advanced;
-      end else begin
-        mark_end = commit_seq;
       end
     end
 
+    // NAK front. Each case needs one compare against the registered front. When E
+    // moves, the run it passes ends at or below a front ahead of E, because nothing
+    // from the front on is stored, so the front only follows E when it equals E.
+    if (store_gap && (commit_seq - expected_q) >= front_ahead) begin
+      mark_valid = (commit_seq != nak_hi_q);
+      mark_end   = commit_seq;
+      nak_hi_d   = commit_seq + SEQ_W'(1);
+    end
+
     if (commit && commit_idle_nak) begin
-      mark_end = commit_seq;
       if ((commit_seq - release_q) > DEPTH_SEQ) begin
-        mark_end = window_end;
+        mark_valid = (nak_hi_q != window_end);
+        mark_end   = window_end;
+      end else begin
+        mark_valid = (commit_seq - expected_q) > front_ahead;
+        mark_end   = commit_seq;
+      end
+      if (mark_valid) begin
+        nak_hi_d = mark_end;
       end
     end
 
     if (early_nak) begin
-      mark_end = nak_hi_q + SEQ_W'(1);
-    end
-
-    // NAK everything from nak_hi below the new flit
-    if ((mark_end - expected_q) > (nak_hi_q - expected_q)) begin
       mark_valid = 1'b1;
+      mark_end   = nak_hi_q + SEQ_W'(1);
       nak_hi_d   = mark_end;
     end
-    if (commit && action == ACT_STORE && commit_seq != expected_q &&
-        (commit_seq - expected_q) >= (nak_hi_d - expected_q)) begin
-      nak_hi_d = commit_seq + SEQ_W'(1);
-    end
-    if ((expected_d - expected_q) > (nak_hi_d - expected_q)) begin
+
+    if (expected_moves && front_ahead == '0) begin
       nak_hi_d = expected_d;
     end
 
     // Sent bound: a data flit s shows s sent, an idle shows its seq the next. It
     // only moves up, so stored flits stay below it even from a broken partner.
     sent_seen = commit_is_data ? commit_seq + SEQ_W'(1) : commit_seq;
-    if (commit && commit_seen_sent && (sent_seen - expected_q) < HALF_SEQ &&
-        (sent_seen - expected_q) > (sent_q - expected_q)) begin
+    sent_raise = commit && commit_seen_sent && (sent_seen - expected_q) < HALF_SEQ &&
+        (sent_seen - expected_q) > (sent_q - expected_q);
+    if (sent_raise) begin
       sent_d = sent_seen;
     end
 
     // Early NAKs from the sent bound up named numbers never sent, so forget them
-    // after a good idle and at resume. Neither moves E or marks a number, so the
-    // range comes from registered state and stays off the priority tree's path.
+    // after a good idle and at resume. Neither moves E or marks a number.
     forget_count = (IDX_W + 1)'(nak_hi_q - sent_d);
-    if (((commit && commit_seen_sent && !commit_is_data) || resume_forget) &&
-        ((nak_hi_q - expected_q) > (sent_d - expected_q))) begin
-      forget_valid = 1'b1;
+    forget_valid = (front_ahead > (sent_q - expected_q)) &&
+        ((commit && commit_seen_sent && !commit_is_data && front_ahead > (sent_seen - expected_q)) ||
+         resume_forget);
+    if (forget_valid) begin
       nak_hi_d = sent_d;
     end
 
@@ -413,6 +434,7 @@ module cll_rx_reorder
       .fill_valid_i    (fill_valid),
       .fill_entry_i    (fill_entry),
       .gbn_request_i   (gbn_request),
+      .resume_i        (resume),
       .nak_valid_o     (nak_valid_o),
       .nak_o           (nak_o),
       .nak_pop_i       (nak_pop_i),
@@ -475,6 +497,7 @@ module cll_rx_reorder
       nak_hi_q         <= '0;
       sent_q           <= '0;
       resume_pending_q <= 1'b0;
+      new_data_q       <= 1'b0;
       occupied_q       <= '0;
       complete_q       <= '0;
       in_beat_q        <= '0;
@@ -500,15 +523,20 @@ module cll_rx_reorder
       nak_hi_q         <= nak_hi_d;
       sent_q           <= sent_d;
       resume_pending_q <= (resume || resume_pending_q) && in_valid_i && !fresh;
-      occupied_q       <= occupied_d;
-      complete_q       <= complete_d;
-      action_q         <= action_d;
-      release_beat_q   <= release_beat_d;
-      read_valid_q     <= read_enable;
-      read_beat_q      <= release_beat_q;
-      out_valid_o      <= out_valid_d;
-      fb_valid_o       <= first_good && !fresh;
-      events_o         <= events_d;
+      if (link_ctrl_i.resume) begin
+        new_data_q <= 1'b0;
+      end else if (commit && commit_is_data) begin
+        new_data_q <= sent_raise;
+      end
+      occupied_q     <= occupied_d;
+      complete_q     <= complete_d;
+      action_q       <= action_d;
+      release_beat_q <= release_beat_d;
+      read_valid_q   <= read_enable;
+      read_beat_q    <= release_beat_q;
+      out_valid_o    <= out_valid_d;
+      fb_valid_o     <= first_good && !fresh;
+      events_o       <= events_d;
 
       if (in_beat_valid) begin
         in_beat_q <= in_beat + BEAT_IDX_W'(1);
@@ -569,6 +597,9 @@ module cll_rx_reorder
   `CLL_ASSERT(sent_not_behind_a, (sent_q - expected_q) < HALF_SEQ, clk_i, rst_ni)
   `CLL_ASSERT_NEVER(early_nak_with_commit_a, early_nak && commit, clk_i, rst_ni)
   `CLL_ASSERT_NEVER(forget_with_mark_a, forget_valid && mark_valid, clk_i, rst_ni)
+  `CLL_ASSERT(front_bounds_run_a,
+              !expected_moves || front_ahead == '0 || (expected_d - expected_q) <= front_ahead,
+              clk_i, rst_ni)
   `CLL_ASSERT(nak_hi_in_window_a, (nak_hi_q - expected_q) <= (release_q + DEPTH_SEQ - expected_q),
               clk_i, rst_ni)
   `CLL_ASSERT_NEVER(store_twice_a, commit && action == ACT_STORE && occupied_q[entry_of(commit_seq

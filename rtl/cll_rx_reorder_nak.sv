@@ -35,6 +35,9 @@ module cll_rx_reorder_nak
 
     input logic gbn_request_i,
 
+    // Resume after retrain: the go-back-N that follows resends every missing flit
+    input logic resume_i,
+
     output logic     nak_valid_o,
     output cll_nak_t nak_o,
     input  logic     nak_pop_i,
@@ -58,6 +61,14 @@ module cll_rx_reorder_nak
   logic [SEQ_W-1:0] head_seq_d;
   logic gbn_pending_q;
   logic gbn_pending_d;
+
+  // Last go-back-N NAK sent, for E as it was then
+  logic gbn_sent_q;
+  logic gbn_sent_d;
+  logic gbn_aged_q;
+  logic gbn_aged_d;
+  logic [SEQ_W-1:0] gbn_seq_q;
+  logic [SEQ_W-1:0] gbn_seq_d;
 
   logic [15:0] tick_count_q;
   logic [15:0] tick_count_d;
@@ -140,6 +151,15 @@ module cll_rx_reorder_nak
       aged_d[head_entry_q]  = 1'b0;
     end
 
+    // A NAK or replay lost before the retrain would wait for the re-NAK, because
+    // a failed copy in the go-back-N NAKs nothing, so every NAKed number is due
+    // again at resume. The extra copy it may cost is discarded as a duplicate.
+    if (resume_i) begin
+      due_d   = due_d | naked_d;
+      naked_d = '0;
+      aged_d  = '0;
+    end
+
     due_d   = due_d | (mark_bits & ~occupied_i);
 
     due_d   = due_d & ~forget_bits;
@@ -166,7 +186,8 @@ module cll_rx_reorder_nak
   logic head_bypass;
   logic [IDX_W-1:0] mark_distance;
 
-  assign head_bypass   = !head_found && mark_valid_i && !tick && !forget_valid_i && !clear_i;
+  assign head_bypass = !head_found && mark_valid_i && !tick && !forget_valid_i && !clear_i &&
+      !resume_i;
   assign mark_distance = mark_first_i - expected_i[IDX_W-1:0];
 
   always_comb begin
@@ -179,7 +200,26 @@ module cll_rx_reorder_nak
       head_seq_d   = expected_i + SEQ_W'(mark_distance);
     end
 
-    gbn_pending_d = (gbn_pending_q && !pop_gbn) || gbn_request_i;
+    // One go-back-N NAK per E and re-NAK period, so a run of dropped flits does
+    // not restart the sender's go-back-N on every drop
+    gbn_sent_d = gbn_sent_q && (gbn_seq_q == expected_i);
+    gbn_aged_d = gbn_aged_q;
+    gbn_seq_d  = gbn_seq_q;
+    if (tick && gbn_sent_q) begin
+      gbn_sent_d = gbn_sent_d && !gbn_aged_q;
+      gbn_aged_d = 1'b1;
+    end
+    if (pop_gbn) begin
+      gbn_sent_d = 1'b1;
+      gbn_aged_d = 1'b0;
+      gbn_seq_d  = expected_i;
+    end
+
+    gbn_pending_d = (gbn_pending_q && !pop_gbn) ||
+        (gbn_request_i && !pop_gbn && !(gbn_sent_q && gbn_seq_q == expected_i));
+    if (clear_i || resume_i) begin
+      gbn_sent_d = 1'b0;
+    end
     if (clear_i) begin
       gbn_pending_d = 1'b0;
     end
@@ -194,6 +234,9 @@ module cll_rx_reorder_nak
       head_entry_q  <= '0;
       head_seq_q    <= '0;
       gbn_pending_q <= 1'b0;
+      gbn_sent_q    <= 1'b0;
+      gbn_aged_q    <= 1'b0;
+      gbn_seq_q     <= '0;
       tick_count_q  <= '0;
     end else begin
       due_q         <= due_d;
@@ -203,6 +246,9 @@ module cll_rx_reorder_nak
       head_entry_q  <= head_entry_d;
       head_seq_q    <= head_seq_d;
       gbn_pending_q <= gbn_pending_d;
+      gbn_sent_q    <= gbn_sent_d;
+      gbn_aged_q    <= gbn_aged_d;
+      gbn_seq_q     <= gbn_seq_d;
       tick_count_q  <= tick_count_d;
     end
   end

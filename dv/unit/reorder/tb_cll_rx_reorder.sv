@@ -607,6 +607,7 @@ module tb_cll_rx_reorder
     if (count_overflow != 4) fail($sformatf("%0d overflow events, expected 4", count_overflow));
     foreach (nak_log[i]) if (nak_log[i].gbn && nak_log[i].abs_seq == 0) seen_gbn = 1'b1;
     if (!seen_gbn) fail("no go-back-N NAK for E");
+    if (nak_count(0, 1) != 1) fail($sformatf("%0d go-back-N NAKs for one E", nak_count(0, 1)));
     for (int unsigned i = 0; i <= REORDER_DEPTH + 3; i++) send_data(i);
     wait_released(REORDER_DEPTH + 4, 4 * REORDER_DEPTH * BEATS_PER_FLIT + 100);
     finish_test("overflow_go_back_n", e0);
@@ -800,6 +801,101 @@ module tb_cll_rx_reorder
     finish_test("early_nak_gated", e0);
   endtask
 
+  // One go-back-N NAK per E and re-NAK period however many flits are dropped, and
+  // a new E is NAKed at once
+  task automatic test_gbn_once_per_e();
+    int unsigned e0 = errors;
+    reset_all();
+    for (int unsigned i = 1; i < REORDER_DEPTH; i++) send_data(i);
+    for (int unsigned i = 0; i < 6; i++) send_data(REORDER_DEPTH + i % 2);
+    idle_cycles(10);
+    if (nak_count(0, 1) != 1) fail($sformatf("%0d go-back-N NAKs for E = 0", nak_count(0, 1)));
+    idle_cycles(2 * RENAK_INTERVAL + 10);
+    send_data(REORDER_DEPTH);
+    idle_cycles(10);
+    if (nak_count(0, 1) != 2) fail("no second go-back-N NAK after the re-NAK period");
+    send_data(0);
+    send_data(2 * REORDER_DEPTH - 1);
+    idle_cycles(10);
+    if (nak_count(REORDER_DEPTH, 1) != 1) fail("new E not NAKed go-back-N at once");
+    for (int unsigned i = REORDER_DEPTH; i < 2 * REORDER_DEPTH; i++) send_data(i);
+    wait_released(2 * REORDER_DEPTH, 8 * REORDER_DEPTH * BEATS_PER_FLIT + 100);
+    finish_test("gbn_once_per_e", e0);
+  endtask
+
+  // A NAKed number still missing at resume is NAKed again at once
+  task automatic test_resume_renak();
+    int unsigned e0 = errors;
+    reset_all();
+    for (int unsigned i = 0; i < 5; i++) send_data(i);
+    send_data(6);
+    idle_cycles(6);
+    if (nak_count(5, 0) != 1) fail("gap 5 not NAKed");
+    link_ctrl.resume = 1'b1;
+    link_ctrl.resume_seq = SEQ_W'(5);
+    @(negedge clk);
+    link_ctrl.resume = 1'b0;
+    idle_cycles(6);
+    if (nak_count(5, 0) != 2) fail("missing 5 not NAKed again at resume");
+    send_data(5);
+    wait_released(7, 100);
+    finish_test("resume_renak", e0);
+  endtask
+
+  // A failed flit after a resent flit NAKs nothing, and one after a new flit does
+  task automatic test_early_nak_after_resend();
+    int unsigned e0 = errors;
+    reset_all();
+    for (int unsigned i = 0; i < 10; i++) send_data(i);
+    send_data(3);
+    send_bad(10);
+    idle_cycles(6);
+    if (nak_log.size() != 0) fail("failed flit after a resent flit NAKed");
+    send_data(10);
+    send_bad(11);
+    idle_cycles(6);
+    if (nak_log.size() != 1 || nak_count(11, 0) != 1) fail("failed flit after new data not NAKed");
+    send_data(11);
+    wait_released(12, 100);
+    finish_test("early_nak_after_resend", e0);
+  endtask
+
+  // Failed flits run F a whole window past S, and the next good idle forgets all of it
+  task automatic test_full_pull_back();
+    int unsigned e0 = errors;
+    reset_all();
+    // Re-NAKs of a whole window would outrun the NAK pops here, so they are off
+    cfg.renak_interval = '0;
+    for (int unsigned i = 0; i < 5; i++) send_data(i);
+    for (int unsigned i = 0; i < REORDER_DEPTH + 4; i++) send_bad(5);
+    idle_cycles(2 * REORDER_DEPTH + 10);
+    for (int unsigned i = 5; i < 5 + REORDER_DEPTH; i++) begin
+      if (nak_count(i, 0) == 0) begin
+        fail($sformatf("failed flits did not NAK %0d", i));
+        break;
+      end
+    end
+    foreach (nak_log[i]) begin
+      if (nak_log[i].abs_seq >= 5 + REORDER_DEPTH) begin
+        fail($sformatf("failed flit NAKed %0d beyond the window", nak_log[i].abs_seq));
+        break;
+      end
+    end
+    send_idle(5);
+    nak_log.delete();
+    send_data(6);
+    idle_cycles(6);
+    if (nak_log.size() != 1 || nak_count(5, 0) != 1)
+      fail("missing 5 not NAKed after the pull-back");
+    send_data(5);
+    wait_released(7, 100);
+    cfg.renak_interval = 16'(RENAK_INTERVAL);
+    nak_log.delete();
+    idle_cycles(3 * RENAK_INTERVAL);
+    if (nak_log.size() != 0) fail("forgotten numbers NAKed again");
+    finish_test("full_pull_back", e0);
+  endtask
+
   int unsigned seed = SEED;
 
   initial begin
@@ -820,6 +916,10 @@ module tb_cll_rx_reorder
     test_early_nak_idle_resync();
     test_early_nak_resume();
     test_early_nak_gated();
+    test_gbn_once_per_e();
+    test_resume_renak();
+    test_early_nak_after_resend();
+    test_full_pull_back();
     test_random("random_loss_wrap", 3000, REORDER_DEPTH, 4, 2, 2, 0, 20);
     test_random("random_lost_naks", 1500, REORDER_DEPTH, 6, 0, 0, 30, 0);
     test_random("random_overflow", 2000,

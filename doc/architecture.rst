@@ -203,13 +203,13 @@ NAK of a failed flit
 --------------------
 
 The decode section passes a failed flit on in arrival order with good at 0,
-and the reorder engine sees its status on the first beat. While the link is
-active and the flit holds no training word, the engine marks the NAK front F
-due at once and moves it on by one, unless F has reached R + REORDER_DEPTH.
-In the RTL F is ``nak_hi_q``, the register that already bounds the numbers
-marked for a NAK, and the sent bound S is a second register beside it. We
-keep the mark a single entry so that it uses the existing range decode of the
-NAK tracker with a count of one.
+and the reorder engine sees its status on the first beat. When the rule of
+the interface specification allows it, the engine marks the NAK front F due
+at once and moves it on by one. In the RTL F is ``nak_hi_q``, the register
+that already bounds the numbers marked for a NAK. The sent bound S
+(``sent_q``) and the new-data note (``new_data_q``) sit beside it. The mark is
+a single entry, so it uses the existing range decode of the NAK tracker with
+a count of one.
 
 A new NAK must reach the control fill in the cycle after it is known. The
 head register normally lags the due bits by one cycle, because the priority
@@ -217,13 +217,26 @@ tree reads the registered bits. When no entry is due, nothing older can be
 ahead of a new mark, so the tracker loads the first marked number straight
 into the head register. The failed flit's NAK, and the first NAK of a gap
 found by a good flit, are therefore on ``nak_o`` one cycle after the beat
-that showed them.
+that showed them. The fast path is off in a re-NAK tick, a resume and a
+forget, so the lowest due number still goes first.
+
+Every update of F is one compare against the registered F. A stored flit
+ahead of E moves F to s + 1 when s is at or past F, an idle flit moves it to
+its seq or the window end, and a failed flit moves it by one. When E moves,
+F follows only if it equalled E, because the run of stored flits that E
+passes ends at or below F. This keeps the modulo compares of the update in
+parallel rather than in series behind the window end and the run finder.
 
 Pulling F back to S clears the due, NAKed and aged bits of a range of
-entries. This is a second range decode of the same shape as the mark, so it
-costs 128 comparators of 7 bits at the default depth and no search. It runs
-on the last beat of a good idle flit and in the resume cycle, and never in
-the same cycle as the mark of a failed flit.
+entries. This is a second range decode of the same shape as the mark, 128
+compares of a 7-bit offset against an 8-bit count at the default depth, so a
+whole window (F - S = REORDER_DEPTH) clears every entry. It runs on the last
+beat of a good idle flit and in the first quiet cycle of a resume, never in
+the same cycle as a mark, and it takes F and S from registers.
+
+At resume the tracker also turns every NAKed entry due again, and it keeps
+the E of the last go-back-N NAK sent, with an aged bit on the re-NAK tick, to
+send one go-back-N NAK per E and re-NAK period.
 
 For example, E = R = 300 and S = F = 305, with 301 to 304 stored and 300
 NAKed. Flits 305 and 306 fail. On the first beat of each, 305 and then 306

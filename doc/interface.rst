@@ -785,7 +785,9 @@ sequence number s is handled as follows.
        discard it as a duplicate. Queue a NAK for each number from E to s-1
        that is neither stored nor already NAKed
    * - s is 0 to 511 ahead of E and at least REORDER_DEPTH ahead of R
-     - Drop the flit and queue one go-back-N NAK for E (reorder overflow)
+     - Drop the flit and queue a go-back-N NAK for E, unless one for the same
+       E was sent recently (see `Re-NAK and replay timer`_). This is a reorder
+       overflow
    * - s is 1 to 512 behind E
      - Discard as a duplicate
 
@@ -815,18 +817,28 @@ number at once instead of waiting for the next good flit to show the gap. For
 this it keeps two more numbers:
 
 - F, the NAK front, is the lowest number at or after E that is neither stored
-  nor NAKed. Every number from E to F-1 is stored or NAKed, and F is at most
-  R + REORDER_DEPTH.
+  nor NAKed. Every number from E to F-1 is stored or NAKed, no number from F
+  on is stored or NAKed, and F is at most R + REORDER_DEPTH.
 - S, the sent bound, is one past the highest number that good flits have
   shown to be sent. A good data flit s raises S to s + 1, and a good idle
   flit raises S to its seq, each when the new value is 0 to 511 ahead of E
   and further ahead than S.
 
-A flit fails when it fails the CRC or is uncorrectable. While the link is
-active, a failed flit with no training word in it queues a NAK for F and
-advances F by one, provided F is less than REORDER_DEPTH ahead of R. One
-failed flit queues at most one such NAK. Failed flits seen while the link is
-not active, or that contain a training word, queue nothing.
+The receiver also notes whether the last good data flit raised S, which
+shows that the sender was sending new data rather than resending. This note
+is cleared at every resume.
+
+A flit fails when it fails the CRC or is uncorrectable. A failed flit queues a
+NAK for F and advances F by one when all of the following hold:
+
+- the link is active and the flit holds no training word,
+- the last good data flit raised S,
+- F is less than REORDER_DEPTH ahead of R, taken before any release in the
+  same cycle.
+
+One failed flit queues at most one such NAK. Otherwise it queues nothing. The
+second condition keeps a failed resend in a long go-back-N from naming a
+number the sender has not reached.
 
 Flits arrive in the order they were sent, so every flit sent before the
 failed one has normally arrived already, good or failed. F then names the
@@ -848,9 +860,16 @@ would recover it. Two rules bound this:
 
 - After each good idle flit, and at every resume, the receiver clears the
   NAK state of the numbers from S to F-1, if F is ahead of S, and moves F
-  back to S. No flit from S onward had been sent when the idle left, and
-  after a resume the go-back-N from E resends every flit that was sent, so a
-  later good flit NAKs again whichever of them goes missing.
+  back to S. The range can be a whole window (F - S = REORDER_DEPTH), and
+  then every entry is cleared. No flit from S onward had been sent when the
+  idle left, and after a resume the go-back-N from E resends every flit that
+  was sent, so a later good flit NAKs again whichever of them goes missing.
+- At every resume, each number from E to S-1 that is NAKed and still missing
+  is due for a NAK again at once. A failed copy in the go-back-N after the
+  resume queues no NAK, so a NAK or replay lost before the retrain would
+  otherwise wait for the re-NAK. The extra copy that this can cost is
+  discarded as a duplicate. The clear of S to F-1 at a resume happens in the
+  first cycle from the resume on in which no flit reaches the reorder engine.
 - The failed flit NAKs only while the link is active and only when it holds
   no training word, so the garbage around a retrain does not run F up to the
   window end.
@@ -884,6 +903,18 @@ for a NAK again at the second, so the re-NAK follows the NAK by one to two
 intervals. Each re-NAK is counted. The interval should be longer than the
 round trip, and zero turns re-NAK off. With re-NAK on, lost NAKs and lost
 replays recover together while flits flow.
+
+A go-back-N NAK follows the same timing. The receiver records the E that
+its last go-back-N NAK named when the flit carrying it was taken, and while
+that record stands a reorder overflow for the same E queues no go-back-N NAK,
+however many flits it drops. A go-back-N NAK already queued and not yet sent
+absorbs further requests. The record is marked at the first re-NAK tick after
+the NAK was sent and lapses at the second, and it is dropped at once when E
+moves, at resume and at a partner restart. With renak_interval at zero it
+stands until E moves, and a lost go-back-N NAK is then recovered by idle flits
+and the replay timer. A NAK taken by a flit that a flush then drops counts as
+sent. Without this rule every dropped flit restarts the sender's go-back-N and
+counts a resend of its oldest flit toward the replay limit.
 
 The sender's replay timer (register REPLAY_TIMEOUT, in core cycles) counts
 while the link is active and any flit is unacknowledged. It restarts when the
@@ -1012,7 +1043,8 @@ The restarting partner does the following:
   sequence number 0. The discarded flits are counted as transmit fresh
   discards, at most 255 for one restart.
 - The receiver discards its reorder buffer contents (counted as receive fresh
-  discards) and starts again with E = 0.
+  discards) and starts again with E, R, F and S at 0, no NAK state, no
+  go-back-N record and the new-data note of `NAK of a failed flit`_ cleared.
 - The packer empties all flit buffers and drops the rest of any message
   whose TLAST it has not yet accepted, so no tail of a half-sent message can
   reach the fresh side. The port keeps accepting the words of such a message
@@ -1214,7 +1246,7 @@ the counter and log layout.
      - no
    * - Reorder overflow
      - reorder engine
-     - Flit dropped, go-back-N NAK for E
+     - Flit dropped, go-back-N NAK for E once per E and re-NAK period
      - reorder overflows
      - no
      - no
@@ -1224,17 +1256,17 @@ the counter and log layout.
      - re-NAKs
      - no
      - no
-   * - Ack or go-back-N NAK naming a number not yet sent, or partner E
-       outside the window at resume
+   * - Ack naming a number not yet sent, go-back-N NAK beyond the sender's
+       next number, or partner E outside the window at resume
      - sequencer
      - Ignored
      - transmit protocol errors
      - yes
      - yes
    * - Ack or NAK 1 to 512 behind the window, selective NAK for a number not
-       yet sent
+       yet sent, go-back-N NAK for the next number
      - sequencer
-     - Ignored
+     - Ignored, a selective NAK still counted as a received NAK
      - none
      - no
      - no
@@ -1378,6 +1410,14 @@ are given in `When requests meet`_.
    * - Flit arriving for a number that is at the head of the receiver's NAK
        queue
      - The NAK is withheld and the flit is used
+   * - Re-NAK tick, resume or pop in the cycle a new number is marked for a
+       NAK with nothing else due
+     - The lowest due number still goes first. The new mark reaches the NAK
+       output a cycle later than it would alone
+   * - Failed flit in the cycle a release moves R
+     - The window check of the failed flit's NAK uses R before the release
+   * - Reorder overflow in the cycle its go-back-N NAK is taken
+     - The request is absorbed by the NAK being sent
    * - NAK taken by an outgoing flit in the cycle a good idle flit or a
        resume clears its number's NAK state
      - The NAK is sent. The sender ignores it if it has not sent the flit,

@@ -234,6 +234,11 @@ whole window (F - S = REORDER_DEPTH) clears every entry. It runs on the last
 beat of a good idle flit and in the first quiet cycle of a resume, never in
 the same cycle as a mark, and it takes F and S from registers.
 
+The same decode serves the renewal of NAKs below a resend: a good data flit
+m below S turns the NAKed entries from E to m-1 due again. A resend is a data
+flit and a pull-back follows an idle flit or a quiet cycle, so the two never
+meet.
+
 At resume the tracker also turns every NAKed entry due again, and it keeps
 the E of the last go-back-N NAK sent, with an aged bit on the re-NAK tick, to
 send one go-back-N NAK per E and re-NAK period.

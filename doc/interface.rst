@@ -904,6 +904,16 @@ intervals. Each re-NAK is counted. The interval should be longer than the
 round trip, and zero turns re-NAK off. With re-NAK on, lost NAKs and lost
 replays recover together while flits flow.
 
+A replay can also show sooner that a NAK or a replay was lost. A good data
+flit m that is 1 to 511 ahead of E and below S is a resend, because a flit
+from m on was seen before it. The sender resends in the order in which it
+took the NAKs, and NAKs are sent lowest number first, so every number from E
+to m-1 that was NAKed and is still missing has lost its NAK or its replay. It
+is due for a NAK again at once, and this counts as a re-NAK. For example,
+with 3 and 5 NAKed, the replay of 5 arriving while 3 is still missing NAKs 3
+again. A re-NAK tick between the two NAKs can reverse their order, which then
+costs one extra copy that the receiver discards.
+
 A go-back-N NAK follows the same timing. The receiver records the E that
 its last go-back-N NAK named when the flit carrying it was taken, and while
 that record stands a reorder overflow for the same E queues no go-back-N NAK,

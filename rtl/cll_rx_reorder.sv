@@ -257,6 +257,9 @@ module cll_rx_reorder
   logic [IDX_W:0] forget_count;
   logic [SEQ_W-1:0] sent_seen;
   logic sent_raise;
+  logic renew_valid;
+  logic [IDX_W:0] renew_count;
+  logic [SEQ_W-1:0] commit_ahead;
   logic [SEQ_W-1:0] front_ahead;
   logic store_gap;
   logic expected_moves;
@@ -338,6 +341,14 @@ module cll_rx_reorder
     if (expected_moves && front_ahead == '0) begin
       nak_hi_d = expected_d;
     end
+
+    // A data flit below S is a resend. The sender resends in the order of the
+    // NAKs it took, so a NAKed number below it that is still missing lost its
+    // NAK or its replay and is NAKed again now.
+    commit_ahead = commit_seq - expected_q;
+    renew_valid = commit && commit_is_data && commit_seen_sent && commit_ahead != '0 &&
+        commit_ahead < (sent_q - expected_q);
+    renew_count = (commit_ahead >= DEPTH_SEQ) ? (IDX_W + 1)'(REORDER_DEPTH) : (IDX_W + 1)'(commit_ahead);
 
     // Sent bound: a data flit s shows s sent, an idle shows its seq the next. It
     // only moves up, so stored flits stay below it even from a broken partner.
@@ -429,8 +440,9 @@ module cll_rx_reorder
       .mark_first_i    (entry_of(mark_first)),
       .mark_count_i    (mark_count),
       .forget_valid_i  (forget_valid),
-      .forget_first_i  (entry_of(sent_d)),
-      .forget_count_i  (forget_count),
+      .renew_valid_i   (renew_valid),
+      .range_first_i   (renew_valid ? entry_of(expected_q) : entry_of(sent_d)),
+      .range_count_i   (renew_valid ? renew_count : forget_count),
       .fill_valid_i    (fill_valid),
       .fill_entry_i    (fill_entry),
       .gbn_request_i   (gbn_request),

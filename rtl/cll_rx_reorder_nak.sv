@@ -24,10 +24,12 @@ module cll_rx_reorder_nak
     input logic [IDX_W-1:0] mark_first_i,
     input logic [  IDX_W:0] mark_count_i,
 
-    // Numbers [first, first + count) found never sent, so their NAK state goes
+    // Numbers [first, first + count) whose NAK state goes, because they were never
+    // sent, or whose NAK is renewed, because a later replay overtook them
     input logic             forget_valid_i,
-    input logic [IDX_W-1:0] forget_first_i,
-    input logic [  IDX_W:0] forget_count_i,
+    input logic             renew_valid_i,
+    input logic [IDX_W-1:0] range_first_i,
+    input logic [  IDX_W:0] range_count_i,
 
     // Entry taken by a stored or passed flit
     input logic             fill_valid_i,
@@ -76,18 +78,18 @@ module cll_rx_reorder_nak
 
   // Mark and forget range decode
   logic [DEPTH-1:0] mark_bits;
-  logic [DEPTH-1:0] forget_bits;
+  logic [DEPTH-1:0] range_bits;
 
   always_comb begin
-    mark_bits   = '0;
-    forget_bits = '0;
+    mark_bits  = '0;
+    range_bits = '0;
     for (int unsigned i = 0; i < DEPTH; i++) begin
       logic [IDX_W-1:0] mark_offset;
-      logic [IDX_W-1:0] forget_offset;
-      mark_offset = IDX_W'(i) - mark_first_i;
-      forget_offset = IDX_W'(i) - forget_first_i;
-      mark_bits[i] = mark_valid_i && ({1'b0, mark_offset} < mark_count_i);
-      forget_bits[i] = forget_valid_i && ({1'b0, forget_offset} < forget_count_i);
+      logic [IDX_W-1:0] range_offset;
+      mark_offset   = IDX_W'(i) - mark_first_i;
+      range_offset  = IDX_W'(i) - range_first_i;
+      mark_bits[i]  = mark_valid_i && ({1'b0, mark_offset} < mark_count_i);
+      range_bits[i] = {1'b0, range_offset} < range_count_i;
     end
   end
 
@@ -145,6 +147,13 @@ module cll_rx_reorder_nak
       end
     end
 
+    if (renew_valid_i) begin
+      due_d   = due_d | (naked_d & range_bits);
+      naked_d = naked_d & ~range_bits;
+      aged_d  = aged_d & ~range_bits;
+      renak_o = renak_o || |(naked_q & range_bits);
+    end
+
     if (pop_head) begin
       due_d[head_entry_q]   = 1'b0;
       naked_d[head_entry_q] = 1'b1;
@@ -160,11 +169,13 @@ module cll_rx_reorder_nak
       aged_d  = '0;
     end
 
-    due_d   = due_d | (mark_bits & ~occupied_i);
+    due_d = due_d | (mark_bits & ~occupied_i);
 
-    due_d   = due_d & ~forget_bits;
-    naked_d = naked_d & ~forget_bits;
-    aged_d  = aged_d & ~forget_bits;
+    if (forget_valid_i) begin
+      due_d   = due_d & ~range_bits;
+      naked_d = naked_d & ~range_bits;
+      aged_d  = aged_d & ~range_bits;
+    end
 
     if (fill_valid_i) begin
       due_d[fill_entry_i]   = 1'b0;
@@ -259,7 +270,8 @@ module cll_rx_reorder_nak
   `CLL_ASSERT_NEVER(due_and_occupied_a, |(due_d & occupied_i), clk_i, rst_ni)
   `CLL_ASSERT_NEVER(due_and_naked_a, |(due_q & naked_q), clk_i, rst_ni)
   `CLL_ASSERT_NEVER(aged_without_nak_a, |(aged_q & ~naked_q), clk_i, rst_ni)
-  `CLL_ASSERT_NEVER(forget_stored_a, |(forget_bits & occupied_i), clk_i, rst_ni)
+  `CLL_ASSERT_NEVER(forget_stored_a, forget_valid_i && |(range_bits & occupied_i), clk_i, rst_ni)
+  `CLL_ASSERT_NEVER(forget_and_renew_a, forget_valid_i && renew_valid_i, clk_i, rst_ni)
   `CLL_ASSERT_NEVER(bypass_stored_a, head_bypass && occupied_i[mark_first_i], clk_i, rst_ni)
 
 endmodule

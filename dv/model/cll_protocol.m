@@ -72,6 +72,10 @@ var
   rx_nak_hi : seq_t;     -- NAK front: every number in [E, nak_hi) is stored or NAKed
   rx_sent : seq_t;       -- sent bound: good flits showed every number below it sent
   rx_gbn : boolean;
+  rx_gbn_sent : boolean; -- a go-back-N NAK for rx_gbn_seq was sent this re-NAK period
+  rx_gbn_seq : seq_t;
+  rx_gbn_aged : boolean;
+  rx_new_data : boolean; -- the last good data flit raised the sent bound
   rx_buf : array [0..REORDER_DEPTH-1] of ro_entry_t;
   delivered : count_t;
 
@@ -350,18 +354,39 @@ begin
   end;
 end;
 
--- a flit seen ahead of E shows that its number was sent
-procedure rx_saw_sent(limit : seq_t);
+-- a flit seen ahead of E shows that its number was sent; a data flit notes
+-- whether it was new
+procedure rx_saw_sent(limit : seq_t; is_data : boolean);
+var raised : boolean;
 begin
-  if dist(limit, rx_expected) < SEQ_HALF & dist(limit, rx_expected) > dist(rx_sent, rx_expected) then
+  raised := dist(limit, rx_expected) < SEQ_HALF & dist(limit, rx_expected) > dist(rx_sent, rx_expected);
+  if raised then
     rx_sent := limit;
   end;
+  if is_data then
+    rx_new_data := raised;
+  end;
+end;
+
+-- one go-back-N NAK per E and re-NAK period
+procedure rx_overflow();
+begin
+  if !(rx_gbn_sent & rx_gbn_seq = rx_expected) then
+    rx_gbn := true;
+  end;
+end;
+
+procedure rx_gbn_forget();
+begin
+  rx_gbn_sent := false;
+  undefine rx_gbn_seq;
+  rx_gbn_aged := false;
 end;
 
 -- a failed flit NAKs the NAK front at once
 procedure rx_fail();
 begin
-  if dist(rx_nak_hi, rx_release) < REORDER_DEPTH then
+  if rx_new_data & dist(rx_nak_hi, rx_release) < REORDER_DEPTH then
     assert !rx_buf[slot(rx_nak_hi)].valid "early NAK of a stored flit";
     rx_buf[slot(rx_nak_hi)].due := true;
     rx_nak_hi := inc(rx_nak_hi);
@@ -389,7 +414,7 @@ begin
 
   if !f.is_data then
     if ahead < SEQ_HALF then
-      rx_saw_sent(f.seq);
+      rx_saw_sent(f.seq, false);
       rx_pull_back();
     end;
     if ahead > 0 & ahead < SEQ_HALF then
@@ -397,7 +422,7 @@ begin
     end;
 
   elsif ahead = 0 then
-    rx_saw_sent(inc(f.seq));
+    rx_saw_sent(inc(f.seq), true);
     if rx_release = rx_expected & !rx_buffered() then
       -- pass through
       rx_deliver(f.item);
@@ -410,14 +435,25 @@ begin
         rx_expected := inc(rx_expected);
       end;
     else
-      rx_gbn := true;
+      rx_overflow();
     end;
     if dist(rx_nak_hi, old_expected) < dist(rx_expected, old_expected) then
       rx_nak_hi := rx_expected;
     end;
 
   elsif ahead < SEQ_HALF then
-    rx_saw_sent(inc(f.seq));
+    -- a resend overtook every NAKed number below it that is still missing
+    if ahead < dist(rx_sent, rx_expected) then
+      for i : 0..REORDER_DEPTH-1 do
+        if dist((rx_expected + i) % SEQ_SPACE, rx_expected) < ahead &
+           rx_buf[slot((rx_expected + i) % SEQ_SPACE)].naked then
+          rx_buf[slot((rx_expected + i) % SEQ_SPACE)].naked := false;
+          rx_buf[slot((rx_expected + i) % SEQ_SPACE)].aged := false;
+          rx_buf[slot((rx_expected + i) % SEQ_SPACE)].due := true;
+        end;
+      end;
+    end;
+    rx_saw_sent(inc(f.seq), true);
     if dist(f.seq, rx_release) < REORDER_DEPTH then
       if !rx_buf[slot(f.seq)].valid then
         rx_nak_below(f.seq);
@@ -429,8 +465,15 @@ begin
         assert rx_buf[slot(f.seq)].item = f.item "duplicate with other payload";
       end;
     else
-      rx_gbn := true;
+      rx_overflow();
     end;
+  else
+    -- a resend behind E
+    rx_new_data := false;
+  end;
+
+  if rx_gbn_sent & rx_gbn_seq != rx_expected then
+    rx_gbn_forget();
   end;
 end;
 
@@ -460,6 +503,9 @@ begin
     rx_gbn := false;
     f.nak_seq := rx_expected;
     f.nak_gbn := true;
+    rx_gbn_sent := true;
+    rx_gbn_seq := rx_expected;
+    rx_gbn_aged := false;
   else
     s := rx_expected;
     found := false;
@@ -482,9 +528,16 @@ end;
 
 -- a NAK still unanswered after a full tick is queued again
 rule "re-NAK tick"
-  exists i : 0..REORDER_DEPTH-1 do rx_buf[i].naked end
+  rx_gbn_sent | exists i : 0..REORDER_DEPTH-1 do rx_buf[i].naked end
 ==>
 begin
+  if rx_gbn_sent then
+    if rx_gbn_aged then
+      rx_gbn_forget();
+    else
+      rx_gbn_aged := true;
+    end;
+  end;
   for i : 0..REORDER_DEPTH-1 do
     if rx_buf[i].naked then
       if rx_buf[i].aged then
@@ -544,7 +597,17 @@ begin
   if d > 0 then
     tx_retire((rx_expected + SEQ_SPACE - 1) % SEQ_SPACE);
   end;
+  -- every NAKed number is due again, the early NAKs beyond S are forgotten
+  for i : 0..REORDER_DEPTH-1 do
+    if rx_buf[i].naked then
+      rx_buf[i].naked := false;
+      rx_buf[i].aged := false;
+      rx_buf[i].due := true;
+    end;
+  end;
   rx_pull_back();
+  rx_gbn_forget();
+  rx_new_data := false;
   if rx_expected != tx_next then
     tx_gbn := true;
     tx_gbn_ptr := rx_expected;
@@ -595,6 +658,8 @@ begin
   rx_nak_hi := FIRST_SEQ;
   rx_sent := FIRST_SEQ;
   rx_gbn := false;
+  rx_gbn_forget();
+  rx_new_data := false;
   for i : 0..REORDER_DEPTH-1 do
     rx_buf[i].valid := false;
     undefine rx_buf[i].item;

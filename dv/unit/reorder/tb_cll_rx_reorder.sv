@@ -896,6 +896,30 @@ module tb_cll_rx_reorder
     finish_test("full_pull_back", e0);
   endtask
 
+  // A replay that overtakes a lower NAKed number shows that number's NAK or
+  // replay was lost, so it is NAKed again at once and not at the re-NAK
+  task automatic test_renew_on_replay();
+    int unsigned e0 = errors;
+    reset_all();
+    for (int unsigned i = 0; i < 7; i++) if (i != 3 && i != 5) send_data(i);
+    idle_cycles(6);
+    if (nak_count(3, 0) != 1 || nak_count(5, 0) != 1) fail("gaps 3 and 5 not NAKed");
+    nak_log.delete();
+    send_data(5);
+    idle_cycles(6);
+    if (nak_log.size() != 1 || nak_count(3, 0) != 1)
+      fail("3 not NAKed again after the replay of 5");
+    if (count_renak != 1) fail("renewed NAK not counted as a re-NAK");
+    nak_log.delete();
+    send_data(8);
+    send_data(3);
+    idle_cycles(6);
+    if (nak_count(7, 0) != 1 || nak_log.size() != 1) fail("only the gap at 7 should be NAKed");
+    send_data(7);
+    wait_released(9, 100);
+    finish_test("renew_on_replay", e0);
+  endtask
+
   int unsigned seed = SEED;
 
   initial begin
@@ -920,6 +944,7 @@ module tb_cll_rx_reorder
     test_resume_renak();
     test_early_nak_after_resend();
     test_full_pull_back();
+    test_renew_on_replay();
     test_random("random_loss_wrap", 3000, REORDER_DEPTH, 4, 2, 2, 0, 20);
     test_random("random_lost_naks", 1500, REORDER_DEPTH, 6, 0, 0, 30, 0);
     test_random("random_overflow", 2000,

@@ -1510,6 +1510,9 @@ number not yet sent, and that the resume point lies inside the window. For
 the NAK of a failed flit it also checks that the sent bound lies between E and
 the sender's next number, that every number from E to F-1 is stored or NAKed,
 and that no number from F to the window end is stored or carries NAK state.
+It holds the new-data note, the pull-back at idle flits and at resume, the
+renewed NAKs at resume and below a resend, and the go-back-N record with its
+re-NAK expiry.
 The liveness property is that from every reachable state all items are
 eventually delivered and acknowledged.
 
@@ -1519,7 +1522,9 @@ and re-NAK ticks are free choices), the one-cycle hold of the NAK head after
 each NAK, and the training-word and link-active conditions of the failed-flit
 NAK (a flit lost unseen stands for them). It sends three items. With four, as
 before the NAK of a failed flit was added, it ran past five minutes on two
-threads. Rumur uses every hardware thread unless MODEL_THREADS is set.
+threads. Rumur uses every hardware thread unless MODEL_THREADS is set. With
+MODEL_THREADS=2 on a busy machine ``make model`` explored 4,596,955 states in
+287 s and found no error.
 
 The invariant search finds no counterexample against the model as written.
 One-line variants of the model make the delivery order, duplicate payload,
@@ -1575,11 +1580,19 @@ Each counterexample has a directed test.
        R + REORDER_DEPTH and the NAK range left the reorder window
      - A failed flit NAKs F only while F is less than REORDER_DEPTH ahead of R
      - reorder unit test ``early_nak_gated``
-   * - Moving F back to S without clearing the NAK state. Flit 6 fails and
-       NAKs 6, a retrain moves F back to 6, and entry 6 keeps its due bit
+   * - Moving F back to S without clearing the NAK state. A failed flit
+       NAKs F, a retrain moves F back to S, and the entry keeps its due bit
        beyond the NAK front
      - The NAK state from S to F-1 is cleared whenever F moves back
-     - reorder unit tests ``early_nak_idle_resync`` and ``early_nak_resume``
+     - reorder unit tests ``early_nak_idle_resync``, ``early_nak_resume`` and
+       ``full_pull_back``
+
+A variant that sends a go-back-N NAK for every dropped flit, without the
+record, found no error in the first 60 s of its search, which was not run to
+the end. The model does not count resends toward a retrain as a fault. The
+record is kept because each such NAK restarts the sender's go-back-N and
+counts toward the replay limit (reorder unit test ``gbn_once_per_e``,
+top-level reorder_overflow).
 
 Four more variants passed, and the rules they touch were settled as follows:
 

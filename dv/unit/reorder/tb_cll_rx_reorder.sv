@@ -920,6 +920,30 @@ module tb_cll_rx_reorder
     finish_test("renew_on_replay", e0);
   endtask
 
+  // Re-NAKs of a gap that wraps past the top reorder entry go out lowest first
+  task automatic test_renak_order_wrap();
+    int unsigned e0 = errors;
+    int unsigned first;
+    reset_all();
+    first = REORDER_DEPTH - 2;
+    for (int unsigned i = 0; i < first; i++) send_data(i);
+    wait_released(first, 4 * REORDER_DEPTH * BEATS_PER_FLIT + 100);
+    send_data(first + 4);
+    idle_cycles(10);
+    if (nak_log.size() != 4) fail($sformatf("%0d NAKs for a gap of 4", nak_log.size()));
+    nak_log.delete();
+    while (nak_log.size() < 4 && cycle < 100000) send_idle(first + 5);
+    foreach (nak_log[i]) begin
+      if (i < 4 && nak_log[i].abs_seq != first + i) begin
+        fail($sformatf("re-NAK %0d names %0d, expected %0d", i, nak_log[i].abs_seq, first + i));
+        break;
+      end
+    end
+    for (int unsigned i = first; i < first + 5; i++) if (i != first + 4) send_data(i);
+    wait_released(first + 5, 100);
+    finish_test("renak_order_wrap", e0);
+  endtask
+
   int unsigned seed = SEED;
 
   initial begin
@@ -945,6 +969,7 @@ module tb_cll_rx_reorder
     test_early_nak_after_resend();
     test_full_pull_back();
     test_renew_on_replay();
+    test_renak_order_wrap();
     test_random("random_loss_wrap", 3000, REORDER_DEPTH, 4, 2, 2, 0, 20);
     test_random("random_lost_naks", 1500, REORDER_DEPTH, 6, 0, 0, 30, 0);
     test_random("random_overflow", 2000,

@@ -7,13 +7,14 @@ jobs=${TEST_JOBS:-$(( ($(nproc) + 1) / 2 ))}
 mkdir -p "$build/logs" "$build/results"
 rm -f "$build/results/"*
 
-# One test: its log, and a result line for the summary
+# One test: its log, and a result line for the summary. Harness builds are
+# shared by configuration under harness/.
 run_one() {
   local build=$1 name=$2 command=$3
   local log="$build/logs/$name.log"
   local start result
   start=$(date +%s)
-  if BUILD_DIR="$build/$name" bash -c "$command" > "$log" 2>&1; then
+  if BUILD_DIR="$build/$name" TB_BUILD_ROOT="$build/harness" bash -c "$command" > "$log" 2>&1; then
     result=pass
   else
     result=fail

@@ -347,7 +347,7 @@ void Sink::reset() {
 
 // APB
 
-void ApbDriver::drive(Vcll_link* model, bool in_reset) {
+void ApbDriver::drive(LinkModel* model, bool in_reset) {
   model->psel_i = 0;
   model->penable_i = 0;
   model->pwrite_i = 0;
@@ -375,7 +375,7 @@ void ApbDriver::drive(Vcll_link* model, bool in_reset) {
   model->pstrb_i = op->write ? op->strobe : 0;
 }
 
-void ApbDriver::sample(Vcll_link* model) {
+void ApbDriver::sample(LinkModel* model) {
   if (state_ != State::kAccess) return;
   ApbOp* op = queue_.front();
   if (!model->pready_o) {

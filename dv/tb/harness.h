@@ -15,12 +15,30 @@
 #include "Vcll_link.h"
 #include "cll_ref.h"
 #include "verilated.h"
+#ifdef TB_MODEL_B
+#include "Vcll_link_b.h"
+#endif
+#ifdef TB_TRACE
+#include "verilated_fst_c.h"
+#endif
 
 #ifndef TB_MAX_LANES
 #define TB_MAX_LANES 4
 #endif
 #ifndef TB_NUM_VC
 #define TB_NUM_VC 4
+#endif
+#ifndef TB_REPLAY_DEPTH
+#define TB_REPLAY_DEPTH 128
+#endif
+#ifndef TB_REORDER_DEPTH
+#define TB_REORDER_DEPTH 128
+#endif
+#ifndef TB_B_REPLAY_DEPTH
+#define TB_B_REPLAY_DEPTH TB_REPLAY_DEPTH
+#endif
+#ifndef TB_B_REORDER_DEPTH
+#define TB_B_REORDER_DEPTH TB_REORDER_DEPTH
 #endif
 
 namespace tb {
@@ -37,6 +55,51 @@ constexpr uint64_t kLanePeriod = 4000;  // ps
 constexpr int kSides = 2;               // 0 is instance A, 1 is instance B
 
 using LaneWord = std::array<uint8_t, kWordBytes>;
+
+// Sizes of each end as built, A first
+constexpr int kReplayDepth[kSides] = {TB_REPLAY_DEPTH, TB_B_REPLAY_DEPTH};
+constexpr int kReorderDepth[kSides] = {TB_REORDER_DEPTH, TB_B_REORDER_DEPTH};
+
+// Ports of cll_link by name
+#define TB_LINK_PORTS(X)                                                                                           \
+  X(clk_i) X(rst_ni) X(lane_clk_i) X(lane_rst_ni) X(s_axis_tvalid_i) X(s_axis_tready_o) X(s_axis_tdata_i)          \
+  X(s_axis_tkeep_i) X(s_axis_tlast_i) X(m_axis_tvalid_o) X(m_axis_tready_i) X(m_axis_tdata_o) X(m_axis_tkeep_o)    \
+  X(m_axis_tlast_o) X(phy_tx_data_o) X(phy_tx_valid_o) X(phy_rx_data_i) X(phy_rx_valid_i) X(phy_lock_i)            \
+  X(phy_sig_det_i) X(phy_rst_req_o) X(phy_rst_ack_i) X(psel_i) X(penable_i) X(pwrite_i) X(paddr_i) X(pprot_i)       \
+  X(pwdata_i) X(pstrb_i) X(prdata_o) X(pready_o) X(pslverr_o) X(irq_o)
+
+// One end's model, reached through references to its ports. B built with its
+// own parameters is another class (Vcll_link_b) with ports of the same types.
+class LinkModel {
+ public:
+  template <class Model>
+  explicit LinkModel(std::shared_ptr<Model> model)
+      : owner_(model)
+#define TB_PORT_BIND(name) , name(model->name)
+            TB_LINK_PORTS(TB_PORT_BIND)
+#undef TB_PORT_BIND
+  {
+    Model* raw = model.get();
+    eval = [raw] { raw->eval(); };
+    final = [raw] { raw->final(); };
+#ifdef TB_TRACE
+    trace = [raw](VerilatedFstC* file, int levels) { raw->trace(file, levels); };
+#endif
+  }
+
+ private:
+  std::shared_ptr<void> owner_;
+
+ public:
+#define TB_PORT_REF(name) decltype(Vcll_link::name)& name;
+  TB_LINK_PORTS(TB_PORT_REF)
+#undef TB_PORT_REF
+  std::function<void()> eval;
+  std::function<void()> final;
+#ifdef TB_TRACE
+  std::function<void(VerilatedFstC*, int)> trace;
+#endif
+};
 
 // Raised to end a test early; the message says why
 class TestAbort : public std::runtime_error {
@@ -201,8 +264,8 @@ struct ApbOp {
 
 class ApbDriver {
  public:
-  void drive(Vcll_link* model, bool in_reset);
-  void sample(Vcll_link* model);
+  void drive(LinkModel* model, bool in_reset);
+  void sample(LinkModel* model);
   void submit(ApbOp* op) { queue_.push_back(op); }
   bool idle() const { return queue_.empty() && state_ == State::kIdle; }
   void hold_access_in_reset(uint16_t address);  // PSEL and PENABLE high while reset is asserted

@@ -57,8 +57,12 @@ LinkPair::LinkPair(Checks& checks_in, const PairOptions& options_in)
 #ifdef TB_TRACE
   if (options.trace) context_->traceEverOn(true);
 #endif
-  model_[0] = std::make_unique<Vcll_link>(context_.get(), "A");
-  model_[1] = std::make_unique<Vcll_link>(context_.get(), "B");
+  model_[0] = std::make_unique<LinkModel>(std::make_shared<Vcll_link>(context_.get(), "A"));
+#ifdef TB_MODEL_B
+  model_[1] = std::make_unique<LinkModel>(std::make_shared<Vcll_link_b>(context_.get(), "B"));
+#else
+  model_[1] = std::make_unique<LinkModel>(std::make_shared<Vcll_link>(context_.get(), "B"));
+#endif
 #ifdef TB_TRACE
   if (options.trace)
     for (int side = 0; side < kSides; side++) {
@@ -83,7 +87,7 @@ LinkPair::LinkPair(Checks& checks_in, const PairOptions& options_in)
   for (int side = 0; side < kSides; side++) {
     uint64_t base = options.channel_delay_cycles * kLanePeriod;
     channel[side].setup(base, options.skew[side], options.reversed[side], &rng);
-    monitor[side].setup(side, options.replay_depth, kChannels);
+    monitor[side].setup(side, side ? options.replay_depth_b : options.replay_depth, kChannels);
     monitor[side].debug = std::getenv("TB_DEBUG") != nullptr;
     monitor[side].on_flit = [this](const FlitInfo& info) { on_flit(info); };
     monitor[side].on_error = [this](int sender, const std::string& text) {
@@ -106,7 +110,7 @@ LinkPair::LinkPair(Checks& checks_in, const PairOptions& options_in)
 
   // Known inputs before the first evaluation
   for (int side = 0; side < kSides; side++) {
-    Vcll_link* model = model_[side].get();
+    LinkModel* model = model_[side].get();
     model->clk_i = 0;
     model->lane_clk_i = 0;
     model->s_axis_tvalid_i = 0;
@@ -176,7 +180,7 @@ void LinkPair::step() {
     Domain& domain = domains_[i];
     if (domain.next != time) continue;
     domain.level = !domain.level;
-    Vcll_link* model = model_[domain.side].get();
+    LinkModel* model = model_[domain.side].get();
     if (domain.lane)
       model->lane_clk_i = domain.level;
     else
@@ -217,7 +221,7 @@ void LinkPair::post_edge(const Domain& domain) {
 // Core domain: AXI handshakes, master port checks, APB, reset rules
 
 void LinkPair::sample_core(int side) {
-  Vcll_link* model = model_[side].get();
+  LinkModel* model = model_[side].get();
   const char* name = side ? "B" : "A";
   bool in_reset = core_reset_[side];
 
@@ -293,7 +297,7 @@ void LinkPair::sample_core(int side) {
 }
 
 void LinkPair::drive_core(int side) {
-  Vcll_link* model = model_[side].get();
+  LinkModel* model = model_[side].get();
   bool in_reset = core_reset_[side];
 
   for (int vc = 0; vc < kChannels; vc++) {
@@ -335,7 +339,7 @@ void LinkPair::drive_core(int side) {
 // Lane domain: PHY transmit words into the channel, receive words out of it
 
 void LinkPair::sample_lane(int side) {
-  Vcll_link* model = model_[side].get();
+  LinkModel* model = model_[side].get();
   const char* name = side ? "B" : "A";
 
   unsigned valid_mask = 0;
@@ -366,7 +370,7 @@ void LinkPair::sample_lane(int side) {
 }
 
 void LinkPair::drive_lane(int side) {
-  Vcll_link* model = model_[side].get();
+  LinkModel* model = model_[side].get();
   LaneWord words[kLanes];
   unsigned mask = 0;
   uint64_t columns[kLanes] = {};
@@ -522,7 +526,7 @@ void LinkPair::step_to_lane_edge(int side) {
 }
 
 void LinkPair::access_now(int side, ApbOp* op) {
-  Vcll_link* model = model_[side].get();
+  LinkModel* model = model_[side].get();
   for (int vc = 0; vc < kChannels; vc++) {
     Source& src = source[side][vc];
     if (!src.valid()) {

@@ -20,7 +20,8 @@ struct PairOptions {
   uint64_t channel_delay_cycles = 40;  // lane cycles each way
   int skew[kSides][kLanes] = {};       // words, by sender lane
   bool reversed[kSides] = {};          // channel crosses lanes, by sender
-  int replay_depth = 128;
+  int replay_depth = kReplayDepth[0];
+  int replay_depth_b = kReplayDepth[1];
   uint64_t watchdog_cycles = 400000;  // core cycles without a delivered word
 };
 
@@ -108,7 +109,7 @@ class LinkPair {
   uint64_t core_edges_until(int side, uint64_t time) const;
 
   std::unique_ptr<VerilatedContext> context_;
-  std::unique_ptr<Vcll_link> model_[kSides];
+  std::unique_ptr<LinkModel> model_[kSides];
 #ifdef TB_TRACE
   std::unique_ptr<VerilatedFstC> trace_[kSides];
 #endif

@@ -30,6 +30,9 @@ constexpr unsigned kRxReorderOverflows = CLL_CNT_RX_REORDER_OVERFLOWS;
 constexpr unsigned kTxReplayTimeouts = CLL_CNT_TX_REPLAY_TIMEOUTS;
 constexpr unsigned kPartnerFresh = CLL_CNT_LT_PARTNER_FRESH;
 constexpr unsigned kDegrades = CLL_CNT_LT_DEGRADES;
+constexpr unsigned kTxGbnReceived = CLL_CNT_TX_GBN_RECEIVED;
+constexpr unsigned kTxReplayLimit = CLL_CNT_TX_REPLAY_LIMIT;
+constexpr unsigned kRetrains = CLL_CNT_LT_RETRAINS;
 #else
 // Without the header every register check fails, so these are never trusted
 constexpr bool kKnown = false;
@@ -40,7 +43,8 @@ constexpr uint16_t kStrobeAddress = 0;
 constexpr uint32_t kStrobeFlip = 0;
 constexpr uint16_t counter(unsigned) { return 0; }
 constexpr unsigned kRxCorrectedSymbols = 0, kRxUncorrectable = 0, kRxCrcFailures = 0, kRxTruncated = 0,
-                   kRxReorderOverflows = 0, kTxReplayTimeouts = 0, kPartnerFresh = 0, kDegrades = 0;
+                   kRxReorderOverflows = 0, kTxReplayTimeouts = 0, kPartnerFresh = 0, kDegrades = 0,
+                   kTxGbnReceived = 0, kTxReplayLimit = 0, kRetrains = 0;
 #endif
 
 }  // namespace regs

@@ -523,17 +523,19 @@ int test_replay_timer(Checks& checks, uint64_t seed, bool trace) {
 }
 
 int test_reorder_overflow(Checks& checks, uint64_t seed, bool trace) {
-#if defined(TB_REORDER_DEPTH) && TB_REORDER_DEPTH < 128
+#if TB_B_REORDER_DEPTH < TB_REPLAY_DEPTH
   PairOptions options = default_options(seed, trace, "reorder_overflow");
   LinkPair pair(checks, options);
-  checks.note("both ends built with REORDER_DEPTH " + std::to_string(TB_REORDER_DEPTH) + " and REPLAY_DEPTH 128");
+  checks.note("A built with REPLAY_DEPTH " + std::to_string(kReplayDepth[0]) + ", B with REORDER_DEPTH " +
+              std::to_string(kReorderDepth[1]));
   if (!bring_up(pair, "training")) return 1;
   backlog_traffic(pair);
   pair.run_cycles(2000);
   int target = -1;
-  uint64_t gbn = 0;
+  uint64_t gbn = 0, copies = 0;
   pair.corrupt_hook = [&](const FlitInfo& info) {
     if (info.side == 1 && info.lcw.nak_gbn) gbn++;
+    if (info.side == 0 && info.is_replay && info.lcw.seq == target) copies++;
     if (info.side != 0 || !info.is_new || target >= 0) return false;
     target = info.lcw.seq;
     return true;
@@ -542,8 +544,17 @@ int test_reorder_overflow(Checks& checks, uint64_t seed, bool trace) {
   checks.check(seen, "go-back-N NAK after reorder overflow", std::to_string(gbn) + " flits from B with nak_gbn set");
   counter_check(pair, checks, 1, regs::kRxReorderOverflows, "reorder overflows",
                 [](uint32_t value) { return value >= 1; }, "at least 1");
-  pair.corrupt_hook = nullptr;
   pair.drain(300000);
+  pair.corrupt_hook = nullptr;
+
+  // What the overflow cost the sender, for the log
+  checks.note("flit " + std::to_string(target) + " resent " + std::to_string(copies) + " times, " +
+              std::to_string(gbn) + " flits from B with nak_gbn set");
+  uint32_t gbn_received = 0, limit = 0, retrains = 0;
+  if (read_counter(pair, 0, regs::kTxGbnReceived, &gbn_received) && read_counter(pair, 0, regs::kTxReplayLimit, &limit) &&
+      read_counter(pair, 0, regs::kRetrains, &retrains))
+    checks.note("A counters: " + std::to_string(gbn_received) + " go-back-N NAKs received, replay limit reached " +
+                std::to_string(limit) + " times, " + std::to_string(retrains) + " retrains");
   pair.finish();
 #else
   checks.check(false, "reorder_overflow", "needs the build with REORDER_DEPTH below REPLAY_DEPTH (run.sh builds it)");

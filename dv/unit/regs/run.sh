@@ -9,13 +9,16 @@ mkdir -p "$out"
 total_pass=0
 total_fail=0
 
+# run <name> <lanes> <channels> <seed>; the seed sets the random initial state
 run() {
   name=$1
   lanes=$2
   vcs=$3
+  seed=$4
   dir="$out/$name"
   echo "== $name"
-  if ! verilator --cc --exe --build --assert -Wall -Wno-fatal -j 0 \
+  if ! verilator --cc --exe --build --assert --x-assign unique --x-initial unique -Wall -Wno-fatal \
+      -j "${VERILATOR_JOBS:-2}" \
       +define+CLL_MAX_LANES="$lanes" +define+CLL_NUM_VC="$vcs" \
       -CFLAGS "-O1 -I$root/sw -DCLL_MAX_LANES=$lanes -DCLL_NUM_VC=$vcs" \
       -I"$rtl" --top-module tb_cll_regs --Mdir "$dir" \
@@ -27,7 +30,7 @@ run() {
     total_fail=$((total_fail + 1))
     return
   fi
-  "$dir/Vtb_cll_regs" >"$dir.log" 2>&1
+  "$dir/Vtb_cll_regs" +verilator+seed+"$seed" +verilator+rand+reset+2 >"$dir.log" 2>&1
   status=$?
   grep -E "^(FAIL|  )" "$dir.log"
   line=$(grep -E "^[0-9]+ passed, [0-9]+ failed$" "$dir.log" | tail -1)
@@ -55,9 +58,9 @@ else
   total_fail=$((total_fail + 1))
 fi
 
-run default 4 4
-run lanes8_vc8 8 8
-run lanes2_vc2 2 2
+run default 4 4 1
+run lanes8_vc8 8 8 2
+run lanes2_vc2 2 2 3
 
 echo "$total_pass passed, $total_fail failed"
 [ "$total_fail" -eq 0 ]

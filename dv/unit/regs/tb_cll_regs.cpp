@@ -113,6 +113,17 @@ void reset() {
   top->psel_i = 0;
   top->penable_i = 0;
   top->event_i = 0;
+
+  // Status inputs start from random values, so the link is put in reset here
+  top->amount_i = 0;
+  top->channels_i = 0;
+  top->state_i = CLL_STATE_RESET;
+  top->width_log2_i = 0;
+  top->lane_locked_i = 0;
+  top->lanes_reversed_i = 0;
+  top->tx_next_seq_i = 0;
+  top->tx_acked_i = 0;
+  top->rx_expected_i = 0;
   for (int i = 0; i < 4; i++) tick();
   top->rst_ni = 1;
   tick();

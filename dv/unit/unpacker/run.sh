@@ -9,12 +9,15 @@ mkdir -p "$out"
 total_pass=0
 total_fail=0
 
+# run <name> <seed> [verilator arguments]; the seed also sets the random initial state
 run() {
   name=$1
-  shift
+  seed=$2
+  shift 2
   dir="$out/$name"
   echo "== $name"
-  if ! verilator --binary --timing --assert -Wno-fatal --timescale 1ns/1ps -j 0 -CFLAGS -O1 \
+  if ! verilator --binary --timing --assert --x-assign unique --x-initial unique -Wno-fatal \
+      --timescale 1ns/1ps -j "${VERILATOR_JOBS:-2}" -CFLAGS -O1 -GSEED="$seed" \
       -I"$rtl" --top-module tb_cll_rx_unpacker --Mdir "$dir" "$@" \
       "$rtl/cll_pkg.sv" "$rtl/cll_ram_1r1w.sv" \
       "$rtl/cll_rx_unpack_vc.sv" "$rtl/cll_rx_unpacker.sv" \
@@ -24,7 +27,7 @@ run() {
     total_fail=$((total_fail + 1))
     return
   fi
-  "$dir/Vtb_cll_rx_unpacker" >"$dir.log" 2>&1
+  "$dir/Vtb_cll_rx_unpacker" +verilator+seed+"$seed" +verilator+rand+reset+2 >"$dir.log" 2>&1
   status=$?
   grep -E "^(FAIL|INFO|ERROR)" "$dir.log"
   line=$(grep -E "^[0-9]+ passed, [0-9]+ failed$" "$dir.log" | tail -1)
@@ -44,10 +47,10 @@ run() {
   total_fail=$((total_fail + fail))
 }
 
-run default -GSEED=1
-run lanes2_vc2_slots32 +define+CLL_MAX_LANES=2 +define+CLL_NUM_VC=2 -GRX_VC_SLOTS=32 -GSEED=2
-run lanes8_vc8_slots64 +define+CLL_MAX_LANES=8 +define+CLL_NUM_VC=8 -GRX_VC_SLOTS=64 -GSEED=3
-run slots32 -GRX_VC_SLOTS=32 -GSEED=4
+run default 1
+run lanes2_vc2_slots32 2 +define+CLL_MAX_LANES=2 +define+CLL_NUM_VC=2 -GRX_VC_SLOTS=32
+run lanes8_vc8_slots64 3 +define+CLL_MAX_LANES=8 +define+CLL_NUM_VC=8 -GRX_VC_SLOTS=64
+run slots32 4 -GRX_VC_SLOTS=32
 
 echo "$total_pass passed, $total_fail failed"
 [ "$total_fail" -eq 0 ]

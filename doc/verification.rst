@@ -46,10 +46,46 @@ Two-instance harness
 ====================
 
 The harness in ``dv/tb`` is a Verilator C++ testbench with two ``cll_link``
-instances, A and B, built once and run as ``dv/tb/run.sh <test> [seed]``. The
+instances, A and B, run as ``dv/tb/run.sh <test[,test...]> [seed]``. The
 core clocks run at 360 MHz and the lane clocks at 250 MHz, with phases that
-change with the seed. Assertions are on, and each build starts from a random
-initial state (``--x-assign unique --x-initial unique`` with a per-test seed).
+change with the seed. Assertions are on. Both models are built with
+``--x-assign unique --x-initial unique``, and the harness selects random reset
+(mode 2) seeded with the test seed before it creates them. Verilator hashes
+each model's instance name into its values, so A and B start from different
+random register and memory contents, and a given test and seed always start
+from the same ones.
+
+The harness is built once per configuration, which these environment
+variables of ``run.sh`` select:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Variable
+     - Meaning
+   * - ``CLL_BUILD``
+     - One of the shipped builds of ``scripts/builds.sh`` (lanes2, lanes8,
+       vc2, vc8, depth32, depth256), which sets the rest
+   * - ``CLL_MAX_LANES``, ``CLL_NUM_VC``
+     - The package macros, 4 by default
+   * - ``CLL_PARAMS``
+     - Top parameters of both ends, for example ``"REPLAY_DEPTH=32
+       REORDER_DEPTH=32"``
+   * - ``CLL_PARAMS_B``
+     - Top parameters of B alone. B is then a second Verilator model with the
+       class prefix ``Vcll_link_b``, built as a library and linked into the
+       harness, and A keeps ``CLL_PARAMS``
+   * - ``VERILATOR_JOBS``
+     - Compile jobs of each build, 2 by default
+
+The build folder is named after the configuration. ``make test`` places these
+folders under ``build/harness``, so the tests of one configuration share one
+build. A lock on the folder makes parallel tests wait while the first one
+builds, and the others then find the build up to date. reorder_overflow needs
+a receiver smaller than the sender's window, so where the configuration gives
+no REORDER_DEPTH, ``run.sh`` runs it in a build with REORDER_DEPTH 32 at both
+ends.
 
 The PHY and channel model handles each lane and direction. It delays every
 word by a fixed number of lane cycles each way, adds a per-lane skew of 0 to
@@ -94,9 +130,8 @@ the offsets.
 
 The harness has these limits today:
 
-- Only MAX_LANES 4 and NUM_VC 4 are built at the top level.
-- Both ends share one build, so the two ends cannot have different depths.
-  reorder_overflow therefore runs with REORDER_DEPTH 32 at both ends.
+- The two ends can differ in their top parameters only. Both are built with
+  the same MAX_LANES and NUM_VC.
 - Latency is measured at B only, and goodput in the A to B direction only.
 - The error log and the interrupt are not checked at the top level.
 
@@ -106,9 +141,12 @@ Unit testbenches
 Only the hardest units have a testbench of their own. Each bench prints its
 checks and a last line "N passed, M failed", and exits non-zero when a check
 fails or the bench cannot be built. Every bench runs with assertions on. The
-packer, aligner, training and FEC benches also start from a random initial
-state (``--x-assign unique --x-initial unique`` with random reset at run
-time), and the others do not yet.
+packer, aligner, training, FEC, unpacker and register benches also start from
+a random initial state. They are built with ``--x-assign unique --x-initial
+unique`` and run with random reset on a fixed seed, which the unpacker and
+register benches take on the command line (``+verilator+seed+N
++verilator+rand+reset+2``, N being 1 to 4 for the unpacker builds and 1 to 3
+for the register builds). The reorder and sequencer benches do not yet.
 
 .. list-table::
    :header-rows: 1
@@ -243,8 +281,9 @@ Top-level tests
 Top-level tests run in the two-instance harness at x4 with the default build
 unless the table says otherwise. ``make test`` runs them at seed 1 in four
 entries of ``dv/tests.list``: link, link_resets, link_reorder_overflow and
-link_goodput. Every test that exists was also run at seeds 2 and 3, and the
-status column gives the result over seeds 1 to 3.
+link_goodput. Every test of these entries was also run at seeds 2 and 3, and
+the status column gives the result over seeds 1 to 3. The other builds run a
+subset in entries of their own (see `Builds`_).
 
 .. list-table::
    :header-rows: 1
@@ -310,9 +349,12 @@ status column gives the result over seeds 1 to 3.
      - Replay timeout with the flit then delivered
      - passes
    * - reorder_overflow
-     - Both ends at REORDER_DEPTH 32 and REPLAY_DEPTH 128, backlog, one flit
-       lost so that more than 32 later flits arrive before its replay. A
-       go-back-N NAK and the reorder overflow counter
+     - A's REPLAY_DEPTH 128 against B's REORDER_DEPTH 32, with both ends at
+       REORDER_DEPTH 32 (link_reorder_overflow) and in the unequal pair
+       (link_unequal). Backlog, one flit lost so that more than 32 later
+       flits arrive before its replay. A go-back-N NAK and the reorder
+       overflow counter. The log gives the resends of the lost flit and A's
+       go-back-N, replay limit and retrain counters
      - Reorder overflow and the go-back-N that follows
      - passes
    * - lane_fail_replay
@@ -385,11 +427,6 @@ status column gives the result over seeds 1 to 3.
        across failed trainings
      - fresh held over a failed training. fresh_ack seen
      - planned
-   * - build_matrix
-     - clean_x4 at MAX_LANES 2 and 8, NUM_VC 2 and 8, REPLAY_DEPTH and
-       REORDER_DEPTH 32 and 256, and ends with different depths
-     - Each build trains and passes the scoreboard
-     - planned
    * - regs_top
      - APB access to each register through the top, counters against the
        event counts kept by the harness
@@ -436,6 +473,77 @@ The reset rules of the harness (see `Two-instance harness`_) apply throughout.
        and no message is lost or repeated
      - Retrain caused by a lane reset
      - passes
+
+Builds
+------
+
+Each shipped build other than the default runs three tests in its own
+``make test`` entry, at seed 1: clean_x4 (mixed traffic with random TREADY on
+the master ports, which trains at the build's full width despite its name),
+errors, and reset_lane_a, which retrains the link under traffic. Each of them
+ends with the scoreboard drain and the wire and reset checks. The unequal pair
+also runs reorder_overflow. A is the sender and B the receiver there, so A's
+128-flit window meets B's 32-flit reorder buffer.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 34 28 22
+
+   * - make test entry
+     - Build
+     - Last run (seed 1)
+     - Build and run time
+   * - link_lanes2
+     - MAX_LANES 2, trained at x2
+     - 54 checks pass
+     - 89 s build, 99 s in all
+   * - link_lanes8
+     - MAX_LANES 8, trained at x8
+     - 54 checks pass
+     - 250 s build, 279 s in all
+   * - link_vc2
+     - NUM_VC 2
+     - 54 checks pass
+     - 195 s build, 233 s in all
+   * - link_vc8
+     - NUM_VC 8
+     - 54 checks pass
+     - 389 s build, 457 s in all
+   * - link_depth32
+     - REPLAY_DEPTH 32, REORDER_DEPTH 32, RX_VC_SLOTS 32
+     - 54 checks pass
+     - 319 s build, 341 s in all
+   * - link_depth256
+     - REPLAY_DEPTH 256, REORDER_DEPTH 256
+     - 54 checks pass
+     - 255 s build, 290 s in all
+   * - link_unequal
+     - A default, B with REPLAY_DEPTH 32 and REORDER_DEPTH 32
+     - fails, known issue. clean_x4, reset_lane_a and reorder_overflow pass,
+       errors fails 2 of 17 checks
+     - 115 s for B's model and 220 s for the harness, 372 s in all
+
+The times were taken with ``VERILATOR_JOBS=2`` and two entries at a time on a
+machine that other jobs kept at a load of 14 to 23 on 8 cores, so they vary
+by a factor of three from build to build and are upper figures. The run of
+the tests takes 10 to 70 seconds in every build.
+
+In the unequal pair nothing is lost or repeated, but the reorder overflows
+end in retrains. After the one lost flit of reorder_overflow, B sent 53 flits
+with nak_gbn set, and A counted 10 go-back-N NAKs, reached its replay limit
+once and retrained. The errors test saw 21 trainings, whose causes it does
+not read, so 460 flits were replayed in the correctable phase (the test
+allows 1 in 200 of 19,628) and B counted 124 uncorrectable flits against the
+15 damaged on purpose plus the 100 the test allows. We expect most of that
+excess to be the bad flits a receiver takes before it detects each retrain,
+which has not been checked. The go-back-N rules of the interface
+specification (a go-back-N NAK for each dropped flit, a restart for each NAK
+that arrives during a go-back-N, and each restart counted as a resend of the
+oldest flit) can give more than replay_limit resends within one round trip.
+The reference model does not restart a go-back-N for a repeated NAK, so the
+two disagree here. The errors test's bounds also assume selective replay,
+which a receiver smaller than the partner's window does not give. The case
+is listed in ``dv/known_failures.list``.
 
 Measurements
 ============
@@ -681,8 +789,8 @@ Neither was proved equivalent with eqy.
 Known issues and weaknesses
 ===========================
 
-``dv/known_failures.list`` names link_goodput. The other rows below are known
-from the runs above or from reading the code.
+``dv/known_failures.list`` names link_goodput and link_unequal. The other rows
+below are known from the runs above or from reading the code.
 
 .. list-table::
    :header-rows: 1
@@ -698,20 +806,27 @@ from the runs above or from reading the code.
        queue of 6 lane words plus 3 credited flits, lane skew of up to 16
        words and the receive pipeline). A lost replay also waits one to two
        re-NAK intervals (512 cycles by default). Open
+   * - A reorder overflow against a larger window ends in a retrain
+       (link_unequal)
+     - In reorder_overflow the go-back-N NAKs of one overflow took the sender
+       past its replay limit, and the link retrained. Nothing is lost
+       or repeated, but the errors test fails in the unequal pair (see
+       `Builds`_). The specification's go-back-N rules and the reference
+       model disagree here. Open
    * - Test plan cover points missing or not hit
      - 16 cover points have no test or no visible signal yet, and 5 are not
        hit. ``make coverage`` fails and stays out of CI until they are
    * - Top-level tests still planned
      - lost_flit_run, window_wrap, retrain_stored, credit_start, empty_tlast,
-       nak_train_lost, rate_x8, degrade, fresh_retry, build_matrix and
-       regs_top are not written. Their cover points are among those missing
+       nak_train_lost, rate_x8, degrade, fresh_retry and regs_top are not
+       written. Their cover points are among those missing
    * - Harness limits
-     - Only MAX_LANES 4 and NUM_VC 4 run at the top level, both ends share
-       one build, latency is measured at B only, goodput in the A to B
-       direction only, and the error log and interrupt are not checked at
-       the top level
-   * - The reorder, sequencer, unpacker and register benches start from
-       zero-initialized state
+     - The builds other than the default run only clean_x4, errors and
+       reset_lane_a, at seed 1. The two ends of a pair differ only in their
+       top parameters. Latency is measured at B only, goodput in the A to B
+       direction only, and the error log and interrupt are not checked at the
+       top level
+   * - The reorder and sequencer benches start from zero-initialized state
      - The requirement is a random initial state. These benches neither build
        with ``--x-assign unique --x-initial unique`` nor ask for random reset
        at run time

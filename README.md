@@ -104,8 +104,13 @@ protocol model, synthesis and layout run outside CI.
 - `make coverage` reaches 94.33% of lines and branches but misses 21 of the
   43 cover points of the test plan (16 have no test or no visible signal
   yet), so it fails and stays out of CI.
-- Top-level tests run only at MAX_LANES 4 and NUM_VC 4, and both ends share
-  one build. The other builds are covered by lint and the unit benches only.
+- A receiver with REORDER_DEPTH 32 facing a 128-flit window retrains after a
+  reorder overflow, because the go-back-N NAKs of one overflow take the
+  sender past its replay limit. Nothing is lost or repeated, but the errors
+  test fails in that pair (`make test`, link_unequal, a listed known
+  failure).
+- The builds other than the default run only three top-level tests each
+  (clean traffic, errors and a retrain under traffic), at seed 1.
 - The held fresh flag across a failed training (a start marker lost during
   the restart handshake) has no directed test yet.
 - The mutation table has 20 rows in control logic and 10 in data paths,
@@ -113,8 +118,8 @@ protocol model, synthesis and layout run outside CI.
   toward control. Rows can only be added, so the split stays.
 - The two waived mutants (m10 and m16) rest on bench assertions, not on an
   eqy equivalence proof.
-- The reorder, sequencer, unpacker and register benches start from
-  zero-initialized state rather than a random one.
+- The reorder and sequencer benches start from zero-initialized state rather
+  than a random one.
 - `make synth` of the whole design has not completed. Its technology mapping
   ran for over an hour on this machine and was stopped. `make pnr` has laid
   out only the credit manager (no DRC violation, setup slack 1,620 ps at WC).

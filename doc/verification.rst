@@ -541,7 +541,9 @@ specification (a go-back-N NAK for each dropped flit, a restart for each NAK
 that arrives during a go-back-N, and each restart counted as a resend of the
 oldest flit) can give more than replay_limit resends within one round trip.
 The reference model does not restart a go-back-N for a repeated NAK, so the
-two disagree here. The errors test's bounds also assume selective replay,
+two disagree here. link_reorder_overflow, with both ends at REORDER_DEPTH 32,
+shows the same retrain (52 flits with nak_gbn set, replay limit reached
+once), and it passes only because it does not check for a retrain. The errors test's bounds also assume selective replay,
 which a receiver smaller than the partner's window does not give. The case
 is listed in ``dv/known_failures.list``.
 

@@ -93,7 +93,7 @@ build() {
       extra+=(-CFLAGS "-DTB_MODEL_B -I$dir/b" "$dir/b/Vcll_link_b__ALL.a")
     fi
     verilator --cc --exe --build -j "$jobs" "${common[@]}" "${extra[@]}" --Mdir "$dir" -o tb_link \
-      dv/tb/harness.cpp dv/tb/wire_monitor.cpp dv/tb/link_pair.cpp dv/tb/tests.cpp dv/ref/*.cpp \
+      dv/tb/*.cpp dv/ref/*.cpp \
       >"$dir/build.log" 2>&1 || { tail -40 "$dir/build.log" >&2; exit 1; }
   ) 9>"$dir.lock" || { echo "build failed: $dir" >&2; return 1; }
   echo "$dir/tb_link"

@@ -523,6 +523,10 @@ also runs reorder_overflow. A is the sender and B the receiver there, so A's
        errors fails 2 of 17 checks
      - 115 s for B's model and 220 s for the harness, 372 s in all
 
+The same tests were also run at seeds 2 and 3 on these builds, outside
+``make test``. Every run passed except the errors test of the unequal pair,
+which failed the same two bounds with 27 and 23 trainings.
+
 The times were taken with ``VERILATOR_JOBS=2`` and two entries at a time on a
 machine that other jobs kept at a load of 14 to 23 on 8 cores, so they vary
 by a factor of three from build to build and are upper figures. The run of

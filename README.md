@@ -64,9 +64,10 @@ make model     # Murphi protocol model with rumur (outside CI)
 make mutants   # one-line RTL faults against their tests
 ```
 
-`make test` runs `TEST_JOBS` tests at a time (half the cores by default),
-and each Verilator build uses `VERILATOR_JOBS` compile jobs (2 by default).
-The link tests of one configuration share one harness build.
+`make test` runs `TEST_JOBS` tests at a time (half the cores by default).
+The harness, unpacker and register builds use `VERILATOR_JOBS` compile jobs
+(2 by default), and the link tests of one configuration share one harness
+build.
 
 CI runs `bash .ci/run`. `make synth` and `make pnr` run the ASAP7 flow outside
 CI. `make pnr` lays out the default build unit by unit from one configuration

@@ -848,6 +848,14 @@ CI and sign-off targets
 The CI runs ``bash .ci/run``, which installs ``dv/requirements.txt`` and runs
 ``make ci`` (lint, elab, test, formal and mutants).
 
+Harness builds are most of the cost of ``make test``. It builds the harness
+nine times: the default build, shared by link, link_resets and link_goodput,
+the REORDER_DEPTH 32 build of link_reorder_overflow, the six other shipped
+builds and the unequal pair, which builds two models. The seven build entries
+took 2,071 s between them when run two at a time on a loaded machine (see
+`Builds`_). A full ``make test`` or ``bash .ci/run`` has not been timed since
+the build entries were added.
+
 .. list-table::
    :header-rows: 1
    :widths: 14 60 26

@@ -525,7 +525,8 @@ also runs reorder_overflow. A is the sender and B the receiver there, so A's
 
 The same tests were also run at seeds 2 and 3 on these builds, outside
 ``make test``. Every run passed except the errors test of the unequal pair,
-which failed the same two bounds with 27 and 23 trainings.
+which failed the same two bounds with 27 and 23 trainings. The errors test
+logs each side's replay limit and retrain counters.
 
 The times were taken with ``VERILATOR_JOBS=2`` and two entries at a time on a
 machine that other jobs kept at a load of 14 to 23 on 8 cores, so they vary
@@ -535,10 +536,11 @@ the tests takes 10 to 70 seconds in every build.
 In the unequal pair nothing is lost or repeated, but the reorder overflows
 end in retrains. After the one lost flit of reorder_overflow, B sent 53 flits
 with nak_gbn set, and A counted 10 go-back-N NAKs, reached its replay limit
-once and retrained. The errors test saw 21 trainings, whose causes it does
-not read, so 460 flits were replayed in the correctable phase (the test
-allows 1 in 200 of 19,628) and B counted 124 uncorrectable flits against the
-15 damaged on purpose plus the 100 the test allows. We expect most of that
+once and retrained. In the errors test the link retrained 20 times, and A's
+counters give the replay limit as the cause of all 20. So 460 flits were
+replayed in the correctable phase (the test allows 1 in 200 of 19,628) and B
+counted 124 uncorrectable flits against the 15 damaged on purpose plus the 100
+the test allows. We expect most of that
 excess to be the bad flits a receiver takes before it detects each retrain,
 which has not been checked. The go-back-N rules of the interface
 specification (a go-back-N NAK for each dropped flit, a restart for each NAK

@@ -397,6 +397,14 @@ int test_errors(Checks& checks, uint64_t seed, bool trace) {
                 [corrupted_a](uint32_t value) { return value > 0 && value <= corrupted_a + 100; },
                 "above 0 and near the " + std::to_string(corrupted_a) + " flits damaged A->B");
   pair.drain(300000);
+
+  // Retrains and their replay-limit share, for the log
+  for (int side = 0; side < kSides; side++) {
+    uint32_t limit = 0, retrains = 0;
+    if (read_counter(pair, side, regs::kTxReplayLimit, &limit) && read_counter(pair, side, regs::kRetrains, &retrains))
+      checks.note(std::string(side ? "B" : "A") + " counters: replay limit reached " + std::to_string(limit) +
+                  " times, " + std::to_string(retrains) + " retrains");
+  }
   pair.finish();
   return 0;
 }

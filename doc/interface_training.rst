@@ -160,13 +160,13 @@ count and not above its width cap. The agreed width is the smaller of its own
 proposal and the partner's width byte, which both sides compute alike.
 
 The width cap starts at MAX_LANES after reset and whenever ``link_enable``
-goes low. A failed lock or configure step lowers the cap one step and goes
-through retrain to detect. A failed step at a cap of x1 goes to down and
-raises the link down and training failure events, and the interrupt comes from
-the registers. A lane that fails to come up or to lock lowers the width
-through the usable lane count instead. The degrade event pulses when the link
-enters active at a width below the one it last ran at, counting MAX_LANES as
-the width before the first training.
+goes low. A failed lock or configure step raises the training failure event,
+lowers the cap one step and goes through retrain to detect. A failed step at a
+cap of x1 goes to down and raises the link down and training failure events,
+and the interrupt comes from the registers. A lane that fails to come up or to
+lock lowers the width through the usable lane count instead. The degrade event
+pulses when the link enters active at a width below the one it last ran at,
+counting MAX_LANES as the width before the first training.
 
 Deskew failures are not tied to a lane, so a skew above 16 words on one lane
 fails every width and ends in down.
@@ -190,6 +190,9 @@ Retrain
      - retrain waits until it has ended
    * - ``retrain_bad_flits`` bad flits in a row, each with a training word
      - a good flit or a bad flit without a training word restarts the count,
+       and zero turns this cause off
+   * - No flit framed within ``train_timeout`` cycles of entering active
+     - the partner's start marker was lost or the partner is still training,
        and zero turns this cause off
 
 Retrain pulses ``flush``, clears ``active`` and raises the retrain event. The

@@ -80,6 +80,7 @@ module cll_ltssm
   logic [MAX_LANES-1:0] field_ok_q, field_ok_d;
   logic [MAX_LANES-1:0] final_mask_q, final_mask_d;
   logic [BAD_W-1:0] bad_count_q, bad_count_d;
+  logic framed_q, framed_d;
 
   // Partner parameters from its TS_CONFIG and TS_START words
   logic p_seen_q, p_seen_d;
@@ -237,6 +238,7 @@ module cll_ltssm
   logic lock_done;
   logic lock_loss;
   logic bad_flits;
+  logic unframed;
   logic retrain_cause;
 
   assign enabled = ~cfg_i.lane_disable;
@@ -250,8 +252,11 @@ module cll_ltssm
       ((align_lanes_q & ~field_ok_q) == '0);
   assign lock_loss = (align_lanes_q & ~(phy_lock_i & phy_sig_det_i)) != '0;
   assign bad_flits = (cfg_i.retrain_bad_flits != '0) && (bad_count_q >= cfg_i.retrain_bad_flits);
+  // Our marker went out but the partner's never framed a flit here, so the
+  // partner is still training or its marker was lost; only a retrain meets it
+  assign unframed = !framed_q && timeout;
   assign retrain_cause = replay_retrain_i || lock_loss || cfg_i.retrain_req || lane_in_reset_i ||
-      bad_flits;
+      bad_flits || unframed;
 
   // Next state
   always_comb begin
@@ -271,6 +276,7 @@ module cll_ltssm
     field_ok_d      = field_ok_q;
     final_mask_d    = final_mask_q;
     bad_count_d     = bad_count_q;
+    framed_d        = framed_q || ((state_q == LT_ACTIVE) && dec_valid_i);
     p_seen_d        = p_seen_q;
     p_mask_d        = p_mask_q;
     p_width_d       = p_width_q;
@@ -377,10 +383,11 @@ module cll_ltssm
             narrowed_d    = 1'b1;
             timer_d       = '0;
           end else if (cap_q != '0) begin
-            cap_d   = cap_q - 1'b1;
-            state_d = LT_RETRAIN;
-            timer_d = '0;
-            flush_d = 1'b1;
+            cap_d               = cap_q - 1'b1;
+            state_d             = LT_RETRAIN;
+            timer_d             = '0;
+            flush_d             = 1'b1;
+            events_d.train_fail = 1'b1;
           end else begin
             state_d             = LT_DOWN;
             flush_d             = 1'b1;
@@ -429,7 +436,10 @@ module cll_ltssm
           events_d.degrade       = width_log2_q < last_width_q;
           last_width_d           = width_log2_q;
           bad_count_d            = '0;
+          timer_d                = '0;
+          framed_d               = 1'b0;
         end else if (timeout) begin
+          events_d.train_fail = 1'b1;
           if (cap_q != '0) begin
             cap_d   = cap_q - 1'b1;
             state_d = LT_RETRAIN;
@@ -504,6 +514,7 @@ module cll_ltssm
       field_ok_q      <= '0;
       final_mask_q    <= '0;
       bad_count_q     <= '0;
+      framed_q        <= 1'b0;
       p_seen_q        <= 1'b0;
       p_mask_q        <= '0;
       p_width_q       <= '0;
@@ -541,6 +552,7 @@ module cll_ltssm
       field_ok_q      <= field_ok_d;
       final_mask_q    <= final_mask_d;
       bad_count_q     <= bad_count_d;
+      framed_q        <= framed_d;
       p_seen_q        <= p_seen_d;
       p_mask_q        <= p_mask_d;
       p_width_q       <= p_width_d;

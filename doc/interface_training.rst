@@ -76,8 +76,10 @@ and any type counts. Once every lane being trained is locked, the aligner
 compares the indices of the oldest word held on each lane and drops words on
 the lanes that are behind until all lanes agree. From then on a column of
 words leaves the aligner only when every lane has a word, so words with equal
-index leave together. An early lane can be held back by up to 16 words. The
-aligner holds 20 words per lane, and a larger skew fails the step.
+index leave together. A skew of up to 16 words is removed at any clock phase.
+The aligner holds 20 words per lane and passes one more straight through, so
+a skew of more than 22 words always fails the step. Between the two the
+outcome depends on the clock phases.
 
 The step ends when every lane is locked, the lanes are deskewed and each lane
 has delivered a deskewed training word, which gives the partner lane number

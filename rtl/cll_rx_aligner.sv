@@ -195,7 +195,8 @@ module cll_rx_aligner
   // Buffer update
   always_ff @(posedge clk_i) begin
     for (int p = 0; p < MAX_LANES; p++) begin
-      if (word_valid_i[p] && !buf_full[p] && !(buf_empty[p] && pop[p])) begin
+      // A full buffer that makes room writes over the head it drops
+      if (word_valid_i[p] && (!buf_full[p] || pop[p]) && !(buf_empty[p] && pop[p])) begin
         buf_q[p][buf_wr_q[p]] <= {in_ts[p], word_i[p]};
       end
     end

@@ -96,6 +96,7 @@ struct Case {
   uint16_t first_index;
   int flits;
   bool corrupt_early;
+  bool over_skew;  // one lane past the deskew range: the step must not finish
   uint32_t seed;
 };
 
@@ -152,7 +153,7 @@ void run_case(const Case& c, Checks& checks, bool with_flush) {
     columns.push_back(col);
     index++;
   };
-  for (int i = 0; i < 80; i++) push_ts(kTsLock);
+  for (int i = 0; i < (c.over_skew ? 30000 : 80); i++) push_ts(kTsLock);
   // Narrowing to the width lanes happens early in configure. A late lane left
   // out by it leaves up to 16 words to drain on the others first, so the
   // configure phase is long enough for that before the marker.
@@ -354,6 +355,13 @@ void run_case(const Case& c, Checks& checks, bool with_flush) {
   }
 
   const std::string tag = c.name + ":";
+  if (c.over_skew) {
+    checks.check(lock_cycle >= 0, tag + " all lanes locked");
+    checks.check(deskew_cycle < 0, tag + " no deskew past the range",
+                 "deskewed at cycle " + std::to_string(deskew_cycle));
+    tb->final();
+    return;
+  }
   checks.check(lock_cycle >= 0, tag + " all lanes locked");
   checks.check(deskew_cycle >= 0, tag + " deskewed");
   checks.check(ts_columns > 0 && ts_set_errors == 0, tag + " training columns on every lane",
@@ -425,6 +433,21 @@ int main(int argc, char** argv) {
         cases.push_back(c);
       }
     }
+  }
+
+  // One lane 32 lane ticks late, about 28 words of index skew with the idle
+  // ticks, past the 20 words a deskew buffer holds
+  if (kLanes > 1) {
+    Case c{};
+    c.width = kLanes;
+    for (int p = 0; p < kLanes; p++) c.partner_lane[p] = p;
+    for (int p = 0; p < kLanes; p++) c.skew[p] = p == 1 ? 2 * kMaxSkew : 0;
+    c.first_index = uint16_t(rng());
+    c.flits = 2;
+    c.over_skew = true;
+    c.seed = rng();
+    c.name = "x" + std::to_string(kLanes) + " lane 1 32 ticks late";
+    cases.push_back(c);
   }
 
   for (size_t i = 0; i < cases.size(); i++) run_case(cases[i], checks, i == 0);

@@ -112,7 +112,26 @@ for unit in "${units[@]}"; do
     continue
   fi
 
-  if ! flow "$unit" finish >> "$log" 2>&1; then
+  # Most units have far more port bits than their cells would give die edge
+  # at 40% utilization. The pin placer finds about one position per 0.099 um
+  # of edge on ASAP7, so we lower the utilization until the edge holds every
+  # port bit with 15% to spare.
+  ports=$(grep -m1 -E '^ +[0-9]+ +- port bits$' "$stat" | awk '{print $1}') || true
+  area=$(grep -m1 -E '^ +[0-9]+ +[0-9.E+-]+ +cells$' "$stat" | awk '{print $2}') || true
+  if [[ -z $ports || -z $area ]]; then
+    echo "pnr: $unit FAILED: no port or area figure in $stat"
+    failed=1
+    continue
+  fi
+  utilization=$(awk -v ports="$ports" -v area="$area" 'BEGIN {
+    side = ports * 0.099 / 4 * 1.15 - 2
+    u = side > 0 ? 100 * area / (side * side) : 40
+    if (u > 40) u = 40
+    if (u < 1) u = 1
+    printf "%.1f", u }')
+  echo "pnr: $unit $cells cells, $ports port bits, core utilization $utilization%"
+
+  if ! flow "$unit" finish CORE_UTILIZATION="$utilization" >> "$log" 2>&1; then
     echo "pnr: $unit FAILED in the flow (see $log)"
     failed=1
     continue

@@ -438,7 +438,8 @@ void scenario(uint32_t seed, bool reversed, bool skewed, Checks& checks) {
 }
 
 // End A hears nothing in configure, so its configure step times out at full
-// width. The link must come up one width narrower, not go down.
+// width and raises the training failure event. The link must come up one
+// width narrower, not go down.
 void configure_timeout(uint32_t seed, Checks& checks) {
   const std::string tag = "configure timeout:";
   Bench b(seed);
@@ -461,9 +462,10 @@ void configure_timeout(uint32_t seed, Checks& checks) {
 
   bool trained = b.run_until(120000, [&] { return both_active(b); });
   checks.check(trained, tag + " both ends reach active");
-  checks.check(b.events[0][event_bit(kEvLinkDown)] == 0 && b.events[1][event_bit(kEvLinkDown)] == 0 &&
-                   b.events[0][event_bit(kEvTrainFail)] == 0 && b.events[1][event_bit(kEvTrainFail)] == 0,
-               tag + " no link down or training failure");
+  checks.check(b.events[0][event_bit(kEvLinkDown)] == 0 && b.events[1][event_bit(kEvLinkDown)] == 0,
+               tag + " no link down");
+  checks.check(b.events[0][event_bit(kEvTrainFail)] >= 1, tag + " training failure event for the failed step",
+               std::to_string(b.events[0][event_bit(kEvTrainFail)]));
   if (!trained) return;
   const int narrow = kLanes > 1 ? kLanes / 2 : 1;
   checks.check((1 << b.end(0).width_log2_o) == narrow && b.end(0).width_log2_o == b.end(1).width_log2_o,

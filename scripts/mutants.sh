@@ -11,7 +11,12 @@ draw() {
   shift 4
   local list control data
   list=$(python3 scripts/mutant_ops.py candidates "$@")
-  control=$(( (count + 1) / 2 ))
+  # MUTANT_KIND=data or control draws one kind only, to even out the table
+  case ${MUTANT_KIND:-} in
+    data) control=0 ;;
+    control) control=$count ;;
+    *) control=$(( (count + 1) / 2 )) ;;
+  esac
   data=$(( count - control ))
   {
     { grep '^control' <<< "$list" || true; } | shuf -n "$control" --random-source=<(yes "$seed$unit")
@@ -145,5 +150,5 @@ PY
 case $1 in
   draw) shift; draw "$@" ;;
   run) shift; run "${1:-build/mutants}" "${@:2}" ;;
-  *) echo "usage: mutants.sh draw UNIT COUNT SEED TEST FILES... | run [DIR] [ID...]"; exit 2 ;;
+  *) echo "usage: [MUTANT_KIND=data|control] mutants.sh draw UNIT COUNT SEED TEST FILES... | run [DIR] [ID...]"; exit 2 ;;
 esac

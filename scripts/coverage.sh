@@ -31,6 +31,7 @@ build() {
     -Irtl rtl/lint.vlt rtl/cll_pkg.sv rtl/cll_gf_pkg.sv rtl/cll_link.sv -y rtl \
     dv/coverage/cll_cover_points.sv \
     dv/tb/harness.cpp dv/tb/wire_monitor.cpp dv/tb/link_pair.cpp dv/tb/tests.cpp dv/ref/*.cpp \
+    dv/tb/case_support.cpp dv/tb/tests_rate.cpp dv/tb/tests_degrade.cpp dv/tb/tests_retrain.cpp dv/tb/tests_first_cycle.cpp \
     "$root/dv/coverage/coverage_hook.cpp" >"$dir/build.log" 2>&1 ||
     { tail -20 "$dir/build.log"; echo "coverage: build failed, see $dir/build.log"; return 1; }
 }

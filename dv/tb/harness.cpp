@@ -416,6 +416,8 @@ uint64_t Channel::push(const LaneWord words[kLanes], unsigned valid_mask, uint64
   for (int lane = 0; lane < kLanes; lane++) {
     if (!((valid_mask >> lane) & 1)) continue;
     InFlight entry{now + delay[lane], column, words[lane]};
+    if (word_hook && word_hook(lane, entry.word, now))
+      for (int b = 0; b < kWordBytes; b += 3) entry.word[size_t(b)] ^= 0x5A;
     if (errors.symbol_error_rate > 0)
       for (auto& byte : entry.word)
         if (unit(*rng_) < errors.symbol_error_rate) {

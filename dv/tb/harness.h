@@ -233,6 +233,8 @@ class Channel {
   bool lost[kLanes] = {};         // by receiver lane
   ErrorConfig errors;
   uint64_t symbol_errors = 0, bursts = 0, corrupted_flits = 0, overruns = 0;
+  // Sees every word sent, by sender lane; returning true loses that word (its check fails)
+  std::function<bool(int lane, const LaneWord& word, uint64_t now)> word_hook;
 
   void setup(uint64_t base_delay, const int skew_words[kLanes], bool reversed, std::mt19937_64* rng);
   uint64_t push(const LaneWord words[kLanes], unsigned valid_mask, uint64_t now);

@@ -24,7 +24,7 @@ build() {
     extra+=(--trace-fst -CFLAGS -DTB_TRACE)
   fi
   mkdir -p "$dir"
-  verilator --cc --exe --build -j 8 -O2 --assert --x-assign unique --x-initial unique \
+  verilator --cc --exe --build -j "${VERILATOR_JOBS:-2}" -O2 --assert --x-assign unique --x-initial unique \
     -Wno-fatal --top-module cll_link \
     +define+CLL_MAX_LANES="$lanes" +define+CLL_NUM_VC="$channels" \
     -CFLAGS "-O2 -std=c++17 -DTB_MAX_LANES=$lanes -DTB_NUM_VC=$channels -I$root/dv/ref -I$root/sw" \
@@ -32,6 +32,7 @@ build() {
     "${extra[@]}" --Mdir "$dir" -o tb_link \
     -I"$rtl" "$rtl/lint.vlt" "$rtl/cll_pkg.sv" "$rtl/cll_gf_pkg.sv" "$rtl/cll_link.sv" -y "$rtl" \
     dv/tb/harness.cpp dv/tb/wire_monitor.cpp dv/tb/link_pair.cpp dv/tb/tests.cpp dv/ref/*.cpp \
+    dv/tb/case_support.cpp dv/tb/tests_rate.cpp dv/tb/tests_degrade.cpp dv/tb/tests_retrain.cpp dv/tb/tests_first_cycle.cpp \
     >"$dir/build.log" 2>&1 || { tail -40 "$dir/build.log" >&2; echo "build failed: $dir" >&2; return 1; }
   echo "$dir/tb_link"
 }

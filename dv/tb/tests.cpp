@@ -5,6 +5,7 @@
 #include <cstring>
 #include <map>
 
+#include "case_tests.h"
 #include "link_pair.h"
 #include "register_map.h"
 
@@ -711,6 +712,15 @@ const std::vector<TestEntry>& registry() {
       {"credit_corrupt", test_credit_corrupt},
       {"training_payload", test_training_payload},
       {"reversal", test_reversal},
+      {"rate", test_rate},
+      {"degrade", test_degrade},
+      {"retrain_stored", test_retrain_stored},
+      {"fresh_retry_hold", [](Checks& c, uint64_t s, bool t) { return test_fresh_retry(c, s, t, false); }},
+      {"fresh_retry_marker", [](Checks& c, uint64_t s, bool t) { return test_fresh_retry(c, s, t, true); }},
+      {"first_cycle_core_a", [](Checks& c, uint64_t s, bool t) { return test_first_cycle(c, s, t, 0, true); }},
+      {"first_cycle_core_b", [](Checks& c, uint64_t s, bool t) { return test_first_cycle(c, s, t, 1, true); }},
+      {"first_cycle_lane_a", [](Checks& c, uint64_t s, bool t) { return test_first_cycle(c, s, t, 0, false); }},
+      {"first_cycle_lane_b", [](Checks& c, uint64_t s, bool t) { return test_first_cycle(c, s, t, 1, false); }},
   };
   return tests;
 }

@@ -1,0 +1,71 @@
+// Link tests on rates, degrade, retrain, fresh restart and first cycles after reset
+
+#pragma once
+
+#include <string>
+#include <vector>
+
+#include "link_pair.h"
+
+namespace tb {
+
+int test_rate(Checks& checks, uint64_t seed, bool trace);
+int test_degrade(Checks& checks, uint64_t seed, bool trace);
+int test_retrain_stored(Checks& checks, uint64_t seed, bool trace);
+int test_fresh_retry(Checks& checks, uint64_t seed, bool trace, bool marker_lost);
+int test_first_cycle(Checks& checks, uint64_t seed, bool trace, int side, bool core);
+
+namespace cases {
+
+constexpr uint64_t kTrainCycles = 300000;
+
+PairOptions options(uint64_t seed, bool trace, const std::string& name);
+bool bring_up(LinkPair& pair, const std::string& name);
+void traffic(LinkPair& pair, double valid_prob, double ready_prob);
+std::string side_name(int side);
+std::string hex(uint32_t value);
+
+// Registers over APB; false when the access did not complete or had PSLVERR
+bool read_reg(LinkPair& pair, int side, uint16_t address, uint32_t* value);
+bool write_reg(LinkPair& pair, int side, uint16_t address, uint32_t value, uint8_t strobe = 0xF);
+bool read_count(LinkPair& pair, int side, unsigned index, uint32_t* value);
+
+struct Status {
+  bool valid = false;
+  unsigned state = 0, width = 0, lanes_locked = 0;
+  bool reversed = false;
+};
+Status read_status(LinkPair& pair, int side);
+std::string describe(const Status& status);
+
+// Width and lane maps that training must reach, from the link training rules
+struct LaneView {
+  int width = 0;
+  std::vector<int> tx_map, rx_map;
+  bool reversed = false;
+};
+// wiring[s][l]: lane l of side s is wired to lane wiring[s][l] of the partner.
+// working[s][p]: side s receives on lane p.
+void expected_lanes(const int wiring[kSides][kLanes], const bool working[kSides][kLanes], int cap,
+                    LaneView view[kSides]);
+
+// Waits for a training that started after the given counts, in both directions
+bool wait_retrained(LinkPair& pair, const uint64_t trainings[kSides], uint64_t max_cycles);
+
+uint64_t flit_time_ps(int width);
+
+// Notes each change of training word type, flags, width or advertised E on one side's lanes
+class TrainingTrace {
+ public:
+  explicit TrainingTrace(Checks& checks) : checks_(checks) {}
+  void word(int side, const LaneWord& word, uint64_t now);
+  int limit = 80;
+
+ private:
+  Checks& checks_;
+  int lines_ = 0;
+  uint32_t last_[kSides] = {UINT32_MAX, UINT32_MAX};
+};
+
+}  // namespace cases
+}  // namespace tb

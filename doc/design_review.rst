@@ -105,8 +105,13 @@ planned are listed in the verification plan.
        beat read every cycle
      - MAX_LANES 8 unit builds pass in make test (aligner_lanes8,
        training_lanes8, fec_unit_l8, reorder_d32_l8, and the unpacker's
-       MAX_LANES 8 build). The top level has not run at 8 lanes, and rate_x8
-       is planned
+       MAX_LANES 8 build). Top-level rate at MAX_LANES 8 (make test,
+       link_lanes8_rate) with one channel alone and then all channels: B
+       releases a stored run of 67 and then 127 flits no slower than they
+       arrive (127 flits in 88 flit times of 4 ns), with no channel buffer
+       or reorder overflow and nothing lost. The same test misses its
+       flit-rate check at x8 (88% of flit times), a known issue outside this
+       case
    * - DR-8
      - A payload whose 32 bytes form a valid training word for lane 0 made the
        receiver retrain while active. The replay after retrain carried the
@@ -149,8 +154,14 @@ planned are listed in the verification plan.
        and answers with fresh_ack. No start marker is sent before the fresh
        side has seen fresh_ack
      - Top-level reset_core_a and reset_core_b pass with the fresh restart
-       seen on the wire, but no test yet makes a training fail after a core
-       reset. fresh_retry planned
+       seen on the wire. Top-level fresh_retry_hold (make test,
+       link_fresh_retry) loses B's fresh_ack words until A's first training
+       fails. No marker goes out meanwhile, A's retry still carries fresh, B
+       restarts once and nothing accepted after the reset is lost or
+       repeated, but the test fails because A's training failure counter
+       stays 0. fresh_retry_marker loses B's start marker after B restarted
+       and fails with a hang, because A stays active without framing B's
+       flits. Both are known issues
    * - DR-12
      - At a partner restart the credit manager set sent to zero while the
        packer still held slots taken under the old count. Once those went
@@ -161,8 +172,11 @@ planned are listed in the verification plan.
        nothing outstanding, and a channel packs nothing until its first new
        credit field arrives
      - Top-level reset_core_a, reset_core_b and reset_core_a_blocked
-       pass. Packer bench check that nothing is packed before the first
-       credit, across partner restarts (make test, packer)
+       pass. Top-level first_cycle_core_a and first_cycle_core_b pass, in
+       which the reset side takes no word with kept slots before the
+       partner's first credit field for that channel (make test, link_cases
+       and link_lanes8). Packer bench check that nothing is packed before the
+       first credit, across partner restarts (make test, packer)
    * - DR-13
      - A source pausing for one cycle made its partly filled flit close and
        be granted. With sources offering a word every other cycle, flits left

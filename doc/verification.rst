@@ -55,9 +55,11 @@ The PHY and channel model handles each lane and direction. It delays every
 word by a fixed number of lane cycles each way, adds a per-lane skew of 0 to
 16 words drawn from the seed, can cross lanes to model lane reversal, and
 injects random symbol errors, bursts of up to 8 bytes on one lane, whole-flit
-corruption and lane loss (valid and lock low). It also models PHY lock, signal
-detect and the reset request and acknowledge handshake. Errors and lane loss
-are off unless a test turns them on.
+corruption and lane loss (valid and lock low). A test can also lose chosen
+lane words of one direction, for example every training word of one type or
+with one flag set, by breaking their check bytes. It also models PHY lock,
+signal detect and the reset request and acknowledge handshake. Errors and lane
+loss are off unless a test turns them on.
 
 Every top-level test prints the round trip from a new flit leaving A's PHY
 port to the ack that covers it arriving back at A. The default delay is 40
@@ -94,7 +96,9 @@ the offsets.
 
 The harness has these limits today:
 
-- Only MAX_LANES 4 and NUM_VC 4 are built at the top level.
+- Only MAX_LANES 4 and NUM_VC 4 are built at the top level, apart from the
+  MAX_LANES 8 and 2 builds of link_lanes8, link_lanes8_rate and
+  link_lanes2_rate.
 - Both ends share one build, so the two ends cannot have different depths.
   reorder_overflow therefore runs with REORDER_DEPTH 32 at both ends.
 - Latency is measured at B only, and goodput in the A to B direction only.
@@ -241,10 +245,14 @@ Top-level tests
 ===============
 
 Top-level tests run in the two-instance harness at x4 with the default build
-unless the table says otherwise. ``make test`` runs them at seed 1 in four
+unless the table says otherwise. ``make test`` runs them at seed 1 in these
 entries of ``dv/tests.list``: link, link_resets, link_reorder_overflow and
-link_goodput. Every test that exists was also run at seeds 2 and 3, and the
-status column gives the result over seeds 1 to 3.
+link_goodput, then link_cases and link_fresh_retry in the default build,
+link_lanes8 and link_lanes8_rate at MAX_LANES 8 and link_lanes2_rate at
+MAX_LANES 2. The tests rate, degrade and the first_cycle tests take the width
+from the build they run in. Every test of the first four entries was also run
+at seeds 2 and 3, and the status column gives the result over seeds 1 to 3.
+The status of the later tests is given for the seeds named in it.
 
 .. list-table::
    :header-rows: 1
@@ -352,11 +360,18 @@ status column gives the result over seeds 1 to 3.
      - Full 256-flit window across the wrap. Stale replay taken as old
      - planned
    * - retrain_stored
-     - A retrain forced while B holds flits stored but not yet released, so
-       that B's ack lags the E it advertises. Transmit protocol errors must
-       stay at zero
-     - Ack behind the window after resume
-     - planned
+     - Flit X from A lost with every copy of it, until B holds at least 40
+       later flits and A has resent X at least once. Then a retrain, first
+       by CONTROL.RETRAIN at B and then by 60 lane cycles of lock loss on
+       one of B's receive lanes. B must advertise E = X in its configure
+       words, A must resume go-back-N with X, B must count as duplicates at
+       least the flits it held when the retrain started, and both sides must
+       return to x4 with no transmit or receive protocol error. The lock loss
+       is counted once at B
+     - Retrain with flits stored and replays outstanding. The ack behind the
+       window after resume is not reached, because B releases the stored run
+       long before training ends, so its first ack after resume is E - 1
+     - passes at seed 1 (link_cases)
    * - credit_start
      - Start-up at RX_VC_SLOTS 512 and 32, a full drain, and more than 1024
        slots on one channel
@@ -372,19 +387,62 @@ status column gives the result over seeds 1 to 3.
      - Four flits lost forward and their NAKs lost backward
      - Re-NAK of several numbers in one interval
      - planned
-   * - rate_x8
-     - MAX_LANES 8, one channel at full rate, a replay and its drain
-     - Reorder release while new flits arrive every 1.44 cycles
-     - planned
+   * - rate
+     - Full width of the build (rate_x8 at MAX_LANES 8, also run at 2 and 4).
+       Channel 0 alone with a word offered every cycle, then all channels.
+       In each phase a window of 20,000 cycles without errors gives the flit
+       rate (new data flits against 4 ns x 8 / width flit times, at least
+       99%) and the slot fill (at least 97%), and then one new data flit of
+       A is lost so that B stores what follows it and releases the run
+       through the reorder RAM when the replay arrives. The run must hold at
+       least 32 flits, and B's ack must cover it no later than one flit time
+       per flit plus two. One channel alone cannot fill x4 or x8 (4 slots a
+       core cycle), so there only its rate is printed, and at x2 its rate
+       and fill are checked only when its port never waited for credit in
+       the window, because the guarantee holds only with credit available.
+       No channel buffer or reorder overflow and no protocol error
+     - Reorder release while new flits arrive every 1.44 cycles (design
+       review DR-7)
+     - passes at x4 (link_cases) and x2 (link_lanes2_rate), seed 1, where
+       one channel alone was credit bound and not checked. Fails at
+       x8 (link_lanes8_rate), known issue: 88.0% of flit times carry a new
+       data flit with all channels backlogged, with no credit stall and at
+       most 70 flits unacknowledged. The x8 drain passes (127 flits released
+       in 88 flit times)
    * - degrade
-     - Lanes lost one after another, x4 to x2 to x1, then link down at x1
-     - Each width. Link down interrupt
-     - planned
-   * - fresh_retry
-     - Core reset of A while training keeps failing, so A must hold fresh
-       across failed trainings
+     - Lanes reversed both ways. Under mixed traffic B's receive lanes fail
+       one after another, each time the lane carrying the last logical lane
+       of the width: x4 to x2 on three lanes, x2 again on two (a lane failing
+       at x2), then x1. At MAX_LANES 8 one lost lane takes x8 to x4. After
+       each step STATUS of both sides (active, width, reversal where the
+       width is at least 2, the receive lanes of the width locked and the
+       lost ones not) is compared with the width and lane maps worked out
+       from the link training rules, and the degrade, retrain and lock loss
+       counters and the degrade interrupt bit must move by exactly the
+       expected steps
+     - Each width. Reversal after a degrade. Lane failing at x2
+     - passes at x4 (link_cases) and x8 (link_lanes8), seed 1
+   * - fresh_retry_hold
+     - Core reset of A with TRAIN_TIMEOUT 20000 at both ends. Every B->A
+       training word with fresh_ack is lost until A's training fails, which
+       shows on the wire as a lower width cap in A's next TS_LOCK. No start
+       marker may be sent while A shows fresh, A's first training word of
+       the retry must still carry fresh, the link must come up, B must
+       restart exactly once and every message accepted after the reset must
+       be delivered once. A's training failure counter must read 1
      - fresh held over a failed training. fresh_ack seen
-     - planned
+     - fails at seed 1 (link_fresh_retry), known issue: A's training failure
+       counter reads 0 after its failed lock step, everything else passes
+   * - fresh_retry_marker
+     - Core reset of A with TRAIN_TIMEOUT 20000 at both ends. Every TS_START
+       word from B is lost until B's first flit, so B restarts and goes
+       active while A never sees B's marker. The link must recover without a
+       hang, B must restart exactly once, and every message accepted after
+       the reset must be delivered once
+     - Partner's marker lost after it restarted
+     - fails at seed 1 (link_fresh_retry), known issue: A stays active
+       without framing B's flits, B retrains on its replay limit, fails lock
+       at every width and goes down
    * - build_matrix
      - clean_x4 at MAX_LANES 2 and 8, NUM_VC 2 and 8, REPLAY_DEPTH and
        REORDER_DEPTH 32 and 256, and ends with different depths
@@ -436,6 +494,29 @@ The reset rules of the harness (see `Two-instance harness`_) apply throughout.
        and no message is lost or repeated
      - Retrain caused by a lane reset
      - passes
+   * - first_cycle_core_a, first_cycle_core_b
+     - Core reset of one side. Two core edges after the reset input rises
+       the logic is out of reset, and in the next cycle an ID read is set up
+       and every channel offers a word with kept slots. The read must
+       complete with no wait state. No word may be taken in that cycle, and
+       on each channel the first word taken after the reset must come later
+       than the partner's first credit field for that channel could have
+       arrived (its send time plus the channel delay)
+     - Fresh side waits for a credit field
+     - passes at seed 1 at x4 (link_cases) and x8 (link_lanes8)
+   * - first_cycle_lane_a, first_cycle_lane_b
+     - Lane reset of one side, whose sources pause 3,000 cycles before it so
+       that its flit buffers are empty and its credit is back, while the
+       other direction keeps running. In the first core cycle after the lane
+       logic is out of reset an ID read is set up and every channel offers a
+       word. The read must complete with no wait state and every channel
+       must take its word in that cycle. No sequence restart, nothing lost
+       or repeated
+     - Message ports working through a lane reset
+     - passes at seed 1 at x4 (link_cases) and x8 (link_lanes8)
+
+At MAX_LANES 8 the reset tests above run in link_lanes8 with the same
+checks.
 
 Measurements
 ============
@@ -498,6 +579,32 @@ replace the top-level ones.
 
 fill_half offers about 6.8 slots a cycle against 7 of capacity, so it has
 little margin above the target.
+
+The rate test measures the flit rate and the slot fill with every channel
+backlogged at the full width of other builds, and how fast B releases a run
+of stored flits after a replay. These are checks of the guarantees, not of
+the x4 targets.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 28 14 42
+
+   * - Build
+     - New data flits in flit times, all channels (at least 99%)
+     - Slot fill
+     - Stored run released (make test entry)
+   * - MAX_LANES 2
+     - 100.0% both ways
+     - 100.00%
+     - 40 flits in 28 flit times of 16 ns (link_lanes2_rate)
+   * - MAX_LANES 4
+     - 100.0% both ways
+     - 100.00%
+     - 76 flits in 53 flit times of 8 ns (link_cases)
+   * - MAX_LANES 8
+     - 88.0% both ways, target missed
+     - 100.00%
+     - 127 flits in 88 flit times of 4 ns (link_lanes8_rate)
 
 Coverage
 ========
@@ -681,8 +788,9 @@ Neither was proved equivalent with eqy.
 Known issues and weaknesses
 ===========================
 
-``dv/known_failures.list`` names link_goodput. The other rows below are known
-from the runs above or from reading the code.
+``dv/known_failures.list`` names link_goodput, link_fresh_retry and
+link_lanes8_rate. The other rows below are known from the runs above or from
+reading the code.
 
 .. list-table::
    :header-rows: 1
@@ -701,12 +809,50 @@ from the runs above or from reading the code.
    * - Test plan cover points missing or not hit
      - 16 cover points have no test or no visible signal yet, and 5 are not
        hit. ``make coverage`` fails and stays out of CI until they are
+   * - Partner's start marker lost after it restarted (link_fresh_retry,
+       fresh_retry_marker)
+     - A goes active on its own marker but never frames B's flits. It gets
+       no credit, so it sends no data and reaches no replay limit, it sees no
+       bad flits and its lanes stay locked, so nothing in the retrain causes
+       applies. B retrains on its replay limit, cannot lock on A's flits and
+       goes down at x1. The specification gives a side in active no way out
+       when the partner's marker never came. Open
+   * - Training failure not counted (link_fresh_retry, fresh_retry_hold)
+     - A failed lock step at x4 lowers A's width cap, seen on the wire, but
+       LT_TRAIN_FAILURES stays 0. Open
+   * - Flit rate at MAX_LANES 8 (link_lanes8_rate)
+     - With every channel backlogged a new data flit leaves in 88.0% of flit
+       times at x8, with no credit stall and at most 70 flits
+       unacknowledged, so neither credit nor the window explains the idle
+       flits. Open
+   * - One channel alone is credit bound
+     - Measured by rate (link_cases, link_lanes8_rate, link_lanes2_rate). A
+       single backlogged channel takes 0.68 words a core cycle at x4 and x8
+       and 0.62 at x2, and its flits leave 52% to 60% full at x4 and x8
+       because its flit buffer becomes eligible each time the port waits for
+       credit. At x2, where one port could fill the line, new data flits go
+       out in 94% to 97% of flit times at 89% to 92% fill. RX_VC_SLOTS 512
+       covers less than the credit loop at one channel's port rate. No
+       target applies to one channel, so this is recorded and not checked
+   * - Stale width in configure
+     - Found by reading the training rules, not by a test. A side that stays
+       in configure keeps the width it chose on the first partner TS_CONFIG,
+       and the partner's TS_LOCK only restarts its timeout. A partner that
+       failed a configure step and comes back with a lower cap then cannot
+       match widths until this side also times out, and with equal timeouts
+       the two sides can step each other down to x1 and down
+   * - Ack behind the window after a retrain not reached
+     - retrain_stored holds stored flits across the retrain, but B releases a
+       stored run far faster than training takes, so its first ack after
+       resume is never behind the E it advertised. The rule is not checked
+       at the top level
    * - Top-level tests still planned
-     - lost_flit_run, window_wrap, retrain_stored, credit_start, empty_tlast,
-       nak_train_lost, rate_x8, degrade, fresh_retry, build_matrix and
-       regs_top are not written. Their cover points are among those missing
+     - lost_flit_run, window_wrap, credit_start, empty_tlast, nak_train_lost,
+       build_matrix and regs_top are not written. Their cover points are
+       among those missing
    * - Harness limits
-     - Only MAX_LANES 4 and NUM_VC 4 run at the top level, both ends share
+     - Only MAX_LANES 4 and NUM_VC 4 run at the top level, apart from the
+       rate, degrade and reset tests at MAX_LANES 8 and rate at 2, both ends share
        one build, latency is measured at B only, goodput in the A to B
        direction only, and the error log and interrupt are not checked at
        the top level

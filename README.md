@@ -106,8 +106,14 @@ protocol model, synthesis and layout run outside CI.
   yet), so it fails and stays out of CI.
 - Top-level tests run only at MAX_LANES 4 and NUM_VC 4, and both ends share
   one build. The other builds are covered by lint and the unit benches only.
-- The held fresh flag across a failed training (a start marker lost during
-  the restart handshake) has no directed test yet.
+- After a core reset, when the partner's start marker is lost once the
+  partner has restarted, the reset side stays active without framing the
+  partner's flits and the partner ends in down (test fresh_retry_marker, a
+  known failure). A failed training step above x1 lowers the width but is
+  not counted in LT_TRAIN_FAILURES (fresh_retry_hold, a known failure).
+- At MAX_LANES 8 a new data flit leaves in only 88% of flit times under
+  backlog, with credit and window to spare (rate in link_lanes8_rate, a known
+  failure).
 - The mutation table has 20 rows in control logic and 10 in data paths,
   against half in control logic, because each unit's odd share was rounded
   toward control. Rows can only be added, so the split stays.

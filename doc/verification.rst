@@ -371,7 +371,7 @@ The status of the later tests is given for the seeds named in it.
      - Retrain with flits stored and replays outstanding. The ack behind the
        window after resume is not reached, because B releases the stored run
        long before training ends, so its first ack after resume is E - 1
-     - passes at seed 1 (link_cases)
+     - passes at seeds 1 to 3 (link_cases)
    * - credit_start
      - Start-up at RX_VC_SLOTS 512 and 32, a full drain, and more than 1024
        slots on one channel
@@ -403,8 +403,9 @@ The status of the later tests is given for the seeds named in it.
        No channel buffer or reorder overflow and no protocol error
      - Reorder release while new flits arrive every 1.44 cycles (design
        review DR-7)
-     - passes at x4 (link_cases) and x2 (link_lanes2_rate), seed 1, where
-       one channel alone was credit bound and not checked. Fails at
+     - passes at x4 (link_cases, seeds 1 to 3) and x2 (link_lanes2_rate,
+       seed 1, where one channel alone was credit bound and not checked).
+       Fails at
        x8 (link_lanes8_rate), known issue: 88.0% of flit times carry a new
        data flit with all channels backlogged, with no credit stall and at
        most 70 flits unacknowledged. The x8 drain passes (127 flits released
@@ -421,7 +422,7 @@ The status of the later tests is given for the seeds named in it.
        counters and the degrade interrupt bit must move by exactly the
        expected steps
      - Each width. Reversal after a degrade. Lane failing at x2
-     - passes at x4 (link_cases) and x8 (link_lanes8), seed 1
+     - passes at seeds 1 to 3 at x4 (link_cases) and x8 (link_lanes8)
    * - fresh_retry_hold
      - Core reset of A with TRAIN_TIMEOUT 20000 at both ends. Every B->A
        training word with fresh_ack is lost until A's training fails, which
@@ -503,7 +504,7 @@ The reset rules of the harness (see `Two-instance harness`_) apply throughout.
        than the partner's first credit field for that channel could have
        arrived (its send time plus the channel delay)
      - Fresh side waits for a credit field
-     - passes at seed 1 at x4 (link_cases) and x8 (link_lanes8)
+     - passes at seeds 1 to 3 at x4 (link_cases) and x8 (link_lanes8)
    * - first_cycle_lane_a, first_cycle_lane_b
      - Lane reset of one side, whose sources pause 3,000 cycles before it so
        that its flit buffers are empty and its credit is back, while the
@@ -513,10 +514,11 @@ The reset rules of the harness (see `Two-instance harness`_) apply throughout.
        must take its word in that cycle. No sequence restart, nothing lost
        or repeated
      - Message ports working through a lane reset
-     - passes at seed 1 at x4 (link_cases) and x8 (link_lanes8)
+     - passes at seeds 1 to 3 at x4 (link_cases) and x8 (link_lanes8)
 
 At MAX_LANES 8 the reset tests above run in link_lanes8 with the same
-checks.
+checks. reset_core_a, reset_core_b, reset_lane_a and reset_lane_b passed
+there at seed 1.
 
 Measurements
 ============

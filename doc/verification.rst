@@ -408,8 +408,8 @@ The status of the later tests is given for the seeds named in it.
        Fails at
        x8 (link_lanes8_rate), known issue: 88.0% of flit times carry a new
        data flit with all channels backlogged, with no credit stall and at
-       most 70 flits unacknowledged. The x8 drain passes (127 flits released
-       in 88 flit times)
+       most 70 flits unacknowledged (88.0% to 88.7% over seeds 1 and 2). The
+       x8 drain passes (127 flits released in 88 flit times)
    * - degrade
      - Lanes reversed both ways. Under mixed traffic B's receive lanes fail
        one after another, each time the lane carrying the last logical lane
@@ -821,7 +821,8 @@ reading the code.
        when the partner's marker never came. Open
    * - Training failure not counted (link_fresh_retry, fresh_retry_hold)
      - A failed lock step at x4 lowers A's width cap, seen on the wire, but
-       LT_TRAIN_FAILURES stays 0. Open
+       LT_TRAIN_FAILURES stays 0, IRQ_STATUS stays 0 and the error log stays
+       empty. Open
    * - Flit rate at MAX_LANES 8 (link_lanes8_rate)
      - With every channel backlogged a new data flit leaves in 88.0% of flit
        times at x8, with no credit stall and at most 70 flits

@@ -408,7 +408,7 @@ The status of the later tests is given for the seeds named in it.
        Fails at
        x8 (link_lanes8_rate), known issue: 88.0% of flit times carry a new
        data flit with all channels backlogged, with no credit stall and at
-       most 70 flits unacknowledged (88.0% to 88.7% over seeds 1 and 2). The
+       most 72 flits unacknowledged (88.0% to 88.7% over seeds 1 to 3). The
        x8 drain passes (127 flits released in 88 flit times)
    * - degrade
      - Lanes reversed both ways. Under mixed traffic B's receive lanes fail
@@ -824,10 +824,10 @@ reading the code.
        LT_TRAIN_FAILURES stays 0, IRQ_STATUS stays 0 and the error log stays
        empty. Open
    * - Flit rate at MAX_LANES 8 (link_lanes8_rate)
-     - With every channel backlogged a new data flit leaves in 88.0% of flit
-       times at x8, with no credit stall and at most 70 flits
-       unacknowledged, so neither credit nor the window explains the idle
-       flits. Open
+     - With every channel backlogged a new data flit leaves in 88.0% to
+       88.7% of flit times at x8 over seeds 1 to 3, with no credit stall and
+       at most 72 flits unacknowledged, so neither credit nor the window
+       explains the idle flits. Open
    * - One channel alone is credit bound
      - Measured by rate (link_cases, link_lanes8_rate, link_lanes2_rate). A
        single backlogged channel takes 0.68 words a core cycle at x4 and x8

@@ -175,8 +175,8 @@ planned are listed in the verification plan.
        pass. Top-level first_cycle_core_a and first_cycle_core_b pass, in
        which the reset side takes no word with kept slots before the
        partner's first credit field for that channel (make test, link_cases
-       and link_lanes8). Packer bench check that nothing is packed before the
-       first credit, across partner restarts (make test, packer)
+       and link_lanes8_cases). Packer bench check that nothing is packed
+       before the first credit, across partner restarts (make test, packer)
    * - DR-13
      - A source pausing for one cycle made its partly filled flit close and
        be granted. With sources offering a word every other cycle, flits left

@@ -7,6 +7,7 @@
 
 #include "case_tests.h"
 #include "link_pair.h"
+#include "loop_probe.h"
 #include "register_map.h"
 
 namespace tb {
@@ -398,20 +399,28 @@ int test_errors(Checks& checks, uint64_t seed, bool trace) {
                 [corrupted_a](uint32_t value) { return value > 0 && value <= corrupted_a + 100; },
                 "above 0 and near the " + std::to_string(corrupted_a) + " flits damaged A->B");
   pair.drain(300000);
+
+  // Retrains and their replay-limit share, for the log
+  for (int side = 0; side < kSides; side++) {
+    uint32_t limit = 0, retrains = 0;
+    if (read_counter(pair, side, regs::kTxReplayLimit, &limit) && read_counter(pair, side, regs::kRetrains, &retrains))
+      checks.note(std::string(side ? "B" : "A") + " counters: replay limit reached " + std::to_string(limit) +
+                  " times, " + std::to_string(retrains) + " retrains");
+  }
   pair.finish();
   return 0;
 }
 
 // goodput: 1% of flits uncorrectable in bursts against an error-free run
 
-uint64_t goodput_run(Checks& checks, uint64_t seed, bool trace, double share, uint64_t* corrupted,
-                     uint64_t* flits) {
+uint64_t goodput_run(Checks& checks, uint64_t seed, bool trace, double share, const RoundTripSetting& setting,
+                     uint64_t* corrupted, uint64_t* flits) {
+  const std::string name = share > 0 ? "errored run" : "error-free run";
   PairOptions options = default_options(seed, trace, share > 0 ? "goodput_errors" : "goodput_clean");
-  // 35 lane cycles each way give 400 to 430 ns from a flit leaving A to its ack
-  // arriving back, depending on the clock phases
-  options.channel_delay_cycles = 35;
+  for (int side = 0; side < kSides; side++) options.channel_delay_ps[side] = setting.delay_ps[side];
   LinkPair pair(checks, options);
-  if (!bring_up(pair, share > 0 ? "training, errored run" : "training, error-free run")) return 0;
+  LoopProbe probe(pair, 128);
+  if (!bring_up(pair, "training, " + name)) return 0;
   backlog_traffic(pair);
   for (auto& direction : pair.channel) {
     direction.errors.flit_share = share;
@@ -419,28 +428,44 @@ uint64_t goodput_run(Checks& checks, uint64_t seed, bool trace, double share, ui
     direction.errors.flit_burst_max = 8;
   }
   pair.run_cycles(5000);
+  probe.clear_figures();
   uint64_t slots_before = pair.delivered_slots[1];
   uint64_t corrupted_before = pair.corrupted[0], flits_before = pair.sent_flits[0];
   pair.run_cycles(60000);
   uint64_t slots = pair.delivered_slots[1] - slots_before;
   *corrupted = pair.corrupted[0] - corrupted_before;
   *flits = pair.sent_flits[0] - flits_before;
+  pair.flit_observer = nullptr;
+  probe.finish();
+  probe.report(checks, "goodput " + name, share > 0);
   for (auto& direction : pair.channel) direction.errors = ErrorConfig();
   pair.drain(300000);
   pair.finish();
-  checks.check(pair.rtt_samples > 0 && pair.rtt_min >= 400000, "round trip",
-               std::to_string(pair.rtt_min / 1000) + " ns at least, modeled round trip 400 ns");
+
+  char text[160];
+  std::snprintf(text, sizeof(text), "goodput %s round trip: min %.3f ns, max %.3f ns (least required 400 to 408 ns)",
+                name.c_str(), double(pair.rtt_min) / 1000, double(pair.rtt_max) / 1000);
+  std::printf("MEASURED %s\n", text);
+  checks.check(pair.rtt_samples > 0 && pair.rtt_min >= 400000 && pair.rtt_min <= 408000, "round trip", text);
   return slots;
 }
 
 int test_goodput(Checks& checks, uint64_t seed, bool trace) {
+  print_skew(checks, default_options(seed, false, "goodput"));
+  RoundTripSetting setting = calibrate_round_trip(checks, default_options(seed, false, "goodput_calibration"),
+                                                  [](LinkPair& pair) { return bring_up(pair, "training"); });
+  char text[220];
+  std::snprintf(text, sizeof(text), "channel delay A->B %.3f ns, B->A %.3f ns, least round trip %.3f ns after %d runs",
+                double(setting.delay_ps[0]) / 1000, double(setting.delay_ps[1]) / 1000, setting.round_trip_ns,
+                setting.runs);
+  checks.check(setting.found, "round trip calibration", text);
+
   uint64_t corrupted = 0, flits = 0;
-  uint64_t clean = goodput_run(checks, seed, trace, 0.0, &corrupted, &flits);
+  uint64_t clean = goodput_run(checks, seed, trace, 0.0, setting, &corrupted, &flits);
   // 1% of the flits each way, in bursts of 1 to 8 flits
-  uint64_t errored = goodput_run(checks, seed, trace, 0.01, &corrupted, &flits);
+  uint64_t errored = goodput_run(checks, seed, trace, 0.01, setting, &corrupted, &flits);
   double ratio = clean ? 100.0 * double(errored) / double(clean) : 0.0;
   double share = flits ? 100.0 * double(corrupted) / double(flits) : 0.0;
-  char text[220];
   std::snprintf(text, sizeof(text),
                 "goodput: %.2f%% of error-free (target >= 97%%), %llu vs %llu slots delivered at B, "
                 "%.2f%% of A->B flits uncorrectable",
@@ -524,17 +549,19 @@ int test_replay_timer(Checks& checks, uint64_t seed, bool trace) {
 }
 
 int test_reorder_overflow(Checks& checks, uint64_t seed, bool trace) {
-#if defined(TB_REORDER_DEPTH) && TB_REORDER_DEPTH < 128
+#if TB_B_REORDER_DEPTH < TB_REPLAY_DEPTH
   PairOptions options = default_options(seed, trace, "reorder_overflow");
   LinkPair pair(checks, options);
-  checks.note("both ends built with REORDER_DEPTH " + std::to_string(TB_REORDER_DEPTH) + " and REPLAY_DEPTH 128");
+  checks.note("A built with REPLAY_DEPTH " + std::to_string(kReplayDepth[0]) + ", B with REORDER_DEPTH " +
+              std::to_string(kReorderDepth[1]));
   if (!bring_up(pair, "training")) return 1;
   backlog_traffic(pair);
   pair.run_cycles(2000);
   int target = -1;
-  uint64_t gbn = 0;
+  uint64_t gbn = 0, copies = 0;
   pair.corrupt_hook = [&](const FlitInfo& info) {
     if (info.side == 1 && info.lcw.nak_gbn) gbn++;
+    if (info.side == 0 && info.is_replay && info.lcw.seq == target) copies++;
     if (info.side != 0 || !info.is_new || target >= 0) return false;
     target = info.lcw.seq;
     return true;
@@ -543,8 +570,17 @@ int test_reorder_overflow(Checks& checks, uint64_t seed, bool trace) {
   checks.check(seen, "go-back-N NAK after reorder overflow", std::to_string(gbn) + " flits from B with nak_gbn set");
   counter_check(pair, checks, 1, regs::kRxReorderOverflows, "reorder overflows",
                 [](uint32_t value) { return value >= 1; }, "at least 1");
-  pair.corrupt_hook = nullptr;
   pair.drain(300000);
+  pair.corrupt_hook = nullptr;
+
+  // What the overflow cost the sender, for the log
+  checks.note("flit " + std::to_string(target) + " resent " + std::to_string(copies) + " times, " +
+              std::to_string(gbn) + " flits from B with nak_gbn set");
+  uint32_t gbn_received = 0, limit = 0, retrains = 0;
+  if (read_counter(pair, 0, regs::kTxGbnReceived, &gbn_received) && read_counter(pair, 0, regs::kTxReplayLimit, &limit) &&
+      read_counter(pair, 0, regs::kRetrains, &retrains))
+    checks.note("A counters: " + std::to_string(gbn_received) + " go-back-N NAKs received, replay limit reached " +
+                std::to_string(limit) + " times, " + std::to_string(retrains) + " retrains");
   pair.finish();
 #else
   checks.check(false, "reorder_overflow", "needs the build with REORDER_DEPTH below REPLAY_DEPTH (run.sh builds it)");

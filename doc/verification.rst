@@ -443,8 +443,8 @@ take the width from the build they run in, and their status names the seeds.
        No channel buffer or reorder overflow and no protocol error
      - Reorder release while new flits arrive every 1.44 cycles (design
        review DR-7)
-     - passes at x4 (link_cases, seeds 1 to 3) and x2 (link_lanes2_rate,
-       seed 1, where one channel alone was credit bound and not checked).
+     - passes at x4 (link_cases) and x2 (link_lanes2_rate, where one
+       channel alone was credit bound and not checked), seeds 1 to 3.
        Fails at
        x8 (link_lanes8_rate), known issue: 88.0% of flit times carry a new
        data flit with all channels backlogged, with no credit stall and at
@@ -955,7 +955,8 @@ from reading the code.
        and 0.62 at x2, and its flits leave 52% to 60% full at x4 and x8
        because its flit buffer becomes eligible each time the port waits for
        credit. At x2, where one port could fill the line, new data flits go
-       out in 94% to 97% of flit times at 89% to 92% fill. RX_VC_SLOTS 512
+       out in 94% to 99.5% of flit times at 89% to 92% fill over seeds 1 to
+       3. RX_VC_SLOTS 512
        covers less than the credit loop at one channel's port rate. No
        target applies to one channel, so this is recorded and not checked
    * - Stale width in configure

@@ -410,7 +410,10 @@ take the width from the build they run in, and their status names the seeds.
        is counted once at B
      - Retrain with flits stored and replays outstanding. The ack behind the
        window after resume is not reached, because B releases the stored run
-       long before training ends, so its first ack after resume is E - 1
+       long before training ends, so its first ack after resume is E - 1. A
+       trial round that let the replay through and requested the retrain 40
+       cycles after it reached B (100 flits stored) still saw E - 1, so it
+       was not kept
      - passes at seeds 1 to 3 (link_cases)
    * - credit_start
      - Start-up at RX_VC_SLOTS 512 and 32, a full drain, and more than 1024

@@ -30,7 +30,7 @@ build() {
     "$@" --Mdir "$dir" -o tb_link \
     -Irtl rtl/lint.vlt rtl/cll_pkg.sv rtl/cll_gf_pkg.sv rtl/cll_link.sv -y rtl \
     dv/coverage/cll_cover_points.sv \
-    dv/tb/harness.cpp dv/tb/wire_monitor.cpp dv/tb/link_pair.cpp dv/tb/tests.cpp dv/ref/*.cpp \
+    dv/tb/*.cpp dv/ref/*.cpp \
     "$root/dv/coverage/coverage_hook.cpp" >"$dir/build.log" 2>&1 ||
     { tail -20 "$dir/build.log"; echo "coverage: build failed, see $dir/build.log"; return 1; }
 }

@@ -3,7 +3,6 @@
 #include "loop_probe.h"
 
 #include <algorithm>
-#include <cmath>
 #include <cstdio>
 
 namespace tb {
@@ -177,6 +176,7 @@ void LoopProbe::report(Checks& checks, const std::string& prefix, bool measured)
     checks.note("of which first NAKs: " + nak_turnaround[side].text() + ", " +
                 std::to_string(unexplained_naks[side]) + " NAKs without a modeled cause");
   }
+  if (!measured) return;
   for (int side = 0; side < kSides; side++)
     line(std::string("replay turnaround at ") + (side ? "B" : "A"), replay_turnaround[side]);
   for (int side = 0; side < kSides; side++)
@@ -185,51 +185,25 @@ void LoopProbe::report(Checks& checks, const std::string& prefix, bool measured)
 
 // Round trip calibration
 
-namespace {
-
-// Error-free backlog both ways, long enough to cover the beat of the two clocks
-bool least_round_trip(const PairOptions& options, const std::function<bool(LinkPair&)>& bring_up,
-                      double* round_trip) {
-  Checks scratch;
-  LinkPair pair(scratch, options);
-  if (!bring_up(pair)) return false;
-  for (auto& per_side : pair.source)
-    for (auto& source : per_side) {
-      source.config = SourceConfig();
-      source.config.enabled = true;
-    }
-  pair.set_ready_prob(1.0);
-  pair.run_cycles(4000);
-  if (!pair.rtt_samples) return false;
-  *round_trip = double(pair.rtt_min);
-  return true;
-}
-
-}  // namespace
-
-RoundTripSetting calibrate_round_trip(Checks& checks, const PairOptions& base,
-                                      const std::function<bool(LinkPair&)>& bring_up) {
-  // Aim inside the allowed 400 to 408 ns, closer to the bottom
-  constexpr double kTarget = 402000, kTolerance = 1500;
+RoundTripSetting calibrate_round_trip(Checks& checks, const uint64_t start_ps[kSides],
+                                      const RoundTripMeasure& measure) {
+  // Aim inside the allowed 400 to 408 ns, near the bottom because a longer run
+  // can only lower the least round trip
+  constexpr double kTarget = 402000, kLow = 401000, kHigh = 406000;
   constexpr int kMaxRuns = 6;
   RoundTripSetting setting;
-  PairOptions options = base;
-  options.trace = false;
-  for (int side = 0; side < kSides; side++)
-    if (!options.channel_delay_ps[side]) options.channel_delay_ps[side] = options.channel_delay_cycles * kLanePeriod;
-
-  checks.note("round trip calibration, error-free runs of 4000 core cycles:");
+  uint64_t delay[kSides] = {start_ps[0], start_ps[1]};
   double round_trip = 0;
   while (setting.runs < kMaxRuns) {
-    bool ok = least_round_trip(options, bring_up, &round_trip);
+    bool ok = measure(delay, &round_trip);
     setting.runs++;
     char text[160];
-    std::snprintf(text, sizeof(text), "  delay A->B %.3f ns, B->A %.3f ns: %s %.3f ns",
-                  double(options.channel_delay_ps[0]) / 1000, double(options.channel_delay_ps[1]) / 1000,
-                  ok ? "least round trip" : "no link or no ack,", ok ? round_trip / 1000 : 0.0);
+    std::snprintf(text, sizeof(text), "calibration: delay A->B %.3f ns, B->A %.3f ns, %s %.3f ns",
+                  double(delay[0]) / 1000, double(delay[1]) / 1000, ok ? "least round trip" : "no link or no ack,",
+                  ok ? round_trip / 1000 : 0.0);
     checks.note(text);
     if (!ok) break;
-    if (std::fabs(round_trip - kTarget) <= kTolerance) {
+    if (round_trip >= kLow && round_trip <= kHigh) {
       setting.found = true;
       break;
     }
@@ -239,14 +213,13 @@ RoundTripSetting calibrate_round_trip(Checks& checks, const PairOptions& base,
     // while the B->A delay adds to the round trip one for one, so later steps
     // trim that one alone.
     double error = kTarget - round_trip;
-    int first = setting.runs == 1 ? 0 : 1;
-    double share = setting.runs == 1 ? error / 2 : error;
-    for (int side = first; side < kSides; side++) {
-      double delay = double(options.channel_delay_ps[side]) + share;
-      options.channel_delay_ps[side] = uint64_t(std::max(delay, double(kLanePeriod)));
+    bool first = setting.runs == 1;
+    for (int side = first ? 0 : 1; side < kSides; side++) {
+      double moved = double(delay[side]) + (first ? error / 2 : error);
+      delay[side] = uint64_t(std::max(moved, double(kLanePeriod)));
     }
   }
-  for (int side = 0; side < kSides; side++) setting.delay_ps[side] = options.channel_delay_ps[side];
+  for (int side = 0; side < kSides; side++) setting.delay_ps[side] = delay[side];
   setting.round_trip_ns = round_trip / 1000;
   return setting;
 }

@@ -70,14 +70,16 @@ class LoopProbe {
 };
 
 // Channel delays each way that put the least round trip at A between 400 and
-// 408 ns, found with short error-free runs of the given options
+// 408 ns. measure runs the link at the given delays and returns its least round
+// trip in ps.
 struct RoundTripSetting {
   bool found = false;
   uint64_t delay_ps[kSides] = {};
   double round_trip_ns = 0;
   int runs = 0;
 };
-RoundTripSetting calibrate_round_trip(Checks& checks, const PairOptions& options,
-                                      const std::function<bool(LinkPair&)>& bring_up);
+using RoundTripMeasure = std::function<bool(const uint64_t delay_ps[kSides], double* round_trip)>;
+RoundTripSetting calibrate_round_trip(Checks& checks, const uint64_t start_ps[kSides],
+                                      const RoundTripMeasure& measure);
 
 }  // namespace tb

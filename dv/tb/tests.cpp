@@ -10,6 +10,7 @@
 #include "register_map.h"
 
 namespace tb {
+int test_window_wrap(Checks& checks, uint64_t seed, bool trace);
 namespace {
 
 constexpr uint64_t kTrainCycles = 300000;  // core cycles allowed for one training
@@ -404,28 +405,41 @@ int test_errors(Checks& checks, uint64_t seed, bool trace) {
 
 // goodput: 1% of flits uncorrectable in bursts against an error-free run
 
-uint64_t goodput_run(Checks& checks, uint64_t seed, bool trace, double share, const RoundTripSetting& setting,
-                     uint64_t* corrupted, uint64_t* flits) {
+struct GoodputRun {
+  uint64_t slots = 0, corrupted = 0, flits = 0;
+  double least_round_trip = 0;  // ps
+};
+
+// With prefix_cycles set, the run stops that long after the traffic starts and
+// only measures the round trip. It is then the same run as the full one up to
+// that point, because both draw the same random numbers.
+bool goodput_run(Checks& checks, uint64_t seed, bool trace, double share, const uint64_t delay_ps[kSides],
+                 uint64_t prefix_cycles, GoodputRun* result) {
   const std::string name = share > 0 ? "errored run" : "error-free run";
-  PairOptions options = default_options(seed, trace, share > 0 ? "goodput_errors" : "goodput_clean");
-  for (int side = 0; side < kSides; side++) options.channel_delay_ps[side] = setting.delay_ps[side];
+  PairOptions options = default_options(seed, trace && !prefix_cycles, share > 0 ? "goodput_errors" : "goodput_clean");
+  for (int side = 0; side < kSides; side++) options.channel_delay_ps[side] = delay_ps[side];
   LinkPair pair(checks, options);
   LoopProbe probe(pair, 128);
-  if (!bring_up(pair, "training, " + name)) return 0;
+  if (!bring_up(pair, "training, " + name)) return false;
   backlog_traffic(pair);
   for (auto& direction : pair.channel) {
     direction.errors.flit_share = share;
     direction.errors.flit_burst_min = 1;
     direction.errors.flit_burst_max = 8;
   }
+  if (prefix_cycles) {
+    pair.run_cycles(prefix_cycles);
+    result->least_round_trip = double(pair.rtt_min);
+    return pair.rtt_samples > 0;
+  }
   pair.run_cycles(5000);
   probe.clear_figures();
   uint64_t slots_before = pair.delivered_slots[1];
   uint64_t corrupted_before = pair.corrupted[0], flits_before = pair.sent_flits[0];
   pair.run_cycles(60000);
-  uint64_t slots = pair.delivered_slots[1] - slots_before;
-  *corrupted = pair.corrupted[0] - corrupted_before;
-  *flits = pair.sent_flits[0] - flits_before;
+  result->slots = pair.delivered_slots[1] - slots_before;
+  result->corrupted = pair.corrupted[0] - corrupted_before;
+  result->flits = pair.sent_flits[0] - flits_before;
   pair.flit_observer = nullptr;
   probe.finish();
   probe.report(checks, "goodput " + name, share > 0);
@@ -433,36 +447,57 @@ uint64_t goodput_run(Checks& checks, uint64_t seed, bool trace, double share, co
   pair.drain(300000);
   pair.finish();
 
-  char text[160];
-  std::snprintf(text, sizeof(text), "goodput %s round trip: min %.3f ns, max %.3f ns (least required 400 to 408 ns)",
-                name.c_str(), double(pair.rtt_min) / 1000, double(pair.rtt_max) / 1000);
+  char text[200];
+  std::snprintf(text, sizeof(text),
+                "goodput %s round trip: min %.3f ns, max %.3f ns (least required 400 to 408 ns), channel delay "
+                "A->B %.3f ns, B->A %.3f ns",
+                name.c_str(), double(pair.rtt_min) / 1000, double(pair.rtt_max) / 1000,
+                double(delay_ps[0]) / 1000, double(delay_ps[1]) / 1000);
   std::printf("MEASURED %s\n", text);
   checks.check(pair.rtt_samples > 0 && pair.rtt_min >= 400000 && pair.rtt_min <= 408000, "round trip", text);
-  return slots;
+  result->least_round_trip = double(pair.rtt_min);
+  return true;
+}
+
+// Channel delays for one kind of run, from prefixes of that same run
+RoundTripSetting goodput_delays(Checks& checks, uint64_t seed, double share, const uint64_t start_ps[kSides]) {
+  auto measure = [seed, share](const uint64_t delay_ps[kSides], double* round_trip) {
+    Checks scratch;
+    GoodputRun run;
+    bool ok = goodput_run(scratch, seed, false, share, delay_ps, 8000, &run);
+    *round_trip = run.least_round_trip;
+    return ok;
+  };
+  RoundTripSetting setting = calibrate_round_trip(checks, start_ps, measure);
+  char text[200];
+  std::snprintf(text, sizeof(text),
+                "%s run: channel delay A->B %.3f ns, B->A %.3f ns, least round trip %.3f ns after %d runs",
+                share > 0 ? "errored" : "error-free", double(setting.delay_ps[0]) / 1000,
+                double(setting.delay_ps[1]) / 1000, setting.round_trip_ns, setting.runs);
+  checks.check(setting.found, "round trip calibration", text);
+  return setting;
 }
 
 int test_goodput(Checks& checks, uint64_t seed, bool trace) {
   print_skew(checks, default_options(seed, false, "goodput"));
-  RoundTripSetting setting = calibrate_round_trip(checks, default_options(seed, false, "goodput_calibration"),
-                                                  [](LinkPair& pair) { return bring_up(pair, "training"); });
-  char text[220];
-  std::snprintf(text, sizeof(text), "channel delay A->B %.3f ns, B->A %.3f ns, least round trip %.3f ns after %d runs",
-                double(setting.delay_ps[0]) / 1000, double(setting.delay_ps[1]) / 1000, setting.round_trip_ns,
-                setting.runs);
-  checks.check(setting.found, "round trip calibration", text);
-
-  uint64_t corrupted = 0, flits = 0;
-  uint64_t clean = goodput_run(checks, seed, trace, 0.0, setting, &corrupted, &flits);
   // 1% of the flits each way, in bursts of 1 to 8 flits
-  uint64_t errored = goodput_run(checks, seed, trace, 0.01, setting, &corrupted, &flits);
-  double ratio = clean ? 100.0 * double(errored) / double(clean) : 0.0;
-  double share = flits ? 100.0 * double(corrupted) / double(flits) : 0.0;
+  const double share = 0.01;
+  const uint64_t start_ps[kSides] = {35 * kLanePeriod, 35 * kLanePeriod};
+  RoundTripSetting clean_setting = goodput_delays(checks, seed, 0.0, start_ps);
+  RoundTripSetting errored_setting = goodput_delays(checks, seed, share, clean_setting.delay_ps);
+
+  GoodputRun clean, errored;
+  goodput_run(checks, seed, trace, 0.0, clean_setting.delay_ps, 0, &clean);
+  goodput_run(checks, seed, trace, share, errored_setting.delay_ps, 0, &errored);
+  double ratio = clean.slots ? 100.0 * double(errored.slots) / double(clean.slots) : 0.0;
+  double damaged = errored.flits ? 100.0 * double(errored.corrupted) / double(errored.flits) : 0.0;
+  char text[220];
   std::snprintf(text, sizeof(text),
                 "goodput: %.2f%% of error-free (target >= 97%%), %llu vs %llu slots delivered at B, "
                 "%.2f%% of A->B flits uncorrectable",
-                ratio, (unsigned long long)errored, (unsigned long long)clean, share);
-  checks.check(share >= 0.9 && share <= 1.2, "uncorrectable share", text);
-  checks.check(clean > 0 && ratio >= 97.0, "goodput", text);
+                ratio, (unsigned long long)errored.slots, (unsigned long long)clean.slots, damaged);
+  checks.check(damaged >= 0.9 && damaged <= 1.2, "uncorrectable share", text);
+  checks.check(clean.slots > 0 && ratio >= 97.0, "goodput", text);
   return 0;
 }
 
@@ -721,6 +756,7 @@ const std::vector<TestEntry>& registry() {
       {"lost_tail", test_lost_tail},
       {"goodput", test_goodput},
       {"wrap_replay", test_wrap_replay},
+      {"window_wrap", test_window_wrap},
       {"replay_timer", test_replay_timer},
       {"reorder_overflow", test_reorder_overflow},
       {"lane_fail_replay", [](Checks& c, uint64_t s, bool t) { return run_lane_loss(c, s, t, true, "lane_fail_replay"); }},

@@ -150,7 +150,8 @@ class Sender {
   bool window_full() const;
   // Next flit: a replay, else a new flit when have_new and the window has room, else idle
   TxFlit next(bool have_new, uint64_t new_id, uint64_t now);
-  // Fields of a good received flit. False when the ack or NAK is outside the window.
+  // Fields of a good received flit. False for a transmit protocol error: an ack
+  // or a go-back-N NAK naming a number not yet sent.
   bool feedback(uint16_t ack, uint16_t nak_seq, bool nak_gbn, uint64_t now);
   // Entering active: go-back-N from resume_seq, free everything below it.
   // False when resume_seq is neither unacknowledged nor the next seq.
@@ -190,9 +191,15 @@ class Receiver {
   // always equals E.
   void accept(bool is_data, uint16_t seq, uint64_t now, std::vector<uint16_t>* released,
               std::vector<Nak>* queued = nullptr);
+  // A flit that failed while the link is active and holds no training word:
+  // NAK the front F, the lowest number neither stored nor NAKed
+  void failed(uint64_t now, std::vector<Nak>* queued = nullptr);
+  void resume();  // entering active, F back to S
   // NAK for the next outgoing flit, if any (one per flit, oldest first)
   bool pop_nak(uint64_t now, Nak* nak);
   uint16_t expected() const { return expected_; }
+  uint16_t nak_front() const;
+  uint16_t sent_bound() const { return sent_bound_; }
   uint16_t ack() const { return seq_add(expected_, -1); }
   void restart();
   uint64_t duplicates() const { return duplicates_; }
@@ -201,9 +208,11 @@ class Receiver {
  private:
   void nak_missing_below(uint16_t seq, uint64_t now);
   void classify(bool is_data, uint16_t seq, uint64_t now, std::vector<uint16_t>* released);
+  void pull_back_front();
   int depth_;
   uint64_t renak_;
   uint16_t expected_ = 0;
+  uint16_t sent_bound_ = 0;  // S, one past the highest number shown sent
   std::map<uint16_t, bool> stored_;
   std::map<uint16_t, uint64_t> naked_;  // seq to time it was last queued for a NAK
   std::deque<Nak> naks_;
@@ -221,6 +230,12 @@ class WireChecker {
   bool on_flit(const uint8_t flit[256], std::string* error);
   // The partner's ack field as seen on its own wire, refers to this direction's seqs
   bool on_partner_ack(uint16_t ack, std::string* error);
+  // The partner's NAK fields, checked against the partner's REORDER_DEPTH and
+  // against this side's next number. A selective NAK may name a number not yet
+  // sent only as far as the flits of this direction that failed since the
+  // partner last took a good idle flit allow (failed_since_idle).
+  bool on_partner_nak(uint16_t ack, uint16_t nak_seq, bool nak_gbn, int reorder_depth, uint64_t failed_since_idle,
+                      std::string* error);
   void restart();  // fresh restart of either side
   uint64_t new_flits() const { return new_; }
   uint64_t resent_flits() const { return resent_; }

@@ -165,10 +165,11 @@ TxFlit Sender::next(bool have_new, uint64_t new_id, uint64_t now) {
 }
 
 bool Sender::feedback(uint16_t ack, uint16_t nak_seq, bool nak_gbn, uint64_t now) {
+  bool legal = true;
   uint16_t last_acked = seq_add(oldest_, -1);
   int advance = seq_diff(ack, last_acked);
-  if (advance > outstanding()) return false;
-  if (advance > 0) {
+  if (advance > outstanding() && advance < kSeqHalf) legal = false;
+  if (advance > 0 && advance <= outstanding()) {
     for (int i = 0; i < advance; i++) stored_.erase(seq_add(oldest_, i));
     oldest_ = seq_add(ack, 1);
     timer_start_ = now;
@@ -177,13 +178,20 @@ bool Sender::feedback(uint16_t ack, uint16_t nak_seq, bool nak_gbn, uint64_t now
   }
 
   bool has_nak = nak_gbn || nak_seq != ack;
-  if (!has_nak) return true;
-  if (seq_diff(nak_seq, oldest_) >= outstanding()) return false;
+  if (!has_nak) return legal;
+
+  // A selective NAK for a number not yet sent comes from a failed flit and is
+  // ignored. A go-back-N NAK may name the next number and no further.
+  int ahead = seq_diff(nak_seq, oldest_);
+  if (ahead >= outstanding()) {
+    if (nak_gbn && ahead > outstanding() && ahead < kSeqHalf) legal = false;
+    return legal;
+  }
   if (nak_gbn)
     queue_resend(nak_seq, next_);
   else
     queue_resend(nak_seq, seq_add(nak_seq, 1));
-  return true;
+  return legal;
 }
 
 bool Sender::resume(uint16_t resume_seq, uint64_t now) {
@@ -233,9 +241,15 @@ void Receiver::accept(bool is_data, uint16_t seq, uint64_t now, std::vector<uint
 void Receiver::classify(bool is_data, uint16_t seq, uint64_t now, std::vector<uint16_t>* released) {
   int ahead = seq_diff(seq, expected_);
   if (!is_data) {
+    if (ahead < kSeqHalf) {
+      sent_bound_ = seq;
+      pull_back_front();
+    }
     if (ahead > 0 && ahead < kSeqHalf) nak_missing_below(seq, now);
     return;
   }
+  if (ahead < kSeqHalf && seq_diff(seq_add(seq, 1), expected_) > seq_diff(sent_bound_, expected_))
+    sent_bound_ = seq_add(seq, 1);
 
   if (ahead == 0) {
     stored_[seq] = true;
@@ -265,6 +279,34 @@ void Receiver::classify(bool is_data, uint16_t seq, uint64_t now, std::vector<ui
   }
 }
 
+uint16_t Receiver::nak_front() const {
+  uint16_t front = expected_;
+  while (seq_diff(front, expected_) < depth_ && (stored_.count(front) || naked_.count(front)))
+    front = seq_add(front, 1);
+  return front;
+}
+
+void Receiver::failed(uint64_t now, std::vector<Nak>* queued) {
+  uint16_t front = nak_front();
+  if (seq_diff(front, expected_) >= depth_) return;
+  naked_[front] = now;
+  naks_.push_back({front, false});
+  if (queued) queued->push_back({front, false});
+}
+
+// No number from S on had been sent, so NAKs of failed flits there are dropped
+void Receiver::pull_back_front() {
+  uint16_t front = nak_front();
+  int beyond = seq_diff(front, sent_bound_);
+  if (beyond == 0 || beyond >= kSeqHalf) return;
+  for (uint16_t seq = sent_bound_; seq != front; seq = seq_add(seq, 1)) naked_.erase(seq);
+}
+
+void Receiver::resume() {
+  if (seq_diff(sent_bound_, expected_) >= kSeqHalf) sent_bound_ = expected_;
+  pull_back_front();
+}
+
 bool Receiver::pop_nak(uint64_t now, Nak* nak) {
   // Still missing one interval after it was last queued: queue it again
   for (auto& entry : naked_)
@@ -282,7 +324,8 @@ bool Receiver::pop_nak(uint64_t now, Nak* nak) {
       *nak = front;
       return true;
     }
-    if (seq_diff(front.seq, expected_) >= kSeqHalf || stored_.count(front.seq)) continue;
+    if (seq_diff(front.seq, expected_) >= kSeqHalf || stored_.count(front.seq) || !naked_.count(front.seq))
+      continue;
     *nak = front;
     return true;
   }
@@ -291,6 +334,7 @@ bool Receiver::pop_nak(uint64_t now, Nak* nak) {
 
 void Receiver::restart() {
   expected_ = 0;
+  sent_bound_ = 0;
   stored_.clear();
   naked_.clear();
   naks_.clear();
@@ -370,6 +414,36 @@ bool WireChecker::on_partner_ack(uint16_t ack, std::string* error) {
   }
   partner_ack_seen_ = true;
   partner_ack_ = ack;
+  return true;
+}
+
+bool WireChecker::on_partner_nak(uint16_t ack, uint16_t nak_seq, bool nak_gbn, int reorder_depth,
+                                 uint64_t failed_since_idle, std::string* error) {
+  std::string nak = std::string(nak_gbn ? "go-back-N" : "selective") + " NAK " + std::to_string(nak_seq);
+  if (nak_seq == ack) {
+    if (nak_gbn) *error = "nak_gbn set without a NAK";
+    return !nak_gbn;
+  }
+
+  // The receiver NAKs from E, below R + REORDER_DEPTH, and its ack is R - 1
+  int above_ack = seq_diff(nak_seq, ack);
+  if (above_ack > reorder_depth + (nak_gbn ? 1 : 0)) {
+    *error = nak + " is " + std::to_string(above_ack) + " ahead of ack " + std::to_string(ack);
+    return false;
+  }
+
+  // Numbers this side has not sent yet
+  int unsent = seq_diff(nak_seq, next_);
+  if (unsent >= kSeqHalf) return true;
+  if (nak_gbn && unsent > 0) {
+    *error = nak + " beyond the next number " + std::to_string(next_);
+    return false;
+  }
+  if (!nak_gbn && uint64_t(unsent) >= failed_since_idle) {
+    *error = nak + " names a number not yet sent (next " + std::to_string(next_) + ") with " +
+             std::to_string(failed_since_idle) + " failed flits since the last good idle";
+    return false;
+  }
   return true;
 }
 

@@ -412,9 +412,12 @@ void Channel::setup(uint64_t base_delay, const int skew_words[kLanes], bool reve
 
 uint64_t Channel::push(const LaneWord words[kLanes], unsigned valid_mask, uint64_t now) {
   uint64_t column = next_column_++;
+  uint64_t errors_before = symbol_errors + bursts;
+  bool lane_lost = false;
   std::uniform_real_distribution<double> unit(0.0, 1.0);
   for (int lane = 0; lane < kLanes; lane++) {
     if (!((valid_mask >> lane) & 1)) continue;
+    lane_lost = lane_lost || lost[lane_map[lane]];
     InFlight entry{now + delay[lane], column, words[lane]};
     if (errors.symbol_error_rate > 0)
       for (auto& byte : entry.word)
@@ -430,6 +433,7 @@ uint64_t Channel::push(const LaneWord words[kLanes], unsigned valid_mask, uint64
     }
     queue_[lane_map[lane]].push_back(entry);
   }
+  damaged_[column % damaged_.size()] = lane_lost || symbol_errors + bursts > errors_before;
   return column;
 }
 
@@ -460,7 +464,14 @@ bool Channel::corrupt_columns(uint64_t first, uint64_t last) {
         any = true;
       }
   if (any) corrupted_flits++;
+  for (uint64_t column = first; column <= last; column++) damaged_[column % damaged_.size()] = true;
   return any;
+}
+
+bool Channel::damaged(uint64_t first, uint64_t last) const {
+  for (uint64_t column = first; column <= last; column++)
+    if (damaged_[column % damaged_.size()]) return true;
+  return false;
 }
 
 void Channel::clear() {

@@ -239,6 +239,8 @@ class Channel {
   void deliver(uint64_t now, LaneWord out[kLanes], unsigned* valid_mask, uint64_t column[kLanes]);
   // Damage the words of columns first..last still in flight, every codeword beyond repair
   bool corrupt_columns(uint64_t first, uint64_t last);
+  // Any error put into columns first..last, or a lane lost while they were sent
+  bool damaged(uint64_t first, uint64_t last) const;
   void clear();
 
  private:
@@ -248,6 +250,7 @@ class Channel {
     LaneWord word;
   };
   std::deque<InFlight> queue_[kLanes];  // by receiver lane
+  std::vector<bool> damaged_ = std::vector<bool>(1u << 16);  // by column, a ring
   uint64_t next_column_ = 0;
   std::mt19937_64* rng_ = nullptr;
 };

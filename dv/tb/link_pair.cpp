@@ -44,6 +44,17 @@ bool get_bit(Scalar value, int bit) {
 
 constexpr size_t kCaptureRing = 1u << 16;
 
+#ifdef TB_REORDER_DEPTH
+constexpr int kReorderDepth = TB_REORDER_DEPTH;
+#else
+constexpr int kReorderDepth = 128;
+#endif
+
+// A good idle flit pulls the receiver's NAK front back once it has passed the
+// receive pipeline, and a NAK already on its way out may still name a number
+// beyond it. The NAK check therefore counts the idle this long after arrival.
+constexpr uint64_t kIdleSettle = 500000;  // ps
+
 }  // namespace
 
 LinkPair::LinkPair(Checks& checks_in, const PairOptions& options_in)
@@ -435,6 +446,10 @@ void LinkPair::on_flit(const FlitInfo& info) {
   }
   if (corrupt && channel[sender].corrupt_columns(info.first_column, info.last_column)) corrupted[sender]++;
   if (flit_observer) flit_observer(info, corrupt, receive_time(sender, info));
+  if (corrupt || channel[sender].damaged(info.first_column, info.last_column))
+    failed_flits_[sender]++;
+  else if (!info.lcw.is_data)
+    idle_marks_[sender].push_back({receive_time(sender, info) + kIdleSettle, failed_flits_[sender]});
 
   if (info.is_new) {
     int vc = info.lcw.slot_vc;
@@ -480,6 +495,18 @@ void LinkPair::on_flit(const FlitInfo& info) {
     if (!monitor[partner].wire.on_partner_ack(info.lcw.ack, &text)) {
       monitor[partner].errors++;
       if (monitor[partner].errors <= 10) std::printf("     wire ack check: %s\n", text.c_str());
+    }
+    auto& marks = idle_marks_[partner];
+    while (!marks.empty() && marks.front().first <= info.first_time) {
+      failed_before_idle_[partner] = marks.front().second;
+      marks.pop_front();
+    }
+    uint64_t failed = failed_flits_[partner] - failed_before_idle_[partner];
+    if (!monitor[partner].wire.on_partner_nak(info.lcw.ack, info.lcw.nak_seq, info.lcw.nak_gbn, kReorderDepth,
+                                              failed, &text)) {
+      monitor[partner].errors++;
+      if (monitor[partner].errors <= 10)
+        std::printf("     wire NAK check at %.3f us: %s\n", double(now_) * 1e-6, text.c_str());
     }
   }
 

@@ -146,6 +146,11 @@ class LinkPair {
 
   uint64_t relink_trainings_[kSides] = {};
   int burst_left_[kSides] = {};
+
+  // Failed flits by sender, and the count at each good idle once the partner has taken it in
+  uint64_t failed_flits_[kSides] = {};
+  uint64_t failed_before_idle_[kSides] = {};
+  std::deque<std::pair<uint64_t, uint64_t>> idle_marks_[kSides];
 };
 
 }  // namespace tb

@@ -70,11 +70,16 @@ void LoopProbe::receive_until(int side, uint64_t time) {
 void LoopProbe::receive(int side, const Arrival& arrival) {
   End& end = ends_[side];
   const cll_ref::Lcw& lcw = arrival.lcw;
-  if (!arrival.good) return;
+  std::vector<cll_ref::Nak> queued;
+  if (!arrival.good) {
+    end.receiver.failed(arrival.time, &queued);
+    for (const cll_ref::Nak& nak : queued)
+      if (!end.naked.count(nak.seq)) end.nak_causes.emplace(nak.seq, arrival.time);
+    return;
+  }
 
   // Receive side: what this flit released and which NAKs it queued
   std::vector<uint16_t> released;
-  std::vector<cll_ref::Nak> queued;
   end.receiver.accept(lcw.is_data, lcw.seq, arrival.time, &released, &queued);
   if (!released.empty()) end.ack_causes.push_back({released.front(), arrival.time});
   for (uint16_t seq : released) {
@@ -172,9 +177,9 @@ void LoopProbe::report(Checks& checks, const std::string& prefix, bool measured)
   for (int side = 0; side < kSides; side++) {
     std::string name = side ? "B" : "A";
     line("turnaround at " + name + ", ack or NAK", turnaround[side]);
-    checks.note("of which acks: " + ack_turnaround[side].text());
-    checks.note("of which first NAKs: " + nak_turnaround[side].text() + ", " +
-                std::to_string(unexplained_naks[side]) + " NAKs without a modeled cause");
+    line("turnaround at " + name + ", acks", ack_turnaround[side]);
+    line("turnaround at " + name + ", first NAKs", nak_turnaround[side]);
+    checks.note(std::to_string(unexplained_naks[side]) + " NAKs from " + name + " without a modeled cause");
   }
   if (!measured) return;
   for (int side = 0; side < kSides; side++)

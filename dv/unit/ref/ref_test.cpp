@@ -207,6 +207,8 @@ struct Side {
   uint64_t next_id = 0;
   uint64_t delivered = 0;
   std::map<uint16_t, uint64_t> held = {};  // seq to id of flits received, not yet released
+  uint64_t failed = 0, failed_at_idle = 0;  // flits arriving here that failed, and that count at the last good idle
+  uint64_t protocol_errors = 0;
 };
 
 struct InFlight {
@@ -246,7 +248,9 @@ void check_replay(std::mt19937_64& rng, double loss, int reorder_depth, uint64_t
       }
       uint8_t flit[256];
       flit_build(flit, lcw, payload, lcw.slot_count);
-      if (!tx.wire.on_flit(flit, &error) || !rx.wire.on_partner_ack(lcw.ack, &error)) {
+      if (!tx.wire.on_flit(flit, &error) || !rx.wire.on_partner_ack(lcw.ack, &error) ||
+          !rx.wire.on_partner_nak(lcw.ack, lcw.nak_seq, lcw.nak_gbn, reorder_depth, tx.failed - tx.failed_at_idle,
+                                  &error)) {
         ok = false;
         break;
       }
@@ -255,7 +259,12 @@ void check_replay(std::mt19937_64& rng, double loss, int reorder_depth, uint64_t
       while (!channel[d].empty() && channel[d].front().arrive <= now) {
         InFlight in = channel[d].front();
         channel[d].pop_front();
-        if (!in.good) continue;
+        if (!in.good) {
+          rx.failed++;
+          rx.receiver.failed(now);
+          continue;
+        }
+        if (!in.lcw.is_data) rx.failed_at_idle = rx.failed;
         std::vector<uint16_t> released;
         rx.receiver.accept(in.lcw.is_data, in.lcw.seq, now, &released);
         if (in.lcw.is_data) rx.held[in.lcw.seq] = in.id;
@@ -269,7 +278,7 @@ void check_replay(std::mt19937_64& rng, double loss, int reorder_depth, uint64_t
           rx.held.erase(held);
           rx.delivered++;
         }
-        rx.sender.feedback(in.lcw.ack, in.lcw.nak_seq, in.lcw.nak_gbn, now);
+        if (!rx.sender.feedback(in.lcw.ack, in.lcw.nak_seq, in.lcw.nak_gbn, now)) rx.protocol_errors++;
       }
     }
   }
@@ -278,6 +287,10 @@ void check_replay(std::mt19937_64& rng, double loss, int reorder_depth, uint64_t
     bool order_ok = sides[1 - d].delivered <= sides[d].next_id &&
                     sides[d].next_id - sides[1 - d].delivered <= 128 + 2 * delay;
     ok = ok && order_ok && double(sides[1 - d].delivered) > min_share * double(steps);
+    if (sides[d].protocol_errors) {
+      ok = false;
+      error = std::to_string(sides[d].protocol_errors) + " feedback fields counted as transmit protocol errors";
+    }
     if (!order_ok || double(sides[1 - d].delivered) <= min_share * double(steps)) error = "too little delivered";
   }
   char label[96];

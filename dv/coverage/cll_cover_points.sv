@@ -92,6 +92,7 @@ module cll_cover_tx_seq
   `CLL_COVER(cp_window_full, flit_valid_i && outstanding == depth, clk_i, rst_ni)
   `CLL_COVER(cp_selective_replay, selective_resend, clk_i, rst_ni)
   `CLL_COVER(cp_selective_replay_wrap, selective_resend && next_seq_q < oldest, clk_i, rst_ni)
+  `CLL_COVER(cp_window_full_wrap, flit_valid_i && outstanding == depth && next_seq_q < oldest, clk_i, rst_ni)
   `CLL_COVER(cp_retrain_outstanding, link_ctrl_i.flush && outstanding != '0, clk_i, rst_ni)
 
 endmodule

@@ -25,8 +25,10 @@ decoding of the four codewords, lane striping and training words, a packing
 model of the transmit side (one channel per flit, spanning messages, end
 bits) and transaction-level sender and receiver models of the replay protocol
 (sequence numbers, window, cumulative ack, NAK and go-back-N, reorder buffer,
-re-NAK and timer). The harness uses it as the scoreboard and as the checker of
-each flit seen on the wire.
+re-NAK and timer). The receiver model includes the NAK of a failed flit, with
+its NAK front and sent bound, and the sender model ignores a selective NAK
+for a number it has not sent. The harness uses the model as the scoreboard
+and as the checker of each flit seen on the wire.
 
 The model's Reed-Solomon code is checked against reedsolo on vectors made
 during the test. ``dv/unit/ref/run.sh`` draws random 60-byte messages and
@@ -61,19 +63,73 @@ are off unless a test turns them on.
 
 Every top-level test prints the round trip from a new flit leaving A's PHY
 port to the ack that covers it arriving back at A. The default delay is 40
-lane cycles each way, and the goodput test sets 35 to come close to the
-required 400 ns:
+lane cycles each way, which gives 448 to 476 ns.
+
+The goodput test sets the delay so that the round trip is the
+specification's 400 ns, because the design's own share of the round trip
+changes as the design changes. Before each of its two runs it repeats the
+first 8,000 core cycles of that run at a trial delay, reads the least round
+trip and moves the delay, starting from 35 lane cycles. The first step splits
+the error between both directions. Later steps move the B to A delay alone,
+because the round trip follows it one for one, while a change of the A to B
+delay moves B's ack across its own flit boundaries in steps of 8 ns. The
+search aims at 402 ns and stops between 401 and 406 ns. The delay is a whole
+number of picoseconds, so it need not be a whole number of lane cycles. The
+shortened run draws the same random numbers as the full one, so the full run
+can only find a lower minimum. The full run then fails unless its least round
+trip lies between 400 and 408 ns, one flit time above the required figure.
+
+The delay is found for each run because the design's turnaround can settle
+one flit time apart in the two runs of one seed. At seed 4, for example, the
+same delays gave 402 ns without errors and 410 ns with them, from the first
+acks to the end of the run. The last ``make test`` runs of goodput chose
+these delays:
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 60
+   :widths: 10 24 16 24 16 10
 
-   * - Channel delay each way
-     - Round trip measured (make test)
-   * - 40 lane cycles (default)
-     - 448 to 476 ns
-   * - 35 lane cycles (goodput)
-     - 407 to 413 ns
+   * - Seed
+     - Error-free run, delay A->B and B->A (ns)
+     - Least round trip (ns)
+     - Errored run, delay A->B and B->A (ns)
+     - Least round trip (ns)
+     - Wall time (s)
+   * - 1
+     - 125.230, 126.461
+     - 402.000
+     - 125.230, 126.461
+     - 402.000
+     - 691
+   * - 2
+     - 122.849, 122.849
+     - 403.150
+     - 122.849, 122.849
+     - 403.150
+     - 698
+   * - 3
+     - 134.699, 137.398
+     - 402.000
+     - 134.699, 137.398
+     - 402.000
+     - 632
+   * - 4
+     - 123.783, 123.783
+     - 402.217
+     - 119.674, 131.566
+     - 402.000
+     - 629
+   * - 5
+     - 131.725, 131.725
+     - 402.275
+     - 131.725, 131.725
+     - 402.275
+     - 280
+
+The wall time is that of the ``make test`` entry with its own fresh harness
+build, on a machine with about three times as many jobs as cores. The build
+took most of it, and the two simulations with their calibration runs take
+about a minute on their own.
 
 Traffic generators drive all slave ports with messages of 16 to 256 bytes.
 Depending on the test they add random TVALID gaps, null slots inside
@@ -86,7 +142,18 @@ and TLAST on its last word, and after a drain that nothing is missing. A wire
 monitor decodes both directions and checks each flit with the model for CRC,
 parity and the LCW rules (idle seq equal to the next number, a data seq either
 new or a resend with the same payload, acks monotonic, slot map consistent
-with the payload). The harness also fails a test when TREADY, master TVALID or
+with the payload). It also checks the NAK fields. A NAK must lie 1 to
+REORDER_DEPTH ahead of the ack in the same flit (one more for go-back-N), and
+nak_gbn must be clear when no NAK is carried. A go-back-N NAK may name the
+sender's next number but none beyond it. A selective NAK may name a number the
+sender has not sent yet only as far as the failed flits of that direction
+since the receiver's last good idle flit allow, because each failed flit moves
+the NAK front by one and a good idle pulls it back. A flit counts as failed
+when the channel model put any error into it or lost a lane while it was
+sent, so corrected flits count too and the check errs on the side of
+accepting. A good idle counts for this check 500 ns after it reaches the
+receive port, since the receiver applies it only after its pipeline and a NAK
+already on its way out may still name a number beyond it. The harness also fails a test when TREADY, master TVALID or
 PREADY is high while its core is in reset, or when a lane word is sent in a
 lane reset or more than four lane cycles into a core reset. A watchdog fails a
 test that stops transferring messages while traffic is pending. An APB driver reads and writes registers, using ``sw/cll_regs.h`` for
@@ -243,8 +310,10 @@ Top-level tests
 Top-level tests run in the two-instance harness at x4 with the default build
 unless the table says otherwise. ``make test`` runs them at seed 1 in four
 entries of ``dv/tests.list``: link, link_resets, link_reorder_overflow and
-link_goodput. Every test that exists was also run at seeds 2 and 3, and the
-status column gives the result over seeds 1 to 3.
+link_goodput. goodput also runs at seeds 2 to 5, in link_goodput_s2 to
+link_goodput_s5. Every other test that existed before window_wrap was also
+run at seeds 2 and 3, window_wrap was run at seeds 1 to 3, and the status
+column gives the result over those seeds.
 
 .. list-table::
    :header-rows: 1
@@ -286,11 +355,12 @@ status column gives the result over seeds 1 to 3.
      - passes
    * - goodput
      - Backlog in both directions, once with no errors and once with 1% of
-       flits uncorrectable in bursts of 1 to 8 flits, at a channel delay of
-       35 lane cycles. Slots delivered at B over 60,000 cycles, against the
-       error-free run
+       flits uncorrectable in bursts of 1 to 8 flits, each at the channel
+       delay that puts its least round trip at 400 to 408 ns. Slots delivered
+       at B over 60,000 cycles, against the error-free run. The recovery loop
+       is measured at the PHY ports (see `Recovery loop`_)
      - Re-NAK. Window full
-     - fails, known issue
+     - passes at seeds 1 and 5, fails at seeds 2 to 4 (known issue)
    * - lost_tail
      - Light traffic with gaps of up to 400 cycles, and one in ten new data
        flits from A lost, so that many losses are followed only by idle
@@ -347,10 +417,16 @@ status column gives the result over seeds 1 to 3.
      - Release of a stored run
      - planned
    * - window_wrap
-     - REPLAY_DEPTH 256 with B's acks held back so that the window reaches
-       256 flits across the 1023 wrap, then a replay
-     - Full 256-flit window across the wrap. Stale replay taken as old
-     - planned
+     - Backlog. The first copy of A's flit 960 and its first replay are lost,
+       so B stores what follows and its ack stays at 959 while A fills its
+       128-flit window from 960 across the wrap to 63 and then sends idle
+       flits. The re-NAK brings 960 back. A's window as seen at its port must
+       reach exactly REPLAY_DEPTH and never pass it, A must send at least 16
+       idle flits while it is full, B's acks must then land on both sides of
+       the wrap, and the protocol error counters of both ends must stay at
+       zero. Scoreboard and wire monitor
+     - Full window across the wrap. Stale replay taken as old (not hit)
+     - passes
    * - retrain_stored
      - A retrain forced while B holds flits stored but not yet released, so
        that B's ack lags the E it advertises. Transmit protocol errors must
@@ -459,8 +535,10 @@ those of the specification.
    * - Goodput with 1% of flits uncorrectable in bursts, 400 ns round trip,
        against error-free goodput
      - at least 97%
-     - goodput (make test, link_goodput)
-     - 95.1% to 96.6% over seeds 1 to 3, target missed
+     - goodput (make test, link_goodput and link_goodput_s2 to
+       link_goodput_s5)
+     - 98.17%, 96.74%, 94.59%, 96.29% and 98.84% at seeds 1 to 5, target
+       missed at seeds 2 to 4
    * - Corrupted messages over 200,000 flits with random and burst symbol
        errors at the FEC testbench
      - zero
@@ -499,13 +577,108 @@ replace the top-level ones.
 fill_half offers about 6.8 slots a cycle against 7 of capacity, so it has
 little margin above the target.
 
+Recovery loop
+-------------
+
+The goodput test times the recovery loop at the PHY ports of both instances
+during its errored run, and prints each timing as a MEASURED line with its
+minimum, mean and maximum in ns, core cycles (2.778 ns) and flit times
+(8 ns). A flit arrives at the lane edge that takes its last lane word at the
+receive port, and it leaves with its first lane word at the transmit port.
+A receiver model on each side, fed with the flits as they arrive and with the
+channel model's knowledge of which ones failed, names the flit that caused
+each ack and NAK.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Timing
+     - From and to
+   * - Turnaround at an end, acks
+     - From the arrival of a flit that lets the receiver release numbers (the
+       flit itself when it arrives in order, the replay that fills a gap
+       otherwise) to the first flit of that end whose ack covers the lowest
+       number it released. A release that waits behind earlier releases
+       counts in full
+   * - Turnaround at an end, first NAKs
+     - From the arrival of the flit that calls for a number's first NAK (the
+       good flit that shows the gap, or the failed flit that moves the NAK
+       front) to the first flit of that end carrying that NAK. Re-NAKs are
+       not counted
+   * - Replay turnaround
+     - From the arrival at the sender of a good flit carrying a NAK for an
+       unacknowledged flit to the first lane word of that flit's replay
+   * - Loss to freeing ack
+     - From the first lane word of a new data flit whose first copy the
+       channel model made uncorrectable to the arrival at the same sender of
+       the first good flit whose ack covers it
+
+The combined turnaround line of each end (ack or NAK) merges the first two.
+The design under test here still waits for the next good flit before it NAKs,
+so its first-NAK turnaround includes the rest of the error burst. The last
+``make test`` runs (link_goodput and link_goodput_s2 to link_goodput_s5) gave
+these means, with the range in parentheses:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 9 17 17 17 17 17
+
+   * - Seed
+     - Goodput (%)
+     - Ack turnaround A, B (ns)
+     - First-NAK turnaround A, B (ns)
+     - Replay turnaround A, B (ns)
+     - Loss to freeing ack, A->B flits (flit times)
+     - Loss to freeing ack, B->A flits (flit times)
+   * - 1
+     - 98.17
+     - 116 (68 to 444), 130 (64 to 440)
+     - 134 (92 to 148), 124 (88 to 144)
+     - 68 (68 to 68), 71 (64 to 72)
+     - 129.0 (124.5 to 134.5)
+     - 138.2 (125.0 to 387.0)
+   * - 2
+     - 96.74
+     - 124 (64 to 440), 124 (68 to 436)
+     - 128 (88 to 144), 131 (92 to 148)
+     - 71 (64 to 72), 68 (68 to 68)
+     - 130.1 (123.0 to 399.0)
+     - 127.7 (122.5 to 136.5)
+   * - 3
+     - 94.59
+     - 117 (64 to 456), 127 (64 to 456)
+     - 128 (88 to 144), 123 (88 to 152)
+     - 71 (64 to 88), 72 (64 to 80)
+     - 147.1 (129.0 to 411.0)
+     - 134.9 (130.0 to 137.0)
+   * - 4
+     - 96.29
+     - 126 (68 to 452), 122 (64 to 448)
+     - 130 (92 to 148), 128 (88 to 152)
+     - 68 (68 to 92), 71 (64 to 72)
+     - 140.4 (126.5 to 432.5)
+     - 132.6 (127.0 to 135.0)
+   * - 5
+     - 98.84
+     - 121 (68 to 444), 129 (64 to 432)
+     - 134 (92 to 148), 128 (88 to 152)
+     - 68 (68 to 68), 72 (64 to 88)
+     - 125.6 (120.5 to 135.5)
+     - 127.4 (122.0 to 133.0)
+
 Coverage
 ========
 
 ``make coverage`` builds the harness with Verilator line and user coverage,
 runs every top-level test at seed 1 in the default build (and
 reorder_overflow in its REORDER_DEPTH 32 build), and merges the counts of the
-tests that pass. goodput fails, so its run is left out of the figures.
+tests that pass. goodput failed at seed 1 when the figures below were taken,
+so its run is left out of them. Since the round trip calibration goodput
+passes at seed 1, and ``make coverage`` has not been run again. The cover
+point cp_window_full_wrap, added with window_wrap, was checked only in a
+coverage build running window_wrap alone at seed 1, where it was hit 822
+times.
 Exclusions are listed in ``dv/coverage/exclusions.txt``, each with its reason.
 The cover points of the tables above are cover properties in
 ``dv/coverage/cll_cover_points.sv``, and ``dv/coverage/cover_points.txt``
@@ -681,8 +854,9 @@ Neither was proved equivalent with eqy.
 Known issues and weaknesses
 ===========================
 
-``dv/known_failures.list`` names link_goodput. The other rows below are known
-from the runs above or from reading the code.
+``dv/known_failures.list`` names link_goodput_s2, link_goodput_s3 and
+link_goodput_s4. The other rows below are known from the runs above or from
+reading the code.
 
 .. list-table::
    :header-rows: 1
@@ -690,19 +864,40 @@ from the runs above or from reading the code.
 
    * - Issue
      - Reason and status
-   * - Goodput is below 97% (link_goodput)
-     - Every error burst stalls the sender on the 128-flit window. The loop
-       from a loss to the ack that covers its replay takes about 420 core
-       cycles (about 145 flit times), while the window lasts 369 cycles.
-       About 50 cycles each way come from the design itself (the transmit
-       queue of 6 lane words plus 3 credited flits, lane skew of up to 16
-       words and the receive pipeline). A lost replay also waits one to two
-       re-NAK intervals (512 cycles by default). Open
+   * - Goodput is below 97% at seeds 2 to 4 (link_goodput_s2 to
+       link_goodput_s4)
+     - An error burst stalls the sender when the loop from a lost first copy
+       to the ack that frees it outlasts the 128-flit window. That loop
+       averages 126 to 147 flit times over seeds 1 to 5 (see `Recovery
+       loop`_). A lost replay also waits one to two re-NAK intervals (512
+       cycles by default). Open
+   * - The goodput round trip is set per run
+     - The error-free and the errored run of one seed can run at channel
+       delays a few ns apart, because the design's turnaround settles
+       differently in them. Each run's least round trip is checked against
+       400 to 408 ns, and a run whose turnaround shortens after its first
+       8,000 cycles would fail that check rather than pass unnoticed
+   * - The NAK wire check is looser than the specification
+     - It counts a flit as failed whenever the channel model put an error
+       into it, takes a good idle into account 500 ns after it arrives, and
+       bounds a go-back-N NAK by the sender's next number rather than the
+       receiver's E. It catches a NAK outside the reorder window, a NAK of an
+       unsent number that no failed flit explains and a go-back-N NAK beyond
+       the next number, but not every NAK the specification rules out
+   * - window_wrap runs at REPLAY_DEPTH 128 only
+     - The harness builds only the default depths at the top level. At
+       REPLAY_DEPTH 256 the four 512-slot channel buffers hold about 146 full
+       flits, so the window could only fill with partly filled flits. The
+       cover point for a stale replay taken as old is not hit
+   * - The loop probe assumes full width
+     - It dates a flit's arrival by the slowest of all lanes, which is right
+       only while every lane carries flits, as in goodput
    * - Test plan cover points missing or not hit
-     - 16 cover points have no test or no visible signal yet, and 5 are not
-       hit. ``make coverage`` fails and stays out of CI until they are
+     - 15 cover points have no test or no visible signal yet, and 5 were not
+       hit in the last ``make coverage`` run. ``make coverage`` fails and
+       stays out of CI until they are
    * - Top-level tests still planned
-     - lost_flit_run, window_wrap, retrain_stored, credit_start, empty_tlast,
+     - lost_flit_run, retrain_stored, credit_start, empty_tlast,
        nak_train_lost, rate_x8, degrade, fresh_retry, build_matrix and
        regs_top are not written. Their cover points are among those missing
    * - Harness limits

@@ -77,7 +77,7 @@ harness or the FEC bench on fixed seeds.
 | Target | Required | Measured by | Result |
 |---|---|---|---|
 | Payload slots filled under backlog, 16 to 256-byte messages over four channels | at least 97% | `make test` (link, test fill) | 100.00% on all four traffic mixes, both directions |
-| Goodput with 1% of flits uncorrectable in bursts, 400 ns round trip | at least 97% of error-free | `make test` (link_goodput) | 95.63% at seed 1 (95.1% to 96.6% over seeds 1 to 3), missed |
+| Goodput with 1% of flits uncorrectable in bursts, 400 ns round trip | at least 97% of error-free | `make test` (link_goodput, link_goodput_s2 to link_goodput_s5) | 98.17%, 96.74%, 94.59%, 96.29% and 98.84% at seeds 1 to 5, missed at seeds 2 to 4 |
 | Corrupted payloads accepted over 200,000 flits with random and burst symbol errors | zero | `make test` (fec_soak) | 0 of 200,000 |
 | Last lane word of a clean flit to its first message word | at most 12 core cycles | `make test` (link, test latency) | at most 11, mean 9.0, over 2,509 flits |
 | RTL line and branch coverage | at least 90% | `make coverage` | 94.33%, but 21 of 43 cover points missed |

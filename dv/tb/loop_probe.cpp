@@ -32,8 +32,7 @@ std::string Spread::text() const {
 
 // Probe
 
-LoopProbe::LoopProbe(LinkPair& pair, int reorder_depth)
-    : pair_(pair), ends_{End(reorder_depth), End(reorder_depth)} {
+LoopProbe::LoopProbe(LinkPair& pair) : pair_(pair), ends_{End(kReorderDepth[0]), End(kReorderDepth[1])} {
   pair_.flit_observer = [this](const FlitInfo& info, bool corrupted, uint64_t received) {
     on_flit(info, corrupted, received);
   };

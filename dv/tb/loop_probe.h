@@ -24,7 +24,7 @@ struct Spread {
 // arriving flit caused an ack or a NAK.
 class LoopProbe {
  public:
-  LoopProbe(LinkPair& pair, int reorder_depth);
+  explicit LoopProbe(LinkPair& pair);
   void clear_figures();
   void finish();  // takes in the flits still on their way
   void report(Checks& checks, const std::string& prefix, bool measured);

@@ -208,6 +208,7 @@ class Receiver {
  private:
   void nak_missing_below(uint16_t seq, uint64_t now);
   void classify(bool is_data, uint16_t seq, uint64_t now, std::vector<uint16_t>* released);
+  void raise_sent_bound(uint16_t bound);
   void pull_back_front();
   int depth_;
   uint64_t renak_;

@@ -240,16 +240,12 @@ void Receiver::accept(bool is_data, uint16_t seq, uint64_t now, std::vector<uint
 
 void Receiver::classify(bool is_data, uint16_t seq, uint64_t now, std::vector<uint16_t>* released) {
   int ahead = seq_diff(seq, expected_);
+  raise_sent_bound(is_data ? seq_add(seq, 1) : seq);
   if (!is_data) {
-    if (ahead < kSeqHalf) {
-      sent_bound_ = seq;
-      pull_back_front();
-    }
+    pull_back_front();
     if (ahead > 0 && ahead < kSeqHalf) nak_missing_below(seq, now);
     return;
   }
-  if (ahead < kSeqHalf && seq_diff(seq_add(seq, 1), expected_) > seq_diff(sent_bound_, expected_))
-    sent_bound_ = seq_add(seq, 1);
 
   if (ahead == 0) {
     stored_[seq] = true;
@@ -294,18 +290,23 @@ void Receiver::failed(uint64_t now, std::vector<Nak>* queued) {
   if (queued) queued->push_back({front, false});
 }
 
+// S only moves forward, and stays 0 to 511 ahead of E
+void Receiver::raise_sent_bound(uint16_t bound) {
+  if (seq_diff(sent_bound_, expected_) >= kSeqHalf) sent_bound_ = expected_;
+  int ahead = seq_diff(bound, expected_);
+  if (ahead < kSeqHalf && ahead > seq_diff(sent_bound_, expected_)) sent_bound_ = bound;
+}
+
 // No number from S on had been sent, so NAKs of failed flits there are dropped
 void Receiver::pull_back_front() {
+  if (seq_diff(sent_bound_, expected_) >= kSeqHalf) sent_bound_ = expected_;
   uint16_t front = nak_front();
   int beyond = seq_diff(front, sent_bound_);
   if (beyond == 0 || beyond >= kSeqHalf) return;
   for (uint16_t seq = sent_bound_; seq != front; seq = seq_add(seq, 1)) naked_.erase(seq);
 }
 
-void Receiver::resume() {
-  if (seq_diff(sent_bound_, expected_) >= kSeqHalf) sent_bound_ = expected_;
-  pull_back_front();
-}
+void Receiver::resume() { pull_back_front(); }
 
 bool Receiver::pop_nak(uint64_t now, Nak* nak) {
   // Still missing one interval after it was last queued: queue it again

@@ -162,10 +162,10 @@ these delays:
      - 402.275
      - 280
 
-The wall time is that of the ``make test`` entry with its own fresh harness
-build, on a machine with about three times as many jobs as cores. The build
-took most of it, and the two simulations with their calibration runs take
-about a minute on their own.
+These runs were made before the harness builds were shared, so each wall time
+includes a fresh harness build of its own, on a machine with about three times
+as many jobs as cores. The build took most of it. The two simulations of one
+seed with their calibration runs take about a minute on their own.
 
 Traffic generators drive all slave ports with messages of 16 to 256 bytes.
 Depending on the test they add random TVALID gaps, null slots inside
@@ -1000,11 +1000,11 @@ runs above or from reading the code.
        receiver's E. It catches a NAK outside the reorder window, a NAK of an
        unsent number that no failed flit explains and a go-back-N NAK beyond
        the next number, but not every NAK the specification rules out
-   * - window_wrap runs at REPLAY_DEPTH 128 only
-     - The harness builds only the default depths at the top level. At
-       REPLAY_DEPTH 256 the four 512-slot channel buffers hold about 146 full
-       flits, so the window could only fill with partly filled flits. The
-       cover point for a stale replay taken as old is not hit
+   * - window_wrap runs in the default build only
+     - It fills the window with full flits under backlog. At REPLAY_DEPTH 256
+       the four 512-slot channel buffers hold about 146 full flits, so the
+       window could only fill with partly filled flits, which the test does
+       not make. The cover point for a stale replay taken as old is not hit
    * - The loop probe assumes full width
      - It dates a flit's arrival by the slowest of all lanes, which is right
        only while every lane carries flits, as in goodput

@@ -42,7 +42,10 @@ check value and the model's CRC-32 against Python's ``zlib.crc32``. If
 reedsolo cannot be imported the check fails. Its version is pinned in
 ``dv/requirements.txt``. The same program also checks the flit example of the
 specification, the LCW, training word parsing, the packing model and runs of
-the replay model at several loss rates.
+the replay model at several loss rates. In those runs a lost flit arrives as a
+failed flit, so the receiver model NAKs its front, every NAK passes the wire
+checker's NAK rule, and no feedback field may count as a transmit protocol
+error.
 
 Two-instance harness
 ====================

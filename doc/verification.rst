@@ -238,8 +238,8 @@ for the register builds). The reorder and sequencer benches do not yet.
        512 and 32. Random traffic with gaps, null slots, empty TLAST words
        after pauses, empty and long messages, partner restarts and core
        resets with a word offered in the first cycle after. Slot fill and
-       absence of empty flit slots under backlog for five mixes (fill_mix,
-       fill_small, fill_half, fill_half_x4, fill_half_long)
+       absence of empty flit slots under backlog for six mixes (fill_mix,
+       fill_small, fill_half, fill_half_x4, fill_x8, fill_half_long)
      - packer
    * - ``dv/unit/aligner``
      - cll_rx_aligner, cll_lane_destripe
@@ -776,6 +776,10 @@ replace the top-level ones.
    * - Slot fill, sources offering a word every other cycle (fill_half)
      - packer
      - 97.22%
+   * - Slot fill and flit slots without a flit, 16 to 256-byte messages on
+       four channels with a flit slot every 1.44 cycles as at x8 (fill_x8)
+     - packer
+     - 100.00%, 0 of 26,389 flit slots empty
 
 fill_half offers about 6.8 slots a cycle against 7 of capacity, so it has
 little margin above the target.

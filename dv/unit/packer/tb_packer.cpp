@@ -128,6 +128,7 @@ struct Mode {
   int reset_count = 0;
   int flit_delay = 40;
   int credit_delay = 40;
+  int drain_min = 0;
   int drain_max = 4;
   long fresh_at = -1;        // one extra partner restart at this cycle
   bool check_order = false;  // after warmup every channel always has a full flit
@@ -468,7 +469,7 @@ class Bench {
     // Receive buffer drain
     std::array<int, 8> freed{};
     for (int vc = 0; vc < kVc; vc++) {
-      freed[vc] = std::min(channels_[vc].used, rng_.range(0, mode_.drain_max));
+      freed[vc] = std::min(channels_[vc].used, rng_.range(mode_.drain_min, mode_.drain_max));
       set_bits(top_->rx_freed_i, vc * 3, 3, freed[vc]);
       set_bits(top_->rx_used_i, vc * 10, 10, channels_[vc].used);
     }
@@ -830,8 +831,8 @@ int main(int argc, char** argv) {
     }
   }
   if (tests.empty()) {
-    tests = {"random",       "fill_mix",       "fill_small",    "fill_half",
-             "fill_half_x4", "fill_half_long", "startup_fresh", "arbitration_order"};
+    tests = {"random",  "fill_mix",       "fill_small",    "fill_half",        "fill_half_x4",
+             "fill_x8", "fill_half_long", "startup_fresh", "arbitration_order"};
   }
 
   int passed = 0;
@@ -874,6 +875,14 @@ int main(int argc, char** argv) {
       mode.half_rate = true;
       mode.line_rate = 2.88;
       mode.interval_max = 3;
+      fill_test = true;
+    } else if (test == "fill_x8") {
+      // Flit slots at the x8 line rate, 250 M flits/s on a 360 MHz core, and
+      // the partner's ports drain as fast as ours fill so credit does not bind
+      mode = uniform_mode(test, 1, kMsgMaxSlots);
+      mode.line_rate = 1.44;
+      mode.interval_max = 2;
+      mode.drain_min = 4;
       fill_test = true;
     } else if (test == "fill_half_long") {
       mode = uniform_mode(test, kMsgMaxSlots, kMsgMaxSlots);

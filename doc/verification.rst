@@ -98,7 +98,6 @@ The harness has these limits today:
 - Both ends share one build, so the two ends cannot have different depths.
   reorder_overflow therefore runs with REORDER_DEPTH 32 at both ends.
 - Latency is measured at B only, and goodput in the A to B direction only.
-- The error log and the interrupt are not checked at the top level.
 
 Unit testbenches
 ================
@@ -241,9 +240,9 @@ Top-level tests
 ===============
 
 Top-level tests run in the two-instance harness at x4 with the default build
-unless the table says otherwise. ``make test`` runs them at seed 1 in four
-entries of ``dv/tests.list``: link, link_resets, link_reorder_overflow and
-link_goodput. Every test that exists was also run at seeds 2 and 3, and the
+unless the table says otherwise. ``make test`` runs them at seed 1 in the
+link entries of ``dv/tests.list`` (link, link_resets, link_reorder_overflow,
+link_goodput, link_regs and link_regs_training). Every test that exists was also run at seeds 2 and 3, and the
 status column gives the result over seeds 1 to 3.
 
 .. list-table::
@@ -391,10 +390,101 @@ status column gives the result over seeds 1 to 3.
      - Each build trains and passes the scoreboard
      - planned
    * - regs_top
-     - APB access to each register through the top, counters against the
-       event counts kept by the harness
-     - PSLVERR. Interrupt raised and cleared
-     - planned
+     - Every register through the top in phases, each counter compared with
+       the harness's own count of the events it drove (see `Register
+       tests`_)
+     - PSLVERR. Interrupt raised and cleared. Empty message dropped and
+       counted
+     - passes
+   * - regs_top_lanes
+     - Lanes crossed both ways, then B's receive lanes lost in two steps,
+       x4 to x2 to x1. Width, reversal and lane registers, degrade and lock
+       loss counters, log and interrupt at each step
+     - Width x1. Reversal detected after a degrade
+     - passes
+   * - regs_top_down
+     - Every A to B byte damaged from reset, so B locks no lane. Three failed
+       trainings, link down, its log entries and interrupt, then LINK_ENABLE
+       low and high trains again at x4
+     - Link down interrupt
+     - fails, known issue
+   * - regs_top_skew
+     - As regs_top_down, with the A to B channel clean but lane 1 skewed by
+       24 words against the others. Training must fail at every width
+     -
+     - fails, known issue
+   * - regs_top_reorder
+     - REORDER_DEPTH 32 build. One flit lost under backlog: reorder
+       overflows, go-back-N NAKs and duplicates against the wire. Then B's
+       credit fields for channel 0 raised in flight, so that A oversteps the
+       credit and B's channel buffer overflows
+     - Reorder overflow
+     - passes
+
+Register tests
+--------------
+
+The register tests read every counter over APB and compare it with what the
+harness itself did or saw. The harness counts the flits on each PHY transmit
+port through the model's decoding, the messages at the master ports, and the
+damage it puts in. Damage is placed in segment 7 of a flit in flight (the
+LCW, CRC and parity), and the model's decoder on the damaged bytes decides
+whether the flit counts as corrected (and by how many symbols), as a CRC
+failure or as uncorrectable. Protocol errors come from flits whose LCW the
+harness rewrites in flight with a good CRC and parity: an ack 201 ahead, a
+selective NAK 50 ahead or naming the next number, an ack or NAK behind the
+window, and an idle flit whose seq is behind E. Empty messages are words with
+no kept slot and TLAST between messages, and long messages have 20 slots.
+
+Most phases start from a quiet link with counters cleared and end with the
+link quiet again, so that data flit, slot, replay, NAK, duplicate and decode
+counters are compared exactly. Some counts cannot be exact from outside, and
+those are checked against bounds:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Counter
+     - Bound and reason
+   * - TX_IDLE_FLITS, RX_IDLE_FLITS, RX_FLITS
+     - Idle flits never stop, so the wire count is taken when the counter is
+       cleared and read, within 8 flits at the sender (the transmit queue the
+       specification allows, plus the counter lag) and within 48 flits at the
+       receiver (channel delay, skew and aligner depth as well). The parts of
+       RX_FLITS and RX_GOOD_FLITS must add up between two reads of the whole
+   * - RX_DUPLICATES and RX_REORDER_OVERFLOWS
+     - Every good data copy is taken once as new or discarded as one of the
+       two, so their sum must equal RX_DATA_FLITS less the new flits. How the
+       discards split depends on release timing, so overflows are checked to
+       be at least the flits that arrived REORDER_DEPTH or more ahead of the
+       missing one
+   * - RX_NAKS_SENT
+     - Between the selective NAKs on the wire less RX_RENAKS and all NAKs on
+       the wire, because the specification does not say whether re-NAKs and
+       go-back-N NAKs are counted
+   * - Counters in a phase with a retrain
+     - Flits in flight are cut by the flush, and a partner's retrain shows up
+       as bad flits. New data flits may be up to 8 fewer than on the wire per
+       training, because a flit the flush stops is first seen whole in the
+       go-back-N, and bad flits up to 8 more per training
+   * - TX_FRESH_DISCARDS
+     - B's flits on the wire that A's last ack did not cover, plus up to 16
+       queued or cut
+   * - RX_FRESH_DISCARDS, TX_GBN_RECEIVED and TX_NAKS_RECEIVED for ignored NAKs
+     - 0 or 1 (0 to 3), because the specification does not say whether an
+       empty reorder buffer or an ignored NAK is counted
+   * - LT_DEGRADES in regs_top_down
+     - 0 to 2, because the errors table counts a degrade per failed training
+       above x1 and the training section only on entering active
+   * - RX_BUFFER_OVERFLOWS
+     - Between one less than the channel 0 flits sent past the credit and two
+       per flit, because a flit has two beats at MAX_LANES 4
+
+TX_CREDIT_STALLS is checked exactly over 3,000 cycles in which channel 0 waits
+for credit with nothing else offered. The log entries are checked for code,
+channel, order and TIME (within 16 cycles of the event, against the TIME
+register), and the interrupt status and irq_o after every phase.
 
 Reset tests
 -----------
@@ -703,13 +793,26 @@ from the runs above or from reading the code.
        hit. ``make coverage`` fails and stays out of CI until they are
    * - Top-level tests still planned
      - lost_flit_run, window_wrap, retrain_stored, credit_start, empty_tlast,
-       nak_train_lost, rate_x8, degrade, fresh_retry, build_matrix and
-       regs_top are not written. Their cover points are among those missing
+       nak_train_lost, rate_x8, degrade, fresh_retry and build_matrix are not
+       written. Their cover points are among those missing
+   * - Training failures above x1 not counted (link_regs_training,
+       regs_top_down)
+     - With no lane able to lock, both sides go down with LT_LINK_DOWN 1 but
+       count and log one training failure instead of three (x4, x2, x1). Open
+   * - A lane skew of 24 words trains (link_regs_training, regs_top_skew)
+     - The specification says a skew above 16 words fails every width and
+       ends in down. Both sides enter active at x4 instead, B delivers
+       nothing from A, and no retrain follows. Open
+   * - One loss at REORDER_DEPTH 32 retrains (regs_top_reorder)
+     - Against REPLAY_DEPTH 128 at the default round trip, every overflowing
+       flit sends a go-back-N NAK, each restarts the go-back-N and counts a
+       resend of the oldest flit, so the replay limit starts a retrain. This
+       follows the specification and loses nothing, but costs a retrain per
+       loss
    * - Harness limits
      - Only MAX_LANES 4 and NUM_VC 4 run at the top level, both ends share
-       one build, latency is measured at B only, goodput in the A to B
-       direction only, and the error log and interrupt are not checked at
-       the top level
+       one build, and latency is measured at B only, goodput in the A to B
+       direction only
    * - The reorder, sequencer, unpacker and register benches start from
        zero-initialized state
      - The requirement is a random initial state. These benches neither build

@@ -227,6 +227,14 @@ void Source::drive(uint64_t /*now*/) {
     wait_cycles_--;
     return;
   }
+  if (!in_message_ && config.empty_messages > 0) {
+    for (auto& byte : data_) byte = uint8_t((*rng_)());
+    keep_ = 0;
+    last_ = true;
+    empty_message_ = true;
+    presenting_ = true;
+    return;
+  }
   if (!in_message_) {
     if (!config.enabled || accepted_messages >= config.max_messages) return;
     start_message();
@@ -241,6 +249,13 @@ void Source::accept(uint64_t now) {
   if (!presenting_) return;
   presenting_ = false;
   accepted_beats++;
+  if (empty_message_) {
+    empty_message_ = false;
+    config.empty_messages--;
+    empty_times.push_back(now);
+    if (config.message_gap_max > 0) wait_cycles_ = int((*rng_)() % uint64_t(config.message_gap_max + 1));
+    return;
+  }
   if (first_beat_) {
     SentMessage sent;
     sent.bytes = message_;
@@ -273,6 +288,7 @@ void Source::abort_message() {
     board_->sent.back().aborted = true;
   presenting_ = false;
   in_message_ = false;
+  empty_message_ = false;
   empty_pending_ = false;
   wait_cycles_ = 0;
 }
@@ -334,7 +350,7 @@ bool Sink::sample(bool valid, const uint8_t* data, const uint8_t* keep_bytes, bo
   words++;
   last_slots = slots;
   message.insert(message.end(), data, data + slots * kSlotBytes);
-  if (message.size() > size_t(kMaxMessageSlots * kSlotBytes) && error->empty())
+  if (message.size() > size_t(max_message_slots * kSlotBytes) && error->empty())
     *error = where + ": message longer than 256 bytes without TLAST";
   if (last) *message_done = true;
   return true;
@@ -461,6 +477,16 @@ bool Channel::corrupt_columns(uint64_t first, uint64_t last) {
       }
   if (any) corrupted_flits++;
   return any;
+}
+
+bool Channel::replace_word(uint64_t first, uint64_t last, const LaneWord& from, const LaneWord& to) {
+  for (auto& queue : queue_)
+    for (auto& entry : queue)
+      if (entry.column >= first && entry.column <= last && entry.word == from) {
+        entry.word = to;
+        return true;
+      }
+  return false;
 }
 
 void Channel::clear() {

@@ -112,6 +112,7 @@ struct SourceConfig {
   int message_gap_max = 0;  // idle cycles between messages
   uint64_t max_messages = UINT64_MAX;
   double training_payload_prob = 0.0;  // message slots copied from a valid training word
+  int empty_messages = 0;              // words with no kept slot and TLAST to offer between messages
 };
 
 // AXI4-Stream source for one slave port
@@ -120,6 +121,7 @@ class Source {
   SourceConfig config;
   uint64_t accepted_messages = 0;
   uint64_t accepted_beats = 0;
+  std::vector<uint64_t> empty_times;  // ps, each empty message taken
 
   void setup(int side, int channel, uint64_t seed, ChannelScoreboard* board, std::mt19937_64* rng);
   void drive(uint64_t now);
@@ -148,6 +150,7 @@ class Source {
   bool last_ = false;
 
   bool in_message_ = false;
+  bool empty_message_ = false;
   bool first_beat_ = true;
   bool empty_last_ = false;
   bool empty_pending_ = false;
@@ -176,6 +179,7 @@ class Sink {
   std::vector<uint8_t> message;
   uint64_t words = 0;
   int last_slots = 0;  // kept slots of the latest word taken
+  int max_message_slots = kMaxMessageSlots;
 
  private:
   int side_ = 0;
@@ -239,6 +243,8 @@ class Channel {
   void deliver(uint64_t now, LaneWord out[kLanes], unsigned* valid_mask, uint64_t column[kLanes]);
   // Damage the words of columns first..last still in flight, every codeword beyond repair
   bool corrupt_columns(uint64_t first, uint64_t last);
+  // Swap one word of columns first..last still in flight for another
+  bool replace_word(uint64_t first, uint64_t last, const LaneWord& from, const LaneWord& to);
   void clear();
 
  private:

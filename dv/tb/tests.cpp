@@ -7,6 +7,7 @@
 
 #include "link_pair.h"
 #include "register_map.h"
+#include "tests_regs.h"
 
 namespace tb {
 namespace {
@@ -711,6 +712,11 @@ const std::vector<TestEntry>& registry() {
       {"credit_corrupt", test_credit_corrupt},
       {"training_payload", test_training_payload},
       {"reversal", test_reversal},
+      {"regs_top", test_regs_top},
+      {"regs_top_down", test_regs_top_down},
+      {"regs_top_skew", test_regs_top_skew},
+      {"regs_top_lanes", test_regs_top_lanes},
+      {"regs_top_reorder", test_regs_top_reorder},
   };
   return tests;
 }

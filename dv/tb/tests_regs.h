@@ -1,0 +1,17 @@
+// Register tests at the top level, in dv/tb/tests_regs.cpp
+
+#pragma once
+
+#include <cstdint>
+
+#include "harness.h"
+
+namespace tb {
+
+int test_regs_top(Checks& checks, uint64_t seed, bool trace);
+int test_regs_top_down(Checks& checks, uint64_t seed, bool trace);
+int test_regs_top_skew(Checks& checks, uint64_t seed, bool trace);
+int test_regs_top_lanes(Checks& checks, uint64_t seed, bool trace);
+int test_regs_top_reorder(Checks& checks, uint64_t seed, bool trace);
+
+}  // namespace tb

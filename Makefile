@@ -15,14 +15,15 @@ lint:
 elab:
 	@bash scripts/elab.sh $(BUILD)/elab
 
+# COVERAGE=1 also records the link tests' coverage for make coverage
 test:
-	@bash scripts/test.sh $(BUILD)
+	@CLL_COVERAGE=$(if $(COVERAGE),$(BUILD)/coverage/data) bash scripts/test.sh $(BUILD)
 
 formal:
 	@bash scripts/formal.sh $(BUILD)/formal
 
 coverage:
-	@bash scripts/coverage.sh $(BUILD)/coverage
+	@bash scripts/coverage.sh $(BUILD)
 
 model:
 	@bash scripts/model.sh $(BUILD)/model

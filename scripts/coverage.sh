@@ -1,83 +1,130 @@
 #!/usr/bin/env bash
-# Line, branch and cover point coverage of the RTL: coverage.sh [build dir]
+# Line, branch and cover point coverage of the RTL from the link tests: coverage.sh [build dir]
 set -uo pipefail
 root=$(cd "$(dirname "$0")/.." && pwd)
 cd "$root" || exit 1
-out=${1:-build/coverage}
-seed=1
-jobs=2
+build=${1:-build}
+mkdir -p "$build/coverage"
+out=$(cd "$build/coverage" && pwd)
+data=$out/data
 
 for tool in verilator verilator_coverage python3; do
   command -v "$tool" >/dev/null || { echo "coverage: $tool not found"; exit 1; }
 done
 for file in dv/coverage/exclusions.txt dv/coverage/cover_points.txt dv/coverage/cll_cover_points.sv \
-  dv/coverage/coverage_hook.cpp dv/coverage/coverage_report.py dv/known_failures.list; do
+  dv/coverage/coverage_hook.cpp dv/coverage/coverage_report.py dv/known_failures.list dv/tests.list; do
   [[ -f $file ]] || { echo "coverage: $file not found"; exit 1; }
 done
 
-# Harness build, as in dv/tb/run.sh plus coverage, the cover points and the
-# hook that writes the counters when a model is finalized
-build() {
-  local dir=$1
-  shift
-  mkdir -p "$dir"
-  verilator --cc --exe --build -j 4 -O2 --assert --x-assign unique --x-initial unique \
-    -Wno-fatal --top-module cll_link --coverage-line --coverage-user \
-    +define+CLL_MAX_LANES=4 +define+CLL_NUM_VC=4 \
-    -CFLAGS "-O2 -std=c++17 -DTB_MAX_LANES=4 -DTB_NUM_VC=4 -I$root/dv/ref -I$root/sw" \
-    -LDFLAGS "-Wl,--wrap=_ZN9Vcll_link5finalEv" \
-    -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O2" \
-    "$@" --Mdir "$dir" -o tb_link \
-    -Irtl rtl/lint.vlt rtl/cll_pkg.sv rtl/cll_gf_pkg.sv rtl/cll_link.sv -y rtl \
-    dv/coverage/cll_cover_points.sv \
-    dv/tb/harness.cpp dv/tb/wire_monitor.cpp dv/tb/link_pair.cpp dv/tb/tests.cpp dv/ref/*.cpp \
-    "$root/dv/coverage/coverage_hook.cpp" >"$dir/build.log" 2>&1 ||
-    { tail -20 "$dir/build.log"; echo "coverage: build failed, see $dir/build.log"; return 1; }
-}
-
-start=$(date +%s)
-build "$out/tb" || exit 1
-build "$out/tb-reorder32" -GREORDER_DEPTH=32 -CFLAGS -DTB_REORDER_DEPTH=32 || exit 1
-
-mapfile -t tests < <("$out/tb/tb_link" --list)
-((${#tests[@]})) || { echo "coverage: the harness lists no tests"; exit 1; }
 mapfile -t known < <(grep -v '^#' dv/known_failures.list | awk 'NF {print $1}')
+is_known() { printf '%s\n' "${known[@]}" | grep -qx "$1"; }
 
-# Each test writes its counters under runs/<test>.N.dat
-rm -rf "$out/runs"
-mkdir -p "$out/runs"
-run_one() {
-  local out=$1 seed=$2 test=$3 binary=$1/tb/tb_link
-  [[ $test == reorder_overflow ]] && binary=$out/tb-reorder32/tb_link
-  local begin=$SECONDS
-  CLL_COVERAGE_PREFIX=$out/runs/$test "$binary" "$test" "$seed" >"$out/runs/$test.log" 2>&1
-  echo "$? $((SECONDS - begin)) $test" >"$out/runs/$test.status"
-}
-export -f run_one
-printf '%s\n' "${tests[@]}" | xargs -P "$jobs" -I{} bash -c 'run_one "$@"' _ "$out" "$seed" {}
+# The entries of the test list that run the link harness
+grep -v '^#' dv/tests.list | awk 'NF && /dv\/tb\/run\.sh/' >"$out/link.list"
+[[ -s $out/link.list ]] || { echo "coverage: no link tests in dv/tests.list"; exit 1; }
+
+# make test COVERAGE=1 leaves the counts of every link test in the data folder.
+# They are used when that run had the same link entries and nothing it built
+# from has changed since. Otherwise every test of the link entries runs here on
+# one coverage build of each harness variant.
+start=$(date +%s)
+fresh=0
+if [[ -f $data/tests.list ]] &&
+  cmp -s "$out/link.list" <(grep -v '^#' "$data/tests.list" | awk 'NF && /dv\/tb\/run\.sh/') &&
+  [[ -z $(find rtl dv/tb dv/ref dv/coverage sw -newer "$data/tests.list" -type f -print -quit) ]]; then
+  fresh=1
+fi
+if ((fresh)); then
+  echo "coverage: counts from the latest make test COVERAGE=1"
+else
+  echo "coverage: running the link tests"
+  rm -rf "$data"
+  mkdir -p "$data"
+  jobs=${COVERAGE_JOBS:-2}
+
+  # Entry, test and seed of every link test
+  runs=()
+  while read -r entry command; do
+    # A known failure adds nothing to the figures, so it is not run here
+    if is_known "$entry"; then
+      echo "entry $entry: known failure, not run"
+      continue
+    fi
+    read -r -a words <<<"$command"
+    for index in "${!words[@]}"; do
+      [[ ${words[index]} == dv/tb/run.sh ]] || continue
+      IFS=, read -r -a names <<<"${words[index + 1]}"
+      for name in "${names[@]}"; do runs+=("$entry $name ${words[index + 2]:-1}"); done
+    done
+  done <"$out/link.list"
+
+  # Reorder tests run on the REORDER_DEPTH 32 build, as in run.sh. The first test
+  # of each build runs through run.sh, which builds it.
+  binary_of() {
+    [[ $1 == reorder_overflow || $1 == regs_top_reorder ]] && echo "$out/tb-reorder32-cov/tb_link" || echo "$out/tb-cov/tb_link"
+  }
+  built=()
+  rest=()
+  for run in "${runs[@]}"; do
+    read -r entry name seed <<<"$run"
+    binary=$(binary_of "$name")
+    if [[ " ${built[*]} " == *" $binary "* ]]; then
+      rest+=("$run")
+      continue
+    fi
+    built+=("$binary")
+    CLL_COVERAGE=$data CLL_COVERAGE_TAG=$entry BUILD_DIR=$out/tb VERILATOR_JOBS=$jobs \
+      bash dv/tb/run.sh "$name" "$seed" >"$data/$entry.$name.log" 2>&1
+    [[ -x $binary ]] || { tail -20 "$data/$entry.$name.log"; echo "coverage: build for $name failed"; exit 1; }
+  done
+  run_one() {
+    local data=$1 binary=$2 entry=$3 name=$4 seed=$5 code=0
+    (cd "$(dirname "$binary")" && CLL_COVERAGE_PREFIX=$data/$entry.$name ./tb_link "$name" "$seed") \
+      >"$data/$entry.$name.log" 2>&1 || code=$?
+    echo "$code" >"$data/$entry.$name.status"
+  }
+  export -f run_one
+  for run in "${rest[@]}"; do
+    read -r entry name seed <<<"$run"
+    printf '%s\0%s\0%s\0%s\0' "$(binary_of "$name")" "$entry" "$name" "$seed"
+  done | xargs -0 -n 4 -P "$jobs" bash -c 'run_one "$0" "$1" "$2" "$3" "$4"' "$data"
+  cp dv/tests.list "$data/tests.list"
+fi
 
 # Only passing tests count; a failure not listed as known fails the run
 status=0
 inputs=()
-for test in "${tests[@]}"; do
-  read -r code seconds _ 2>/dev/null <"$out/runs/$test.status" || code=missing
-  summary=$(grep -E '^[0-9]+ passed, [0-9]+ failed$' "$out/runs/$test.log" | tail -1)
-  if [[ $code == 0 ]]; then
-    echo "test $test: pass (${seconds} s) $summary"
-    data=("$out/runs/$test".*.dat)
-    if [[ -f ${data[0]} ]]; then
-      inputs+=("${data[@]}")
+count=0
+while read -r entry command; do
+  [[ -z $entry ]] && continue
+  for file in "$data/$entry".*.status; do
+    if [[ ! -f $file ]]; then
+      ((fresh)) || ! is_known "$entry" || continue
+      echo "entry $entry: no test ran"
+      status=1
+      continue
+    fi
+    count=$((count + 1))
+    name=$(basename "$file" .status)
+    test=${name#"$entry".}
+    read -r code <"$file"
+    if [[ $code == 0 ]]; then
+      dats=("$data/$name".*.dat)
+      if [[ -f ${dats[0]} ]]; then
+        inputs+=("${dats[@]}")
+        echo "test $test ($entry): pass"
+      else
+        echo "test $test ($entry): no coverage data written"
+        status=1
+      fi
+    elif is_known "$entry"; then
+      echo "test $test ($entry): FAIL, known issue, left out of the figures"
     else
-      echo "test $test: no coverage data written"
+      echo "test $test ($entry): FAIL, left out of the figures"
       status=1
     fi
-  elif printf '%s\n' "${known[@]}" | grep -qxE "(link_)?$test"; then
-    echo "test $test: FAIL, known issue, left out of the figures (${seconds:-?} s) $summary"
-  else
-    echo "test $test: FAIL, left out of the figures (${seconds:-?} s) $summary, log $out/runs/$test.log"
-    status=1
-  fi
-done
+  done
+done <"$out/link.list"
 ((${#inputs[@]})) || { echo "coverage: no passing test"; exit 1; }
 
 verilator_coverage --write "$out/merged.dat" "${inputs[@]}" || { echo "coverage: merge failed"; exit 1; }
@@ -87,5 +134,5 @@ verilator_coverage --annotate "$out/annotated" --annotate-min 1 "$out/merged.dat
 echo
 python3 dv/coverage/coverage_report.py "$out/merged.dat" --exclusions dv/coverage/exclusions.txt \
   --cover-points dv/coverage/cover_points.txt || status=1
-echo "annotated sources in $out/annotated, wall time $(($(date +%s) - start)) s"
+echo "$count test runs, annotated sources in $out/annotated, wall time $(($(date +%s) - start)) s"
 exit $status

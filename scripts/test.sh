@@ -4,8 +4,19 @@ set -euo pipefail
 cd "$(dirname "$0")/.."
 build=${1:-build}
 jobs=${TEST_JOBS:-$(( ($(nproc) + 1) / 2 ))}
+list=${TEST_LIST:-dv/tests.list}
 mkdir -p "$build/logs" "$build/results"
 rm -f "$build/results/"*
+
+# With CLL_COVERAGE set to a folder, the link tests record coverage there for make coverage
+CLL_COVERAGE=${CLL_COVERAGE:-}
+if [[ -n $CLL_COVERAGE ]]; then
+  mkdir -p "$CLL_COVERAGE"
+  CLL_COVERAGE=$(cd "$CLL_COVERAGE" && pwd)
+  export CLL_COVERAGE
+  rm -rf "$CLL_COVERAGE"
+  mkdir -p "$CLL_COVERAGE"
+fi
 
 # One test: its log, and a result line for the summary
 run_one() {
@@ -22,7 +33,7 @@ run_one() {
 }
 export -f run_one
 
-grep -v '^#' dv/tests.list | awk 'NF' | while read -r name command; do
+grep -v '^#' "$list" | awk 'NF' | while read -r name command; do
   printf '%s\0%s\0' "$name" "$command"
 done | xargs -0 -n 2 -P "$jobs" bash -c 'run_one "$0" "$1" "$2"' "$build"
 
@@ -62,7 +73,10 @@ while read -r name command; do
     echo "test $name: FAIL (${seconds} s) $summary, log $log"
     tail -20 "$log" | sed 's/^/    /'
   fi
-done < dv/tests.list
+done < "$list"
+
+# The list that ran marks the coverage data complete
+[[ -z $CLL_COVERAGE ]] || cp "$list" "$CLL_COVERAGE/tests.list"
 
 echo "known failures, listed in dv/known_failures.list and not counted below: $known_failed"
 echo "$passed passed, $failed failed"

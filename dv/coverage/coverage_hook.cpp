@@ -16,7 +16,8 @@ extern "C" void __wrap__ZN9Vcll_link5finalEv(Vcll_link* model) {
   static int index = 0;
   __real__ZN9Vcll_link5finalEv(model);
   const char* prefix = std::getenv("CLL_COVERAGE_PREFIX");
-  std::string name = std::string(prefix ? prefix : "coverage") + "." + std::to_string(index++) + ".dat";
+  if (!prefix || !*prefix) return;
+  std::string name = std::string(prefix) + "." + std::to_string(index++) + ".dat";
   model->contextp()->coveragep()->write(name);
   model->contextp()->coveragep()->zero();
 }

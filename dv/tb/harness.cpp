@@ -266,6 +266,8 @@ void Source::accept(uint64_t now) {
   }
   int kept = __builtin_popcount(keep_);
   placed_slots_ += kept;
+  accepted_slots += uint64_t(kept);
+  if (last_ && empty_pending_) empty_closes++;
 
   bool done = last_;
   if (!done && !empty_pending_ && placed_slots_ == int(message_.size()) / kSlotBytes && empty_last_) {

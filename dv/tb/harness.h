@@ -122,6 +122,8 @@ class Source {
   uint64_t accepted_messages = 0;
   uint64_t accepted_beats = 0;
   std::vector<uint64_t> empty_times;  // ps, each empty message taken
+  uint64_t accepted_slots = 0;
+  uint64_t empty_closes = 0;  // messages closed by a word with no kept slot after a pause
 
   void setup(int side, int channel, uint64_t seed, ChannelScoreboard* board, std::mt19937_64* rng);
   void drive(uint64_t now);

@@ -7,6 +7,10 @@
 #include <cstdlib>
 #include <cstring>
 
+#if VM_COVERAGE
+#include "verilated_cov.h"
+#endif
+
 namespace tb {
 
 namespace {
@@ -103,6 +107,17 @@ LinkPair::LinkPair(Checks& checks_in, const PairOptions& options_in)
       sink[side][vc].setup(side, vc, &rng);
     }
   }
+
+#if VM_COVERAGE
+  VerilatedCovContext* cover = context_->coveragep();
+  VL_COVER_INSERT(cover, "tb", &wire_cover.span_every_channel, "page", "v_user/harness", "comment",
+                  "cp_span_every_channel");
+  VL_COVER_INSERT(cover, "tb", &wire_cover.nak_from_idle, "page", "v_user/harness", "comment", "cp_nak_from_idle");
+  VL_COVER_INSERT(cover, "tb", &wire_cover.credit_lost_at_zero, "page", "v_user/harness", "comment",
+                  "cp_credit_lost_at_zero");
+  VL_COVER_INSERT(cover, "tb", &wire_cover.empty_word_close, "page", "v_user/harness", "comment",
+                  "cp_empty_word_close");
+#endif
 
   // Known inputs before the first evaluation
   for (int side = 0; side < kSides; side++) {
@@ -239,7 +254,9 @@ void LinkPair::sample_core(int side) {
     Source& src = source[side][vc];
     if (src.valid() && ready) {
       size_t before = board[side][vc].sent.size();
+      uint64_t closes = src.empty_closes;
       src.accept(now_);
+      if (src.empty_closes > closes) wire_cover.empty_word_close++;
       if (board[side][vc].sent.size() > before) monitor[side].pack->expect(vc, board[side][vc].sent.back().bytes);
       idle_cycles_ = 0;
     }
@@ -423,6 +440,7 @@ void LinkPair::on_flit(const FlitInfo& info) {
     corrupt = true;
   }
   if (corrupt && channel[sender].corrupt_columns(info.first_column, info.last_column)) corrupted[sender]++;
+  cover_flit(info, corrupt);
 
   if (info.is_new) {
     int vc = info.lcw.slot_vc;
@@ -480,10 +498,49 @@ void LinkPair::on_flit(const FlitInfo& info) {
       }
 }
 
+void LinkPair::cover_flit(const FlitInfo& info, bool corrupt) {
+  int sender = info.side, partner = 1 - sender;
+  const cll_ref::Lcw& lcw = info.lcw;
+
+  // Every channel has had a message continue into a later flit
+  if (info.is_new && lcw.slot_vc < kChannels && lcw.slot_count > 0 &&
+      !((lcw.slot_last >> (lcw.slot_count - 1)) & 1)) {
+    spanned_[sender][lcw.slot_vc] = true;
+    bool all = true;
+    for (int vc = 0; vc < kChannels; vc++) all = all && spanned_[sender][vc];
+    if (all) wire_cover.span_every_channel++;
+  }
+
+  // A lost data flit followed only by idle flits, and then NAKed
+  if (corrupt && info.is_new) {
+    nak_watch_[sender] = lcw.seq;
+    idle_only_[sender] = true;
+  } else if (!corrupt && lcw.is_data && lcw.seq != nak_watch_[sender]) {
+    idle_only_[sender] = false;
+  }
+  if (!corrupt && nak_watch_[partner] >= 0 && lcw.nak_seq != lcw.ack && lcw.nak_seq == nak_watch_[partner]) {
+    if (idle_only_[partner]) wire_cover.nak_from_idle++;
+    nak_watch_[partner] = -1;
+  }
+
+  // A credit field lost while its channel has no credit left at the partner
+  if (lcw.credit_vc < kChannels && !credit_cover_off_) {
+    int vc = lcw.credit_vc;
+    if (!corrupt) {
+      credit_field_[sender][vc] = lcw.credit;
+      credit_known_[sender][vc] = true;
+    } else if (credit_known_[sender][vc]) {
+      uint64_t limit = 4u * credit_field_[sender][vc];
+      if (((limit - source[partner][vc].accepted_slots) & 1023) == 0) wire_cover.credit_lost_at_zero++;
+    }
+  }
+}
+
 // Resets
 
 void LinkPair::set_core_reset(int side, bool asserted) {
   core_reset_[side] = asserted;
+  if (asserted) credit_cover_off_ = true;
   model_[side]->rst_ni = !asserted;
   int partner = 1 - side;
   if (asserted) {

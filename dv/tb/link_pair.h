@@ -78,6 +78,15 @@ class LinkPair {
   // Round trip from a new data flit at A's transmit port to the flit acking it arriving at A
   uint64_t rtt_min = UINT64_MAX, rtt_max = 0, rtt_samples = 0;
 
+  // Test plan cover points that show at the ports and on the wire, written with
+  // the design's coverage counts in a coverage build
+  struct WireCover {
+    uint32_t span_every_channel = 0;
+    uint32_t nak_from_idle = 0;
+    uint32_t credit_lost_at_zero = 0;
+    uint32_t empty_word_close = 0;
+  } wire_cover;
+
   uint64_t delivered_words[kSides] = {};  // at the master ports of each side
   uint64_t delivered_slots[kSides] = {};
   uint64_t reset_violations = 0;
@@ -103,6 +112,7 @@ class LinkPair {
   void sample_core(int side);
   void sample_lane(int side);
   void on_flit(const FlitInfo& info);
+  void cover_flit(const FlitInfo& info, bool corrupt);
   void violation(const std::string& text);
   void record_capture(int sender, uint64_t column, uint64_t time);
   uint64_t capture_time(int sender, uint64_t column) const;
@@ -142,6 +152,14 @@ class LinkPair {
   uint16_t rtt_last_ack_ = 1023;
 
   uint64_t relink_trainings_[kSides] = {};
+
+  // Cover point state, by sender
+  bool spanned_[kSides][kChannels] = {};
+  int nak_watch_[kSides] = {-1, -1};
+  bool idle_only_[kSides] = {};
+  bool credit_known_[kSides][kChannels] = {};
+  uint8_t credit_field_[kSides][kChannels] = {};
+  bool credit_cover_off_ = false;  // the slot counts restart with a core reset
   int burst_left_[kSides] = {};
 };
 

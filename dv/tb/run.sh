@@ -9,6 +9,8 @@ base=${BUILD_DIR:-build/tb}
 lanes=${CLL_MAX_LANES:-4}
 channels=${CLL_NUM_VC:-4}
 test_name=${1:-all}
+# A folder here builds with line and user coverage and writes each test's counts into it
+coverage=${CLL_COVERAGE:-}
 seed=${2:-1}
 [[ $seed == --trace ]] && seed=1
 trace=0
@@ -19,6 +21,12 @@ build() {
   local dir=$1
   shift
   local extra=("$@")
+  local sources=()
+  if [[ -n $coverage ]]; then
+    dir=$dir-cov
+    extra+=(--coverage-line --coverage-user -LDFLAGS "-Wl,--wrap=_ZN9Vcll_link5finalEv")
+    sources=(dv/coverage/cll_cover_points.sv "$root/dv/coverage/coverage_hook.cpp")
+  fi
   if ((trace)); then
     dir=$dir-trace
     extra+=(--trace-fst -CFLAGS -DTB_TRACE)
@@ -30,7 +38,7 @@ build() {
     -CFLAGS "-O2 -std=c++17 -DTB_MAX_LANES=$lanes -DTB_NUM_VC=$channels -I$root/dv/ref -I$root/sw" \
     -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O2" \
     "${extra[@]}" --Mdir "$dir" -o tb_link \
-    -I"$rtl" "$rtl/lint.vlt" "$rtl/cll_pkg.sv" "$rtl/cll_gf_pkg.sv" "$rtl/cll_link.sv" -y "$rtl" \
+    -I"$rtl" "$rtl/lint.vlt" "$rtl/cll_pkg.sv" "$rtl/cll_gf_pkg.sv" "$rtl/cll_link.sv" -y "$rtl" "${sources[@]}" \
     dv/tb/harness.cpp dv/tb/wire_monitor.cpp dv/tb/link_pair.cpp dv/tb/tests.cpp dv/tb/tests_regs.cpp dv/ref/*.cpp \
     >"$dir/build.log" 2>&1 || { tail -40 "$dir/build.log" >&2; echo "build failed: $dir" >&2; return 1; }
   echo "$dir/tb_link"
@@ -57,6 +65,11 @@ for test in "${tests[@]}"; do
     }
   fi
   # Run in the build folder, which is where a trace lands
-  (cd "$(dirname "$binary")" && ./tb_link "$test" "$seed" "${run_flags[@]}") || status=1
+  prefix=
+  [[ -n $coverage ]] && mkdir -p "$coverage" && prefix=$coverage/${CLL_COVERAGE_TAG:-$(basename "$base")}.$test
+  code=0
+  (cd "$(dirname "$binary")" && CLL_COVERAGE_PREFIX=$prefix ./tb_link "$test" "$seed" "${run_flags[@]}") || code=$?
+  ((code == 0)) || status=1
+  [[ -z $prefix ]] || echo "$code" >"$prefix.status"
 done
 exit $status

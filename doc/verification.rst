@@ -242,7 +242,7 @@ Top-level tests
 Top-level tests run in the two-instance harness at x4 with the default build
 unless the table says otherwise. ``make test`` runs them at seed 1 in the
 link entries of ``dv/tests.list`` (link, link_resets, link_reorder_overflow,
-link_goodput, link_regs and link_regs_training). Every test that exists was also run at seeds 2 and 3, and the
+link_goodput, link_regs and link_regs_known). Every test that exists was also run at seeds 2 and 3, and the
 status column gives the result over seeds 1 to 3.
 
 .. list-table::
@@ -402,6 +402,12 @@ status column gives the result over seeds 1 to 3.
        loss counters, log and interrupt at each step
      - Width x1. Reversal detected after a degrade
      - passes
+   * - regs_top_renak
+     - Two flits lost in a row and the first NAK for each lost, with the
+       replay timer off. Both numbers NAKed again in one interval, RX_RENAKS
+       against the re-NAKs on the wire
+     - Re-NAK of several numbers in one interval
+     - fails, known issue
    * - regs_top_down
      - Every A to B byte damaged from reset, so B locks no lane. Three failed
        trainings, link down, its log entries and interrupt, then LINK_ENABLE
@@ -592,15 +598,29 @@ little margin above the target.
 Coverage
 ========
 
-``make coverage`` builds the harness with Verilator line and user coverage,
-runs every top-level test at seed 1 in the default build (and
-reorder_overflow in its REORDER_DEPTH 32 build), and merges the counts of the
-tests that pass. goodput fails, so its run is left out of the figures.
+Coverage is measured on the link tests of ``dv/tests.list``, the entries
+that run ``dv/tb/run.sh``. With ``CLL_COVERAGE`` set to a folder, ``run.sh``
+builds the harness with Verilator line and user coverage, binds the cover
+properties of ``dv/coverage/cll_cover_points.sv`` and writes each test's
+counts into that folder with its exit status. ``make test COVERAGE=1`` sets it
+for every link entry, and ``make coverage`` afterwards only merges and
+reports, so the two share their builds and runs. Run alone, ``make coverage``
+runs every test of the link entries at its listed seed on one coverage build
+of each harness variant, two at a time (``COVERAGE_JOBS``). Entries listed as
+known failures are not run there, and only tests that pass count in the
+figures.
+
 Exclusions are listed in ``dv/coverage/exclusions.txt``, each with its reason.
-The cover points of the tables above are cover properties in
-``dv/coverage/cll_cover_points.sv``, and ``dv/coverage/cover_points.txt``
-maps each one to its property or says why it has none. The unit benches are
-not part of the coverage run.
+``dv/coverage/cover_points.txt`` maps each cover point of the tables above to
+its cover property, or says why it has none. Most are cover properties on the
+design. Those that are plain to see at the ports or on the wire are counted by
+the harness itself (``cp_span_every_channel``, ``cp_nak_from_idle``,
+``cp_credit_lost_at_zero``, ``cp_empty_word_close``, ``cp_stored_run_release``,
+``cp_credit_512``, ``cp_sent_wrap``, ``cp_fresh_ack``) or by the register
+tests that place the damage and drop the NAKs (``cp_corrected_then_clean``,
+``cp_renak_several``), and written with the design's counts. A cover point
+is listed under the test that hits it, which is not always the test the point
+was planned for. The unit benches are not part of the coverage run.
 
 .. list-table::
    :header-rows: 1
@@ -611,12 +631,10 @@ not part of the coverage run.
      - Result (make coverage)
    * - RTL line and branch points
      - 90%
-     - 94.33% (1,048 of 1,111, with 26 excluded)
+     - 97.39% (1,082 of 1,111, with 26 excluded)
    * - Test plan cover points
      - all 43
-     - 22 hit. 16 have no test or no visible signal yet, and 5 are not hit
-       (x1 width, link down, reversal after a degrade, interrupt cleared,
-       empty message)
+     - COVER_RESULT
 
 The files with the lowest figures are:
 
@@ -626,17 +644,41 @@ The files with the lowest figures are:
 
    * - File
      - Lines and branches hit
-   * - ``rtl/cll_regs.sv``
-     - 63.77%
-   * - ``rtl/cll_regs_log.sv``
-     - 69.05%
    * - ``rtl/cll_fec_err_beat.sv``
      - 83.33%
    * - ``rtl/cll_ltssm.sv``
      - 86.60%
+   * - ``rtl/cll_regs_log.sv``
+     - 88.10%
+   * - ``rtl/cll_ltssm_lane_map.sv``
+     - 94.44%
 
-``make coverage`` fails because of the cover points, and it is not part of
-``make ci``.
+The cover points still missed, and what should hit them:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Cover point
+     - Status
+   * - Full 256-flit window across the wrap. Stale replay taken as old
+     - window_wrap, planned, needs a REPLAY_DEPTH 256 build
+   * - Ack behind the window after resume
+     - retrain_stored, planned
+   * - Reorder release while new flits arrive every 1.44 cycles
+     - rate_x8, planned, needs a MAX_LANES 8 build
+   * - fresh held over a failed training
+     - fresh_retry, planned. regs_top_down goes through failed trainings
+       with the fresh flag still set on both sides, but fails on a counter
+   * - Each build trains and passes the scoreboard
+     - build_matrix, planned. Not a cover property but the pass of each
+       build's tests
+   * - Link down interrupt. Re-NAK of several numbers in one interval
+     - Hit only by regs_top_down and regs_top_renak, which fail (known
+       issues), so their counts are left out
+
+None of them is unreachable, so all stay in the plan. ``make coverage``
+fails on them and is not part of ``make ci`` yet. COVER_TIME
 
 Formal
 ======
@@ -789,20 +831,25 @@ from the runs above or from reading the code.
        words and the receive pipeline). A lost replay also waits one to two
        re-NAK intervals (512 cycles by default). Open
    * - Test plan cover points missing or not hit
-     - 16 cover points have no test or no visible signal yet, and 5 are not
-       hit. ``make coverage`` fails and stays out of CI until they are
+     - See `Coverage`_. ``make coverage`` fails and stays out of CI until
+       they are
    * - Top-level tests still planned
      - lost_flit_run, window_wrap, retrain_stored, credit_start, empty_tlast,
        nak_train_lost, rate_x8, degrade, fresh_retry and build_matrix are not
        written. Their cover points are among those missing
-   * - Training failures above x1 not counted (link_regs_training,
+   * - Training failures above x1 not counted (link_regs_known,
        regs_top_down)
      - With no lane able to lock, both sides go down with LT_LINK_DOWN 1 but
        count and log one training failure instead of three (x4, x2, x1). Open
-   * - A lane skew of 24 words trains (link_regs_training, regs_top_skew)
+   * - A lane skew of 24 words trains (link_regs_known, regs_top_skew)
      - The specification says a skew above 16 words fails every width and
        ends in down. Both sides enter active at x4 instead, B delivers
        nothing from A, and no retrain follows. Open
+   * - RX_RENAKS counts one for two numbers NAKed again (link_regs_known,
+       regs_top_renak)
+     - Two numbers NAKed together, both NAKs lost, are NAKed again about 620
+       cycles later on consecutive flits, and RX_RENAKS reads 1 instead of
+       2. Open
    * - One loss at REORDER_DEPTH 32 retrains (regs_top_reorder)
      - Against REPLAY_DEPTH 128 at the default round trip, every overflowing
        flit sends a go-back-N NAK, each restarts the go-back-N and counts a
@@ -852,7 +899,8 @@ The CI runs ``bash .ci/run``, which installs ``dv/requirements.txt`` and runs
      - CI
    * - make coverage
      - Line and branch coverage of the RTL (90% required, each exclusion with
-       a reason) and the test plan's cover points
+       a reason) and the test plan's cover points, from the runs of ``make
+       test COVERAGE=1`` or its own runs of the link tests
      - not in ``make ci``, because it fails on the cover points
    * - make formal
      - SymbiYosys proofs at small sizes, each property also run as SVA in

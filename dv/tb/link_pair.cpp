@@ -96,6 +96,7 @@ LinkPair::LinkPair(Checks& checks_in, const PairOptions& options_in)
                     double(now_) * 1e-6, text.c_str());
     };
     monitor[side].on_training_flags = [this](int, uint8_t flags) {
+      if (flags & cll_ref::kTsFreshAck) wire_cover.fresh_ack++;
       if (flags & cll_ref::kTsFresh) {
         monitor[0].restart_pending = true;
         monitor[1].restart_pending = true;
@@ -117,6 +118,15 @@ LinkPair::LinkPair(Checks& checks_in, const PairOptions& options_in)
                   "cp_credit_lost_at_zero");
   VL_COVER_INSERT(cover, "tb", &wire_cover.empty_word_close, "page", "v_user/harness", "comment",
                   "cp_empty_word_close");
+  VL_COVER_INSERT(cover, "tb", &wire_cover.stored_run_release, "page", "v_user/harness", "comment",
+                  "cp_stored_run_release");
+  VL_COVER_INSERT(cover, "tb", &wire_cover.credit_512, "page", "v_user/harness", "comment", "cp_credit_512");
+  VL_COVER_INSERT(cover, "tb", &wire_cover.sent_wrap, "page", "v_user/harness", "comment", "cp_sent_wrap");
+  VL_COVER_INSERT(cover, "tb", &wire_cover.fresh_ack, "page", "v_user/harness", "comment", "cp_fresh_ack");
+  VL_COVER_INSERT(cover, "tb", &wire_cover.corrected_then_clean, "page", "v_user/harness", "comment",
+                  "cp_corrected_then_clean");
+  VL_COVER_INSERT(cover, "tb", &wire_cover.renak_several, "page", "v_user/harness", "comment",
+                  "cp_renak_several");
 #endif
 
   // Known inputs before the first evaluation
@@ -254,9 +264,10 @@ void LinkPair::sample_core(int side) {
     Source& src = source[side][vc];
     if (src.valid() && ready) {
       size_t before = board[side][vc].sent.size();
-      uint64_t closes = src.empty_closes;
+      uint64_t closes = src.empty_closes, slots = src.accepted_slots;
       src.accept(now_);
       if (src.empty_closes > closes) wire_cover.empty_word_close++;
+      if (src.accepted_slots / 1024 > slots / 1024 && !credit_cover_off_) wire_cover.sent_wrap++;
       if (board[side][vc].sent.size() > before) monitor[side].pack->expect(vc, board[side][vc].sent.back().bytes);
       idle_cycles_ = 0;
     }
@@ -523,15 +534,30 @@ void LinkPair::cover_flit(const FlitInfo& info, bool corrupt) {
     nak_watch_[partner] = -1;
   }
 
+  // A lost data flit whose successors are stored, released when its copy arrives
+  if (corrupt && info.is_new) {
+    run_watch_[sender] = lcw.seq;
+    run_stored_[sender] = 0;
+  } else if (!corrupt && lcw.is_data && run_watch_[sender] >= 0) {
+    if (lcw.seq != run_watch_[sender]) {
+      run_stored_[sender] += info.is_new;
+    } else {
+      if (run_stored_[sender] >= 2) wire_cover.stored_run_release++;
+      run_watch_[sender] = -1;
+    }
+  }
+
   // A credit field lost while its channel has no credit left at the partner
   if (lcw.credit_vc < kChannels && !credit_cover_off_) {
     int vc = lcw.credit_vc;
+    uint64_t sent = source[partner][vc].accepted_slots;
     if (!corrupt) {
+      // The whole receive buffer of 512 slots available, as at start-up
+      if (((4u * lcw.credit - sent) & 1023) == 512) wire_cover.credit_512++;
       credit_field_[sender][vc] = lcw.credit;
       credit_known_[sender][vc] = true;
     } else if (credit_known_[sender][vc]) {
-      uint64_t limit = 4u * credit_field_[sender][vc];
-      if (((limit - source[partner][vc].accepted_slots) & 1023) == 0) wire_cover.credit_lost_at_zero++;
+      if (((4u * credit_field_[sender][vc] - sent) & 1023) == 0) wire_cover.credit_lost_at_zero++;
     }
   }
 }

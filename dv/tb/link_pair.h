@@ -85,6 +85,12 @@ class LinkPair {
     uint32_t nak_from_idle = 0;
     uint32_t credit_lost_at_zero = 0;
     uint32_t empty_word_close = 0;
+    uint32_t stored_run_release = 0;
+    uint32_t credit_512 = 0;
+    uint32_t sent_wrap = 0;
+    uint32_t fresh_ack = 0;
+    uint32_t corrected_then_clean = 0;  // counted by the tests that place the damage
+    uint32_t renak_several = 0;         // counted by the tests that drop the NAKs
   } wire_cover;
 
   uint64_t delivered_words[kSides] = {};  // at the master ports of each side
@@ -160,6 +166,8 @@ class LinkPair {
   bool credit_known_[kSides][kChannels] = {};
   uint8_t credit_field_[kSides][kChannels] = {};
   bool credit_cover_off_ = false;  // the slot counts restart with a core reset
+  int run_watch_[kSides] = {-1, -1};
+  int run_stored_[kSides] = {};
   int burst_left_[kSides] = {};
 };
 

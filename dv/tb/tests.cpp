@@ -716,6 +716,7 @@ const std::vector<TestEntry>& registry() {
       {"regs_top_down", test_regs_top_down},
       {"regs_top_skew", test_regs_top_skew},
       {"regs_top_lanes", test_regs_top_lanes},
+      {"regs_top_renak", test_regs_top_renak},
       {"regs_top_reorder", test_regs_top_reorder},
   };
   return tests;

@@ -123,7 +123,13 @@ class RegsBench {
   RegsBench(LinkPair& pair_in, Checks& checks_in) : pair(pair_in), checks(checks_in) {
     pair.corrupt_hook = [this](const FlitInfo& info) {
       tally_flit(info);
+      uint64_t damaged = damages;
       if (phase_hook) phase_hook(info);
+
+      // A corrected flit with a clean one right behind it
+      bool clean = damages == damaged;
+      if (clean && corrected_last[info.side]) pair.wire_cover.corrected_then_clean++;
+      corrected_last[info.side] = !clean && last_corrected;
       return false;
     };
   }
@@ -133,6 +139,9 @@ class RegsBench {
   SideTally tally[kSides];
   std::function<void(const FlitInfo&)> phase_hook;
   uint64_t rewrites = 0, rewrite_failures = 0;
+  uint64_t damages = 0;
+  bool last_corrected = false;
+  bool corrected_last[kSides] = {};
   WireAt cleared[kSides];               // when each side's counters were cleared
   WireAt read_at[kSides][CLL_COUNTERS];  // when each counter was last read
 
@@ -345,6 +354,8 @@ class RegsBench {
       good = cll_ref::crc64_check(decoded);
       if (!good) t.crc++;
     }
+    damages++;
+    last_corrected = good && result.corrected_symbols > 0;
     if (!good) {
       (info.lcw.is_data ? t.lost_data : t.lost_idle)++;
       if (info.lcw.nak_seq != info.lcw.ack) (info.lcw.nak_gbn ? t.gbn_lost : t.nak_lost)++;
@@ -751,10 +762,10 @@ void phase_decode(RegsBench& bench) {
   bench.check_seq_status();
 }
 
-// Phase: a lost flit whose first NAK is lost, recovered by re-NAK with the timer off,
-// then one whose NAKs are all lost, recovered by the timer with re-NAK off
+// Phase: lost flits whose first NAKs are lost, recovered by re-NAK with the timer
+// off, or one whose NAKs are all lost, recovered by the timer with re-NAK off
 
-void phase_renak_timer(RegsBench& bench, bool timer) {
+void phase_renak_timer(RegsBench& bench, bool timer, size_t count = 1) {
   LinkPair& pair = bench.pair;
   Snapshot before = bench.begin(timer ? "replay timer" : "re-NAK");
   if (timer)
@@ -764,31 +775,57 @@ void phase_renak_timer(RegsBench& bench, bool timer) {
   traffic(pair, 1.0, 1.0);
   pair.run_cycles(2000);
 
-  int target = -1;
-  int copies = 0, naks = 0, naks_passed = 0;
+  struct Lost {
+    int copies = 0, naks = 0, naks_passed = 0;
+    uint64_t renak_time = 0;  // ps, the first NAK let through
+    std::string times;        // of each NAK, in core cycles of B
+  };
+  std::map<int, Lost> lost;
   bench.phase_hook = [&](const FlitInfo& info) {
     if (info.side == 0 && info.lcw.is_data) {
-      if (target < 0 && info.is_new) target = info.lcw.seq;
-      if (info.lcw.seq != target) return;
-      copies++;
-      if (copies == 1) bench.damage(info, Damage::kUncorrectable, 1);
+      if (lost.size() < count && info.is_new && !lost.count(info.lcw.seq)) lost[info.lcw.seq] = Lost();
+      auto entry = lost.find(info.lcw.seq);
+      if (entry == lost.end()) return;
+      if (++entry->second.copies == 1) bench.damage(info, Damage::kUncorrectable, 1);
       return;
     }
-    if (info.side == 1 && target >= 0 && info.lcw.nak_seq == target && info.lcw.nak_seq != info.lcw.ack &&
-        !info.lcw.nak_gbn) {
-      naks++;
-      if (timer || naks == 1)
-        bench.damage(info, Damage::kUncorrectable, 2);
-      else
-        naks_passed++;
+    if (info.side != 1 || info.lcw.nak_seq == info.lcw.ack || info.lcw.nak_gbn) return;
+    auto entry = lost.find(info.lcw.nak_seq);
+    if (entry == lost.end()) return;
+    Lost& item = entry->second;
+    item.times += " " + std::to_string(pair.core_cycles(1));
+    if (timer || ++item.naks == 1) {
+      if (timer) item.naks++;
+      bench.damage(info, Damage::kUncorrectable, 2);
+    } else if (item.naks_passed++ == 0) {
+      item.renak_time = info.time;
     }
   };
-  bool recovered = pair.run_until([&] { return copies >= 2; }, 20000);
+  auto recovered = [&] {
+    if (lost.size() < count) return false;
+    for (const auto& entry : lost)
+      if (entry.second.copies < 2) return false;
+    return true;
+  };
+  bool done = pair.run_until(recovered, 20000);
   pair.run_cycles(2000);
   bench.phase_hook = nullptr;
-  bench.checks.check(recovered, timer ? "timer recovery" : "re-NAK recovery",
-                     "flit " + std::to_string(target) + " sent " + std::to_string(copies) + " times, " +
-                         std::to_string(naks) + " NAKs for it, " + std::to_string(naks_passed) + " let through");
+  std::string detail;
+  uint64_t renaks = 0;
+  for (const auto& entry : lost) {
+    detail += " flit " + std::to_string(entry.first) + " sent " + std::to_string(entry.second.copies) + " times, " +
+              std::to_string(entry.second.naks) + " NAKs for it (at B cycles" + entry.second.times + "), " +
+              std::to_string(entry.second.naks_passed) + " let through;";
+    renaks += uint64_t(entry.second.naks - 1);
+  }
+  bench.checks.check(done, timer ? "timer recovery" : "re-NAK recovery", detail);
+
+  // Both numbers NAKed again within one re-NAK interval
+  if (!timer && lost.size() >= 2) {
+    uint64_t first = lost.begin()->second.renak_time, second = lost.rbegin()->second.renak_time;
+    uint64_t apart = first > second ? first - second : second - first;
+    if (first && second && apart < CLL_RENAK_INTERVAL_RESET * kCorePeriod) pair.wire_cover.renak_several++;
+  }
   bench.quiesce();
   bench.write(0, CLL_REG_REPLAY_TIMEOUT, CLL_REPLAY_TIMEOUT_RESET);
   bench.write(1, CLL_REG_RENAK_INTERVAL, CLL_RENAK_INTERVAL_RESET);
@@ -798,10 +835,11 @@ void phase_renak_timer(RegsBench& bench, bool timer) {
   for (int side = 0; side < kSides; side++) bench.check_flow(side, before, values[side], values[1 - side], FlowRules());
   if (timer) {
     // Every NAK for the flit was lost, so each resend after the first copy was the timer's
+    int copies = lost.empty() ? 0 : lost.begin()->second.copies;
     bench.expect(0, values[0], CLL_CNT_TX_REPLAY_TIMEOUTS, uint64_t(copies - 1), "resends of the flit whose NAKs were lost");
     bench.expect(1, values[1], CLL_CNT_RX_RENAKS, 0, "re-NAK off");
   } else {
-    bench.expect(1, values[1], CLL_CNT_RX_RENAKS, uint64_t(naks - 1), "NAKs for the flit after the first");
+    bench.expect(1, values[1], CLL_CNT_RX_RENAKS, renaks, "NAKs for each lost flit after its first");
     bench.expect(0, values[0], CLL_CNT_TX_REPLAY_TIMEOUTS, 0, "timer off");
   }
   for (int side = 0; side < kSides; side++) {
@@ -1466,6 +1504,19 @@ int run_lanes(Checks& checks, uint64_t seed, bool trace) {
 int test_regs_top_down(Checks& checks, uint64_t seed, bool trace) { return run_down(checks, seed, trace, false); }
 
 int test_regs_top_skew(Checks& checks, uint64_t seed, bool trace) { return run_down(checks, seed, trace, true); }
+
+// Two flits lost in a row and their first NAKs lost, so both are NAKed again in one interval
+int test_regs_top_renak(Checks& checks, uint64_t seed, bool trace) {
+  PairOptions options = regs_options(seed, trace, "regs_top_renak");
+  LinkPair pair(checks, options);
+  RegsBench bench(pair, checks);
+  release_resets(pair);
+  if (!pair.wait_link_up(kTrainCycles, "training")) return 1;
+  phase_renak_timer(bench, false, 2);
+  pair.drain(400000);
+  pair.finish();
+  return 0;
+}
 
 int test_regs_top_lanes(Checks& checks, uint64_t seed, bool trace) { return run_lanes(checks, seed, trace); }
 

@@ -12,6 +12,7 @@ int test_regs_top(Checks& checks, uint64_t seed, bool trace);
 int test_regs_top_down(Checks& checks, uint64_t seed, bool trace);
 int test_regs_top_skew(Checks& checks, uint64_t seed, bool trace);
 int test_regs_top_lanes(Checks& checks, uint64_t seed, bool trace);
+int test_regs_top_renak(Checks& checks, uint64_t seed, bool trace);
 int test_regs_top_reorder(Checks& checks, uint64_t seed, bool trace);
 
 }  // namespace tb

@@ -634,7 +634,7 @@ was planned for. The unit benches are not part of the coverage run.
      - 97.39% (1,082 of 1,111, with 26 excluded)
    * - Test plan cover points
      - all 43
-     - COVER_RESULT
+     - 35 hit, 8 missed (see below)
 
 The files with the lowest figures are:
 
@@ -678,7 +678,18 @@ The cover points still missed, and what should hit them:
        issues), so their counts are left out
 
 None of them is unreachable, so all stay in the plan. ``make coverage``
-fails on them and is not part of ``make ci`` yet. COVER_TIME
+fails on them and is not part of ``make ci`` yet.
+
+Run alone, ``make coverage`` took 1,263 s of wall time with both coverage
+builds compiled from scratch (the REORDER_DEPTH 32 one took 480 s at ``-j 2``
+on a shared machine) and 21 test runs two at a time, and 307 s with the
+builds up to date. A coverage build of the default harness took 344 s against
+134 s to 214 s for a plain one, and regs_top ran in about 85 s instead of
+about 40 s. After ``make test COVERAGE=1`` it takes about a
+second, because it only merges and reports. So that it can join ``make ci``
+without a second set of builds and runs, the CI target would run ``make test
+COVERAGE=1`` and then ``make coverage``, at the cost of the slower coverage
+builds and runs inside ``make test``.
 
 Formal
 ======

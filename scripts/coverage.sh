@@ -35,7 +35,7 @@ if [[ -f $data/tests.list ]] &&
   fresh=1
 fi
 if ((fresh)); then
-  echo "coverage: counts from the latest make test COVERAGE=1"
+  echo "coverage: counts from the latest run of the link tests"
 else
   echo "coverage: running the link tests"
   rm -rf "$data"

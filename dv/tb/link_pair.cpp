@@ -110,23 +110,23 @@ LinkPair::LinkPair(Checks& checks_in, const PairOptions& options_in)
   }
 
 #if VM_COVERAGE
-  VerilatedCovContext* cover = context_->coveragep();
-  VL_COVER_INSERT(cover, "tb", &wire_cover.span_every_channel, "page", "v_user/harness", "comment",
-                  "cp_span_every_channel");
-  VL_COVER_INSERT(cover, "tb", &wire_cover.nak_from_idle, "page", "v_user/harness", "comment", "cp_nak_from_idle");
-  VL_COVER_INSERT(cover, "tb", &wire_cover.credit_lost_at_zero, "page", "v_user/harness", "comment",
-                  "cp_credit_lost_at_zero");
-  VL_COVER_INSERT(cover, "tb", &wire_cover.empty_word_close, "page", "v_user/harness", "comment",
-                  "cp_empty_word_close");
-  VL_COVER_INSERT(cover, "tb", &wire_cover.stored_run_release, "page", "v_user/harness", "comment",
-                  "cp_stored_run_release");
-  VL_COVER_INSERT(cover, "tb", &wire_cover.credit_512, "page", "v_user/harness", "comment", "cp_credit_512");
-  VL_COVER_INSERT(cover, "tb", &wire_cover.sent_wrap, "page", "v_user/harness", "comment", "cp_sent_wrap");
-  VL_COVER_INSERT(cover, "tb", &wire_cover.fresh_ack, "page", "v_user/harness", "comment", "cp_fresh_ack");
-  VL_COVER_INSERT(cover, "tb", &wire_cover.corrected_then_clean, "page", "v_user/harness", "comment",
-                  "cp_corrected_then_clean");
-  VL_COVER_INSERT(cover, "tb", &wire_cover.renak_several, "page", "v_user/harness", "comment",
-                  "cp_renak_several");
+  // Named by the path from the repository root, where annotation looks for the source
+  auto insert = [this](uint32_t* count, int line, const char* name) {
+    VerilatedCovContext* cover = context_->coveragep();
+    cover->_inserti(count);
+    cover->_insertf("dv/tb/link_pair.cpp", line);
+    cover->_insertp("hier", "tb", "page", "v_user/harness", "comment", name);
+  };
+  insert(&wire_cover.span_every_channel, __LINE__, "cp_span_every_channel");
+  insert(&wire_cover.nak_from_idle, __LINE__, "cp_nak_from_idle");
+  insert(&wire_cover.credit_lost_at_zero, __LINE__, "cp_credit_lost_at_zero");
+  insert(&wire_cover.empty_word_close, __LINE__, "cp_empty_word_close");
+  insert(&wire_cover.stored_run_release, __LINE__, "cp_stored_run_release");
+  insert(&wire_cover.credit_512, __LINE__, "cp_credit_512");
+  insert(&wire_cover.sent_wrap, __LINE__, "cp_sent_wrap");
+  insert(&wire_cover.fresh_ack, __LINE__, "cp_fresh_ack");
+  insert(&wire_cover.corrected_then_clean, __LINE__, "cp_corrected_then_clean");
+  insert(&wire_cover.renak_several, __LINE__, "cp_renak_several");
 #endif
 
   // Known inputs before the first evaluation

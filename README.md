@@ -80,7 +80,7 @@ harness or the FEC bench on fixed seeds.
 | Goodput with 1% of flits uncorrectable in bursts, 400 ns round trip | at least 97% of error-free | `make test` (link_goodput) | 95.63% at seed 1 (95.1% to 96.6% over seeds 1 to 3), missed |
 | Corrupted payloads accepted over 200,000 flits with random and burst symbol errors | zero | `make test` (fec_soak) | 0 of 200,000 |
 | Last lane word of a clean flit to its first message word | at most 12 core cycles | `make test` (link, test latency) | at most 11, mean 9.0, over 2,509 flits |
-| RTL line and branch coverage | at least 90% | `make coverage` | 94.33%, but 21 of 43 cover points missed |
+| RTL line and branch coverage | at least 90% | `make coverage` | 97.39%, but 8 of 43 cover points missed |
 
 The mutation flow (`make mutants`) kills 28 of its 30 one-line faults and
 waives two as equivalent in use, with the reasons in `dv/mutants/waived.list`.
@@ -101,9 +101,14 @@ protocol model, synthesis and layout run outside CI.
   queue, the lane skew and the receive pipeline, and a lost replay waits one
   to two re-NAK intervals. The goodput test stays in `make test` as a listed
   known failure.
-- `make coverage` reaches 94.33% of lines and branches but misses 21 of the
-  43 cover points of the test plan (16 have no test or no visible signal
-  yet), so it fails and stays out of CI.
+- `make coverage` reaches 97.39% of lines and branches but misses 8 of the
+  43 cover points of the test plan (six wait for planned tests, and two are
+  hit only by tests that fail), so it fails and stays out of CI.
+- The register tests find three faults that stay in `make test` as known
+  failures: training failures above x1 are not counted or logged, a lane skew
+  of 24 words trains at x4 and leaves a link that delivers nothing where the
+  specification says training fails, and two numbers NAKed again in one
+  interval count as one re-NAK.
 - Top-level tests run only at MAX_LANES 4 and NUM_VC 4, and both ends share
   one build. The other builds are covered by lint and the unit benches only.
 - The held fresh flag across a failed training (a start marker lost during

@@ -25,8 +25,9 @@ grep -v '^#' dv/tests.list | awk 'NF && /dv\/tb\/run\.sh/' >"$out/link.list"
 
 # make test COVERAGE=1 leaves the counts of every link test in the data folder.
 # They are used when that run had the same link entries and nothing it built
-# from has changed since. Otherwise every test of the link entries runs here on
-# one coverage build of each harness variant.
+# from has changed since. Otherwise the link entries run here, with harness
+# builds shared by configuration as in make test. Known failures add nothing to
+# the figures, so they are not run here.
 start=$(date +%s)
 fresh=0
 if [[ -f $data/tests.list ]] &&
@@ -38,56 +39,13 @@ if ((fresh)); then
   echo "coverage: counts from the latest run of the link tests"
 else
   echo "coverage: running the link tests"
-  rm -rf "$data"
-  mkdir -p "$data"
-  jobs=${COVERAGE_JOBS:-2}
-
-  # Entry, test and seed of every link test
-  runs=()
-  while read -r entry command; do
-    # A known failure adds nothing to the figures, so it is not run here
-    if is_known "$entry"; then
-      echo "entry $entry: known failure, not run"
-      continue
-    fi
-    read -r -a words <<<"$command"
-    for index in "${!words[@]}"; do
-      [[ ${words[index]} == dv/tb/run.sh ]] || continue
-      IFS=, read -r -a names <<<"${words[index + 1]}"
-      for name in "${names[@]}"; do runs+=("$entry $name ${words[index + 2]:-1}"); done
-    done
+  while read -r entry _; do
+    is_known "$entry" && echo "entry $entry: known failure, not run"
   done <"$out/link.list"
-
-  # Reorder tests run on the REORDER_DEPTH 32 build, as in run.sh. The first test
-  # of each build runs through run.sh, which builds it.
-  binary_of() {
-    [[ $1 == reorder_overflow || $1 == regs_top_reorder ]] && echo "$out/tb-reorder32-cov/tb_link" || echo "$out/tb-cov/tb_link"
-  }
-  built=()
-  rest=()
-  for run in "${runs[@]}"; do
-    read -r entry name seed <<<"$run"
-    binary=$(binary_of "$name")
-    if [[ " ${built[*]} " == *" $binary "* ]]; then
-      rest+=("$run")
-      continue
-    fi
-    built+=("$binary")
-    CLL_COVERAGE=$data CLL_COVERAGE_TAG=$entry BUILD_DIR=$out/tb VERILATOR_JOBS=$jobs \
-      bash dv/tb/run.sh "$name" "$seed" >"$data/$entry.$name.log" 2>&1
-    [[ -x $binary ]] || { tail -20 "$data/$entry.$name.log"; echo "coverage: build for $name failed"; exit 1; }
-  done
-  run_one() {
-    local data=$1 binary=$2 entry=$3 name=$4 seed=$5 code=0
-    (cd "$(dirname "$binary")" && CLL_COVERAGE_PREFIX=$data/$entry.$name ./tb_link "$name" "$seed") \
-      >"$data/$entry.$name.log" 2>&1 || code=$?
-    echo "$code" >"$data/$entry.$name.status"
-  }
-  export -f run_one
-  for run in "${rest[@]}"; do
-    read -r entry name seed <<<"$run"
-    printf '%s\0%s\0%s\0%s\0' "$(binary_of "$name")" "$entry" "$name" "$seed"
-  done | xargs -0 -n 4 -P "$jobs" bash -c 'run_one "$0" "$1" "$2" "$3" "$4"' "$data"
+  awk 'NR == FNR {known[$1] = 1; next} !($1 in known)' <(grep -v '^#' dv/known_failures.list) "$out/link.list" \
+    >"$out/run.list"
+  TEST_LIST=$out/run.list TEST_JOBS=${COVERAGE_JOBS:-2} CLL_COVERAGE=$data bash scripts/test.sh "$build" \
+    >"$out/tests.log" 2>&1
   cp dv/tests.list "$data/tests.list"
 fi
 

@@ -280,7 +280,7 @@ Top-level tests
 Top-level tests run in the two-instance harness at x4 with the default build
 unless the table says otherwise. ``make test`` runs them at seed 1 in the
 entries link, link_resets, link_reorder_overflow, link_goodput, link_regs and
-link_regs_known of ``dv/tests.list``. Every test of the first four entries was
+link_regs_renak of ``dv/tests.list``. Every test of the first four entries was
 also run at seeds 2 and 3, and the status column gives the result over seeds 1
 to 3. The register tests of link_regs were also run at seed 2. The other builds
 run a subset in entries of their own (see `Builds`_).
@@ -451,12 +451,13 @@ run a subset in entries of their own (see `Builds`_).
        trainings, link down, its log entries and interrupt, then LINK_ENABLE
        low and high trains again at x4
      - Link down interrupt
-     - fails, known issue
+     - passes at seed 1
    * - regs_top_skew
      - As regs_top_down, with the A to B channel clean but lane 1 skewed by
-       24 words against the others. Training must fail at every width
+       24 words against the others, more than the 22 that always fail the
+       lock step. Training must fail at every width
      -
-     - fails, known issue
+     - passes at seed 1
    * - regs_top_reorder
      - REORDER_DEPTH 32 build. One flit lost under backlog: reorder
        overflows, go-back-N NAKs and duplicates against the wire. Then B's
@@ -972,15 +973,7 @@ below are known from the runs above or from reading the code.
      - lost_flit_run, window_wrap, retrain_stored, credit_start, empty_tlast,
        nak_train_lost, rate_x8, degrade, fresh_retry and build_matrix are not
        written. Their cover points are among those missing
-   * - Training failures above x1 not counted (link_regs_known,
-       regs_top_down)
-     - With no lane able to lock, both sides go down with LT_LINK_DOWN 1 but
-       count and log one training failure instead of three (x4, x2, x1). Open
-   * - A lane skew of 24 words trains (link_regs_known, regs_top_skew)
-     - The specification says a skew above 16 words fails every width and
-       ends in down. Both sides enter active at x4 instead, B delivers
-       nothing from A, and no retrain follows. Open
-   * - RX_RENAKS counts one for two numbers NAKed again (link_regs_known,
+   * - RX_RENAKS counts one for two numbers NAKed again (link_regs_renak,
        regs_top_renak)
      - Two numbers NAKed together, both NAKs lost, are NAKed again about 620
        cycles later on consecutive flits, and RX_RENAKS reads 1 instead of

@@ -1345,8 +1345,8 @@ int test_regs_top(Checks& checks, uint64_t seed, bool trace) {
 namespace {
 
 // Training that fails at every width and ends in down, then training again. Either
-// the A->B channel garbles every word, or one of its lanes is skewed past what the
-// aligner removes.
+// the A->B channel garbles every word, or one of its lanes is skewed by more than
+// the aligner can ever remove.
 
 int run_down(Checks& checks, uint64_t seed, bool trace, bool skew) {
   const std::string name = skew ? "regs_top_skew" : "regs_top_down";
@@ -1358,7 +1358,7 @@ int run_down(Checks& checks, uint64_t seed, bool trace, bool skew) {
   LinkPair pair(checks, options);
   RegsBench bench(pair, checks);
   if (skew)
-    checks.note("A->B lane 1 skewed by 24 words against the others, beyond the 16 the aligner removes");
+    checks.note("A->B lane 1 skewed by 24 words against the others, over the 22 that always fail the lock step");
   else
     pair.channel[0].errors.symbol_error_rate = 0.3;
   if (!skew) checks.note("A->B bytes hit by symbol errors at a rate of 0.3, so no receive lane at B can lock");

@@ -1,4 +1,4 @@
-// Registers at the top level: counters, status, error log and interrupt against the events the harness drives
+// Registers at the top level against the events the harness drives
 
 #include "tests_regs.h"
 
@@ -16,18 +16,18 @@ namespace {
 
 constexpr uint64_t kTrainCycles = 300000;
 
-// Flits that can sit between the flit mux and the PHY port: 3 in the adapter's
+// Flits that can sit between the flit mux and the PHY port, 3 in the adapter's
 // input buffer and 7 lane words per lane (3.5 flits at x4), rounded up, plus one
 // for the two-cycle counter lag. Counts of free-running idle flits are compared
 // within this.
 constexpr int64_t kQueueFlits = 8;
 
-// Flits on their way from one PHY port to the partner's decode output: 40 lane
+// Flits on their way from one PHY port to the partner's decode output, 40 lane
 // cycles of channel delay, up to 16 words of skew and up to 20 words in the
 // aligner, at 8 ns a flit, plus the transmit queue above.
 constexpr int64_t kInFlightFlits = 28 + 10 + kQueueFlits + 2;
 
-// Bad flits a receiver may count around one training: RETRAIN_BAD_FLITS (4) in a
+// Bad flits a receiver may count around one training, RETRAIN_BAD_FLITS (4) in a
 // row before it retrains, and flits cut when the partner stops
 constexpr int64_t kRetrainBadFlits = 8;
 
@@ -242,7 +242,7 @@ class RegsBench {
                      " with status " + hex(status) + " and enable " + hex(enable));
   }
 
-  // Reads the whole log and leaves it empty; an empty log then reads as zero
+  // Reads the whole log, after which the empty log reads as zero
   std::vector<uint32_t> read_log(int side, bool* overflow) {
     uint32_t status = read(side, CLL_REG_LOG_STATUS);
     unsigned count = (status & CLL_LOG_STATUS_COUNT_MASK) >> CLL_LOG_STATUS_COUNT_SHIFT;
@@ -517,7 +517,7 @@ class RegsBench {
       int width = pair.monitor[side].width();
       uint32_t width_lanes = (1u << width) - 1;
       uint32_t lost = side ? lost_lanes_b : 0;
-      // Straight lanes at full width lock the low lanes; otherwise only the count is known
+      // Straight lanes at full width lock the low lanes, otherwise only the count is known
       bool lanes_ok = pair.options.reversed[1 - side] || lost ? __builtin_popcount(locked) >= width
                                                                : (locked & width_lanes) == width_lanes;
       bool ok = state == CLL_STATE_ACTIVE && int(width_log2) == log2_of(width) &&

@@ -749,10 +749,10 @@ was planned for. The unit benches are not part of the coverage run.
      - Result (make coverage)
    * - RTL line and branch points
      - 90%
-     - 97.39% (1,082 of 1,111, with 26 excluded)
+     - 98.20% (1,091 of 1,111, with 26 excluded)
    * - Test plan cover points
      - all 43
-     - 35 hit, 8 missed (see below)
+     - 36 hit, 7 missed (see below)
 
 The files with the lowest figures are:
 
@@ -765,9 +765,9 @@ The files with the lowest figures are:
    * - ``rtl/cll_fec_err_beat.sv``
      - 83.33%
    * - ``rtl/cll_ltssm.sv``
-     - 86.60%
+     - 92.78%
    * - ``rtl/cll_regs_log.sv``
-     - 88.10%
+     - 92.86%
    * - ``rtl/cll_ltssm_lane_map.sv``
      - 94.44%
 
@@ -791,14 +791,22 @@ The cover points still missed, and what should hit them:
    * - Each build trains and passes the scoreboard
      - build_matrix, planned. Not a cover property but the pass of each
        build's tests
-   * - Link down interrupt. Re-NAK of several numbers in one interval
-     - Hit only by regs_top_down and regs_top_renak, which fail (known
-       issues), so their counts are left out
+   * - Re-NAK of several numbers in one interval
+     - Hit only by regs_top_renak, which fails (known issue), so its counts
+       are left out
 
 None of them is unreachable, so all stay in the plan. ``make coverage``
 fails on them and is not part of ``make ci`` yet.
 
-Run alone, ``make coverage`` took 1,263 s of wall time with both coverage
+The figures above come from the link, link_resets, link_reorder_overflow and
+link_regs entries, run by ``scripts/test.sh`` with ``CLL_COVERAGE`` set and
+one entry at a time (about 16 minutes with their two coverage builds at ``-j
+2``), and merged and reported by the same steps as ``make coverage``. All 23
+tests passed. The entries for the other builds were not part of this run, and
+a whole ``make coverage`` has not been run since they joined the test list.
+Before the training fixes the same tests gave 97.39% and 35 cover points.
+
+Run alone, before the other builds joined, ``make coverage`` took 1,263 s of wall time with both coverage
 builds compiled from scratch (the REORDER_DEPTH 32 one took 480 s at ``-j 2``
 on a shared machine) and 21 test runs two at a time, and 307 s with the
 builds up to date. A coverage build of the default harness took 344 s against

@@ -85,7 +85,7 @@ harness or the FEC bench on fixed seeds.
 | Goodput with 1% of flits uncorrectable in bursts, 400 ns round trip | at least 97% of error-free | `make test` (link_goodput) | 95.63% at seed 1 (95.1% to 96.6% over seeds 1 to 3), missed |
 | Corrupted payloads accepted over 200,000 flits with random and burst symbol errors | zero | `make test` (fec_soak) | 0 of 200,000 |
 | Last lane word of a clean flit to its first message word | at most 12 core cycles | `make test` (link, test latency) | at most 11, mean 9.0, over 2,509 flits |
-| RTL line and branch coverage | at least 90% | `make coverage` | 97.39%, but 8 of 43 cover points missed |
+| RTL line and branch coverage | at least 90% | `make coverage` (default and REORDER_DEPTH 32 builds) | 98.20%, but 7 of 43 cover points missed |
 
 The mutation flow (`make mutants`) kills 28 of its 30 one-line faults and
 waives two as equivalent in use, with the reasons in `dv/mutants/waived.list`.
@@ -106,14 +106,12 @@ protocol model, synthesis and layout run outside CI.
   queue, the lane skew and the receive pipeline, and a lost replay waits one
   to two re-NAK intervals. The goodput test stays in `make test` as a listed
   known failure.
-- `make coverage` reaches 97.39% of lines and branches but misses 8 of the
-  43 cover points of the test plan (six wait for planned tests, and two are
-  hit only by tests that fail), so it fails and stays out of CI.
-- The register tests find three faults that stay in `make test` as known
-  failures: training failures above x1 are not counted or logged, a lane skew
-  of 24 words trains at x4 and leaves a link that delivers nothing where the
-  specification says training fails, and two numbers NAKed again in one
-  interval count as one re-NAK.
+- `make coverage` reaches 98.20% of lines and branches on the default and
+  REORDER_DEPTH 32 builds but misses 7 of the 43 cover points of the test
+  plan (six wait for planned tests, and one is hit only by a test that
+  fails), so it fails and stays out of CI.
+- Two numbers NAKed again in one re-NAK interval count as one in RX_RENAKS
+  (`make test`, link_regs_renak, a listed known failure).
 - A receiver with REORDER_DEPTH 32 facing a 128-flit window retrains after a
   reorder overflow, because the go-back-N NAKs of one overflow take the
   sender past its replay limit. Nothing is lost or repeated, but the errors

@@ -302,6 +302,8 @@ class Channel {
   bool lost[kLanes] = {};         // by receiver lane
   ErrorConfig errors;
   uint64_t symbol_errors = 0, bursts = 0, corrupted_flits = 0, overruns = 0;
+  // Sees every word sent, by sender lane; returning true loses that word (its check fails)
+  std::function<bool(int lane, const LaneWord& word, uint64_t now)> word_hook;
 
   void setup(uint64_t base_delay, const int skew_words[kLanes], bool reversed, std::mt19937_64* rng);
   uint64_t push(const LaneWord words[kLanes], unsigned valid_mask, uint64_t now);
@@ -310,6 +312,8 @@ class Channel {
   bool corrupt_columns(uint64_t first, uint64_t last);
   // Swap one word of columns first..last still in flight for another
   bool replace_word(uint64_t first, uint64_t last, const LaneWord& from, const LaneWord& to);
+  // Any error put into columns first..last, or a lane lost while they were sent
+  bool damaged(uint64_t first, uint64_t last) const;
   void clear();
 
  private:
@@ -319,6 +323,7 @@ class Channel {
     LaneWord word;
   };
   std::deque<InFlight> queue_[kLanes];  // by receiver lane
+  std::vector<bool> damaged_ = std::vector<bool>(1u << 16);  // by column, a ring
   uint64_t next_column_ = 0;
   std::mt19937_64* rng_ = nullptr;
 };

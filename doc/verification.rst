@@ -205,7 +205,6 @@ The harness has these limits today:
 - The two ends can differ in their top parameters only. Both are built with
   the same MAX_LANES and NUM_VC.
 - Latency is measured at B only, and goodput in the A to B direction only.
-- The error log and the interrupt are not checked at the top level.
 
 Unit testbenches
 ================
@@ -362,6 +361,8 @@ and link_fresh_retry run the later tests below in the default build, and
 link_lanes8_cases, link_lanes8_rate and link_lanes2_rate run them in the
 MAX_LANES 8 and 2 builds. The tests rate, degrade and the first_cycle tests
 take the width from the build they run in, and their status names the seeds.
+The entries link_regs and link_regs_renak run the register tests (see
+`Register tests`_), which were also run at seed 2.
 
 .. list-table::
    :header-rows: 1
@@ -567,10 +568,108 @@ take the width from the build they run in, and their status names the seeds.
        without framing B's flits, B retrains on its replay limit, fails lock
        at every width and goes down
    * - regs_top
-     - APB access to each register through the top, counters against the
-       event counts kept by the harness
-     - PSLVERR. Interrupt raised and cleared
-     - planned
+     - Every register through the top in phases, each counter compared with
+       the harness's own count of the events it drove (see `Register
+       tests`_)
+     - PSLVERR. Interrupt raised and cleared. Empty message dropped and
+       counted
+     - passes
+   * - regs_top_lanes
+     - Lanes crossed both ways, then B's receive lanes lost in two steps,
+       x4 to x2 to x1. Width, reversal and lane registers, degrade and lock
+       loss counters, log and interrupt at each step
+     - Width x1. Reversal detected after a degrade
+     - passes
+   * - regs_top_renak
+     - Two flits lost in a row and the first NAK for each lost, with the
+       replay timer off. Both numbers NAKed again in one interval, RX_RENAKS
+       against the re-NAKs on the wire
+     - Re-NAK of several numbers in one interval
+     - fails, known issue
+   * - regs_top_down
+     - Every A to B byte damaged from reset, so B locks no lane. Three failed
+       trainings, link down, its log entries and interrupt, then LINK_ENABLE
+       low and high trains again at x4
+     - Link down interrupt
+     - passes at seed 1
+   * - regs_top_skew
+     - As regs_top_down, with the A to B channel clean but lane 1 skewed by
+       24 words against the others, more than the 22 that always fail the
+       lock step. Training must fail at every width
+     -
+     - passes at seed 1
+   * - regs_top_reorder
+     - REORDER_DEPTH 32 build. One flit lost under backlog: reorder
+       overflows, go-back-N NAKs and duplicates against the wire. Then B's
+       credit fields for channel 0 raised in flight, so that A oversteps the
+       credit and B's channel buffer overflows
+     - Reorder overflow
+     - passes
+
+Register tests
+--------------
+
+The register tests read every counter over APB and compare it with what the
+harness itself did or saw. The harness counts the flits on each PHY transmit
+port through the model's decoding, the messages at the master ports, and the
+damage it puts in. Damage is placed in segment 7 of a flit in flight (the
+LCW, CRC and parity), and the model's decoder on the damaged bytes decides
+whether the flit counts as corrected (and by how many symbols), as a CRC
+failure or as uncorrectable. Protocol errors come from flits whose LCW the
+harness rewrites in flight with a good CRC and parity: an ack 201 ahead, a
+selective NAK 50 ahead or naming the next number, an ack or NAK behind the
+window, and an idle flit whose seq is behind E. Empty messages are words with
+no kept slot and TLAST between messages, and long messages have 20 slots.
+
+Most phases start from a quiet link with counters cleared and end with the
+link quiet again, so that data flit, slot, replay, NAK, duplicate and decode
+counters are compared exactly. Some counts cannot be exact from outside, and
+those are checked against bounds:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Counter
+     - Bound and reason
+   * - TX_IDLE_FLITS, RX_IDLE_FLITS, RX_FLITS
+     - Idle flits never stop, so the wire count is taken when the counter is
+       cleared and read, within 8 flits at the sender (the transmit queue the
+       specification allows, plus the counter lag) and within 48 flits at the
+       receiver (channel delay, skew and aligner depth as well). The parts of
+       RX_FLITS and RX_GOOD_FLITS must add up between two reads of the whole
+   * - RX_DUPLICATES and RX_REORDER_OVERFLOWS
+     - Every good data copy is taken once as new or discarded as one of the
+       two, so their sum must equal RX_DATA_FLITS less the new flits. How the
+       discards split depends on release timing, so overflows are checked to
+       be at least the flits that arrived REORDER_DEPTH or more ahead of the
+       missing one
+   * - RX_NAKS_SENT
+     - Between the selective NAKs on the wire less RX_RENAKS and all NAKs on
+       the wire, because the specification does not say whether re-NAKs and
+       go-back-N NAKs are counted
+   * - Counters in a phase with a retrain
+     - Flits in flight are cut by the flush, and a partner's retrain shows up
+       as bad flits. New data flits may be up to 8 fewer than on the wire per
+       training, because a flit the flush stops is first seen whole in the
+       go-back-N, and bad flits up to 8 more per training
+   * - TX_FRESH_DISCARDS
+     - B's flits on the wire that A's last ack did not cover, plus up to 16
+       queued or cut
+   * - RX_FRESH_DISCARDS, TX_GBN_RECEIVED and TX_NAKS_RECEIVED for ignored NAKs
+     - 0 or 1 (0 to 3), because the specification does not say whether an
+       empty reorder buffer or an ignored NAK is counted
+   * - LT_DEGRADES in regs_top_down
+     - 0 to 2, because the errors table counts a degrade per failed training
+       above x1 and the training section only on entering active
+   * - RX_BUFFER_OVERFLOWS
+     - Between one less than the channel 0 flits sent past the credit and two
+       per flit, because a flit has two beats at MAX_LANES 4
+
+TX_CREDIT_STALLS is checked exactly over 3,000 cycles in which channel 0 waits
+for credit with nothing else offered. The log entries are checked for code,
+channel, order and TIME (within 16 cycles of the event, against the TIME
+register), and the interrupt status and irq_o after every phase.
 
 Reset tests
 -----------
@@ -903,20 +1002,33 @@ these means, with the range in parentheses:
 Coverage
 ========
 
-``make coverage`` builds the harness with Verilator line and user coverage,
-runs every top-level test at seed 1 in the default build (and
-reorder_overflow in its REORDER_DEPTH 32 build), and merges the counts of the
-tests that pass. goodput failed at seed 1 when the figures below were taken,
-so its run is left out of them. Since the round trip calibration goodput
-passes at seed 1, and ``make coverage`` has not been run again. The cover
-point cp_window_full_wrap, added with window_wrap, was checked only in a
-coverage build running window_wrap alone at seed 1, where it was hit 822
+Coverage is measured on the link tests of ``dv/tests.list``, the entries
+that run ``dv/tb/run.sh``. With ``CLL_COVERAGE`` set to a folder, ``run.sh``
+builds the harness with Verilator line and user coverage, binds the cover
+properties of ``dv/coverage/cll_cover_points.sv`` and writes each test's
+counts into that folder with its exit status. ``make test COVERAGE=1`` sets it
+for every link entry, and ``make coverage`` afterwards only merges and
+reports, so the two share their builds and runs. Run alone, ``make coverage``
+runs the link entries itself through ``scripts/test.sh``, two at a time
+(``COVERAGE_JOBS``), with the harness builds shared by configuration. Entries
+listed as known failures are not run there, and only tests that pass count in
+the figures.
+
+The cover point cp_window_full_wrap, added with window_wrap, was checked only
+in a coverage build running window_wrap alone at seed 1, where it was hit 822
 times.
+
 Exclusions are listed in ``dv/coverage/exclusions.txt``, each with its reason.
-The cover points of the tables above are cover properties in
-``dv/coverage/cll_cover_points.sv``, and ``dv/coverage/cover_points.txt``
-maps each one to its property or says why it has none. The unit benches are
-not part of the coverage run.
+``dv/coverage/cover_points.txt`` maps each cover point of the tables above to
+its cover property, or says why it has none. Most are cover properties on the
+design. Those that are plain to see at the ports or on the wire are counted by
+the harness itself (``cp_span_every_channel``, ``cp_nak_from_idle``,
+``cp_credit_lost_at_zero``, ``cp_empty_word_close``, ``cp_stored_run_release``,
+``cp_credit_512``, ``cp_sent_wrap``, ``cp_fresh_ack``) or by the register
+tests that place the damage and drop the NAKs (``cp_corrected_then_clean``,
+``cp_renak_several``), and written with the design's counts. A cover point
+is listed under the test that hits it, which is not always the test the point
+was planned for. The unit benches are not part of the coverage run.
 
 .. list-table::
    :header-rows: 1
@@ -927,12 +1039,10 @@ not part of the coverage run.
      - Result (make coverage)
    * - RTL line and branch points
      - 90%
-     - 94.33% (1,048 of 1,111, with 26 excluded)
+     - 98.20% (1,091 of 1,111, with 26 excluded)
    * - Test plan cover points
      - all 43
-     - 22 hit. 16 have no test or no visible signal yet, and 5 are not hit
-       (x1 width, link down, reversal after a degrade, interrupt cleared,
-       empty message)
+     - 36 hit, 7 missed (see below)
 
 The files with the lowest figures are:
 
@@ -942,17 +1052,62 @@ The files with the lowest figures are:
 
    * - File
      - Lines and branches hit
-   * - ``rtl/cll_regs.sv``
-     - 63.77%
-   * - ``rtl/cll_regs_log.sv``
-     - 69.05%
    * - ``rtl/cll_fec_err_beat.sv``
      - 83.33%
    * - ``rtl/cll_ltssm.sv``
-     - 86.60%
+     - 92.78%
+   * - ``rtl/cll_regs_log.sv``
+     - 92.86%
+   * - ``rtl/cll_ltssm_lane_map.sv``
+     - 94.44%
 
-``make coverage`` fails because of the cover points, and it is not part of
-``make ci``.
+The cover points still missed, and what should hit them:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Cover point
+     - Status
+   * - Full 256-flit window across the wrap. Stale replay taken as old
+     - window_wrap, planned, needs a REPLAY_DEPTH 256 build
+   * - Ack behind the window after resume
+     - retrain_stored, planned
+   * - Reorder release while new flits arrive every 1.44 cycles
+     - rate_x8, planned, needs a MAX_LANES 8 build
+   * - fresh held over a failed training
+     - fresh_retry, planned. regs_top_down goes through failed trainings
+       with the fresh flag still set on both sides, but fails on a counter
+   * - Each build trains and passes the scoreboard
+     - build_matrix, planned. Not a cover property but the pass of each
+       build's tests
+   * - Re-NAK of several numbers in one interval
+     - Hit only by regs_top_renak, which fails (known issue), so its counts
+       are left out
+
+None of them is unreachable, so all stay in the plan. ``make coverage``
+fails on them and is not part of ``make ci`` yet.
+
+The figures above come from the link, link_resets, link_reorder_overflow and
+link_regs entries, run by ``scripts/test.sh`` with ``CLL_COVERAGE`` set and
+one entry at a time (about 16 minutes with their two coverage builds at ``-j
+2``), and merged and reported by the same steps as ``make coverage``. All 23
+tests passed. The entries for the other builds and for the later tests
+(link_cases, link_fresh_retry and the rate entries) were not part of this run,
+and a whole ``make coverage`` has not been run since they joined the test
+list, so the missed cover points below are those of that run.
+Before the training fixes the same tests gave 97.39% and 35 cover points.
+
+Run alone, before the other builds joined, ``make coverage`` took 1,263 s of wall time with both coverage
+builds compiled from scratch (the REORDER_DEPTH 32 one took 480 s at ``-j 2``
+on a shared machine) and 21 test runs two at a time, and 307 s with the
+builds up to date. A coverage build of the default harness took 344 s against
+134 s to 214 s for a plain one, and regs_top ran in about 85 s instead of
+about 40 s. After ``make test COVERAGE=1`` it takes about a
+second, because it only merges and reports. So that it can join ``make ci``
+without a second set of builds and runs, the CI target would run ``make test
+COVERAGE=1`` and then ``make coverage``, at the cost of the slower coverage
+builds and runs inside ``make test``.
 
 Formal
 ======
@@ -1137,8 +1292,8 @@ runs above or from reading the code.
        `Builds`_). The specification's go-back-N rules and the reference
        model disagree here. Open
    * - Test plan cover points missing or not hit
-     - 16 cover points have no test or no visible signal yet, and 5 are not
-       hit. ``make coverage`` fails and stays out of CI until they are
+     - See `Coverage`_. ``make coverage`` fails and stays out of CI until
+       they are
    * - Partner's start marker lost after it restarted (link_fresh_retry,
        fresh_retry_marker)
      - A goes active on its own marker but never frames B's flits. It gets
@@ -1179,24 +1334,20 @@ runs above or from reading the code.
        resume is never behind the E it advertised. The rule is not checked
        at the top level
    * - Top-level tests still planned
-     - lost_flit_run, window_wrap, credit_start, empty_tlast, nak_train_lost
-       and regs_top are not written. Their cover points are among those
-       missing
-
-     - 15 cover points have no test or no visible signal yet, and 5 were not
-       hit in the last ``make coverage`` run. ``make coverage`` fails and
-       stays out of CI until they are
-   * - Top-level tests still planned
-     - lost_flit_run, retrain_stored, credit_start, empty_tlast,
-       nak_train_lost, rate_x8, degrade, fresh_retry and regs_top are not
-       written. Their cover points are among those missing
+     - lost_flit_run, credit_start, empty_tlast and nak_train_lost are not
+       written. Their cover points are counted by the harness in other tests
+       (see `Coverage`_)
+   * - RX_RENAKS counts one for two numbers NAKed again (link_regs_renak,
+       regs_top_renak)
+     - Two numbers NAKed together, both NAKs lost, are NAKed again about 620
+       cycles later on consecutive flits, and RX_RENAKS reads 1 instead of
+       2. Open
    * - Harness limits
      - The builds other than the default run only clean_x4, errors and
        reset_lane_a at seed 1, apart from the rate, degrade and reset tests
        at MAX_LANES 8 and rate at MAX_LANES 2. The two ends of a pair differ
        only in their top parameters. Latency is measured at B only, goodput
-       in the A to B direction only, and the error log and interrupt are not
-       checked at the top level
+       in the A to B direction only
    * - The reorder and sequencer benches start from zero-initialized state
      - The requirement is a random initial state. These benches neither build
        with ``--x-assign unique --x-initial unique`` nor ask for random reset
@@ -1243,7 +1394,8 @@ the build entries were added.
      - CI
    * - make coverage
      - Line and branch coverage of the RTL (90% required, each exclusion with
-       a reason) and the test plan's cover points
+       a reason) and the test plan's cover points, from the runs of ``make
+       test COVERAGE=1`` or its own runs of the link tests
      - not in ``make ci``, because it fails on the cover points
    * - make formal
      - SymbiYosys proofs at small sizes, each property also run as SVA in

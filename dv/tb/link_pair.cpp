@@ -7,6 +7,10 @@
 #include <cstdlib>
 #include <cstring>
 
+#if VM_COVERAGE
+#include "verilated_cov.h"
+#endif
+
 namespace tb {
 
 namespace {
@@ -102,6 +106,7 @@ LinkPair::LinkPair(Checks& checks_in, const PairOptions& options_in)
                     double(now_) * 1e-6, text.c_str());
     };
     monitor[side].on_training_flags = [this](int, uint8_t flags) {
+      if (flags & cll_ref::kTsFreshAck) wire_cover.fresh_ack++;
       if (flags & cll_ref::kTsFresh) {
         monitor[0].restart_pending = true;
         monitor[1].restart_pending = true;
@@ -113,6 +118,26 @@ LinkPair::LinkPair(Checks& checks_in, const PairOptions& options_in)
       sink[side][vc].setup(side, vc, &rng);
     }
   }
+
+#if VM_COVERAGE
+  // Named by the path from the repository root, where annotation looks for the source
+  auto insert = [this](uint32_t* count, int line, const char* name) {
+    VerilatedCovContext* cover = context_->coveragep();
+    cover->_inserti(count);
+    cover->_insertf("dv/tb/link_pair.cpp", line);
+    cover->_insertp("hier", "tb", "page", "v_user/harness", "comment", name);
+  };
+  insert(&wire_cover.span_every_channel, __LINE__, "cp_span_every_channel");
+  insert(&wire_cover.nak_from_idle, __LINE__, "cp_nak_from_idle");
+  insert(&wire_cover.credit_lost_at_zero, __LINE__, "cp_credit_lost_at_zero");
+  insert(&wire_cover.empty_word_close, __LINE__, "cp_empty_word_close");
+  insert(&wire_cover.stored_run_release, __LINE__, "cp_stored_run_release");
+  insert(&wire_cover.credit_512, __LINE__, "cp_credit_512");
+  insert(&wire_cover.sent_wrap, __LINE__, "cp_sent_wrap");
+  insert(&wire_cover.fresh_ack, __LINE__, "cp_fresh_ack");
+  insert(&wire_cover.corrected_then_clean, __LINE__, "cp_corrected_then_clean");
+  insert(&wire_cover.renak_several, __LINE__, "cp_renak_several");
+#endif
 
   // Known inputs before the first evaluation
   for (int side = 0; side < kSides; side++) {
@@ -249,7 +274,10 @@ void LinkPair::sample_core(int side) {
     Source& src = source[side][vc];
     if (src.valid() && ready) {
       size_t before = board[side][vc].sent.size();
+      uint64_t closes = src.empty_closes, slots = src.accepted_slots;
       src.accept(now_);
+      if (src.empty_closes > closes) wire_cover.empty_word_close++;
+      if (src.accepted_slots / 1024 > slots / 1024 && !credit_cover_off_) wire_cover.sent_wrap++;
       if (board[side][vc].sent.size() > before) monitor[side].pack->expect(vc, board[side][vc].sent.back().bytes);
       idle_cycles_ = 0;
     }
@@ -443,6 +471,7 @@ void LinkPair::on_flit(const FlitInfo& info) {
     corrupt = true;
   }
   if (corrupt && channel[sender].corrupt_columns(info.first_column, info.last_column)) corrupted[sender]++;
+  cover_flit(info, corrupt);
   if (flit_observer) flit_observer(info, corrupt, receive_time(sender, info));
   if (corrupt || channel[sender].damaged(info.first_column, info.last_column))
     failed_flits_[sender]++;
@@ -517,10 +546,64 @@ void LinkPair::on_flit(const FlitInfo& info) {
       }
 }
 
+void LinkPair::cover_flit(const FlitInfo& info, bool corrupt) {
+  int sender = info.side, partner = 1 - sender;
+  const cll_ref::Lcw& lcw = info.lcw;
+
+  // Every channel has had a message continue into a later flit
+  if (info.is_new && lcw.slot_vc < kChannels && lcw.slot_count > 0 &&
+      !((lcw.slot_last >> (lcw.slot_count - 1)) & 1)) {
+    spanned_[sender][lcw.slot_vc] = true;
+    bool all = true;
+    for (int vc = 0; vc < kChannels; vc++) all = all && spanned_[sender][vc];
+    if (all) wire_cover.span_every_channel++;
+  }
+
+  // A lost data flit followed only by idle flits, and then NAKed
+  if (corrupt && info.is_new) {
+    nak_watch_[sender] = lcw.seq;
+    idle_only_[sender] = true;
+  } else if (!corrupt && lcw.is_data && lcw.seq != nak_watch_[sender]) {
+    idle_only_[sender] = false;
+  }
+  if (!corrupt && nak_watch_[partner] >= 0 && lcw.nak_seq != lcw.ack && lcw.nak_seq == nak_watch_[partner]) {
+    if (idle_only_[partner]) wire_cover.nak_from_idle++;
+    nak_watch_[partner] = -1;
+  }
+
+  // A lost data flit whose successors are stored, released when its copy arrives
+  if (corrupt && info.is_new) {
+    run_watch_[sender] = lcw.seq;
+    run_stored_[sender] = 0;
+  } else if (!corrupt && lcw.is_data && run_watch_[sender] >= 0) {
+    if (lcw.seq != run_watch_[sender]) {
+      run_stored_[sender] += info.is_new;
+    } else {
+      if (run_stored_[sender] >= 2) wire_cover.stored_run_release++;
+      run_watch_[sender] = -1;
+    }
+  }
+
+  // A credit field lost while its channel has no credit left at the partner
+  if (lcw.credit_vc < kChannels && !credit_cover_off_) {
+    int vc = lcw.credit_vc;
+    uint64_t sent = source[partner][vc].accepted_slots;
+    if (!corrupt) {
+      // The whole receive buffer of 512 slots available, as at start-up
+      if (((4u * lcw.credit - sent) & 1023) == 512) wire_cover.credit_512++;
+      credit_field_[sender][vc] = lcw.credit;
+      credit_known_[sender][vc] = true;
+    } else if (credit_known_[sender][vc]) {
+      if (((4u * credit_field_[sender][vc] - sent) & 1023) == 0) wire_cover.credit_lost_at_zero++;
+    }
+  }
+}
+
 // Resets
 
 void LinkPair::set_core_reset(int side, bool asserted) {
   core_reset_[side] = asserted;
+  if (asserted) credit_cover_off_ = true;
   model_[side]->rst_ni = !asserted;
   int partner = 1 - side;
   if (asserted) {

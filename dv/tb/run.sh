@@ -14,6 +14,13 @@ seed=${2:-1}
 trace=0
 [[ " $* " == *" --trace "* ]] && trace=1
 
+# A folder here builds with line and user coverage and writes each test's counts into it
+coverage=${CLL_COVERAGE:-}
+cover_args=()
+if [[ -n $coverage ]]; then
+  cover_args=(--coverage-line --coverage-user dv/coverage/cll_cover_points.sv)
+fi
+
 # Top parameters as NAME=VALUE lists: CLL_PARAMS for both ends, and
 # CLL_PARAMS_B for B alone, which then comes from a model of its own
 read -r -a params <<<"${CLL_PARAMS:-}"
@@ -64,6 +71,7 @@ build() {
   # An RTL copy other than rtl/ never shares a build with it
   [[ $rtl != rtl ]] && key+="_$(printf '%s' "$rtl" | md5sum | cut -c1-8)"
   ((trace)) && key+="-trace"
+  [[ -n $coverage ]] && key+="-cov"
   mkdir -p "$build_root"
   local dir
   dir=$(cd "$build_root" && pwd)/$key
@@ -87,13 +95,15 @@ build() {
       ((trace)) && b_args+=(--trace-fst)
       mapfile -t -O "${#b_args[@]}" b_args < <(param_args - "${params_b[@]}")
       mkdir -p "$dir/b"
-      verilator --cc --build -j "$jobs" "${common[@]}" "${b_args[@]}" --prefix Vcll_link_b --Mdir "$dir/b" \
+      verilator --cc --build -j "$jobs" "${common[@]}" "${cover_args[@]}" "${b_args[@]}" --prefix Vcll_link_b --Mdir "$dir/b" \
         >"$dir/b/build.log" 2>&1 || { tail -40 "$dir/b/build.log" >&2; exit 1; }
       mapfile -t -O "${#extra[@]}" extra < <(param_args B_ "${params_b[@]}")
       extra+=(-CFLAGS "-DTB_MODEL_B -I$dir/b" "$dir/b/Vcll_link_b__ALL.a")
     fi
-    verilator --cc --exe --build -j "$jobs" "${common[@]}" "${extra[@]}" --Mdir "$dir" -o tb_link \
-      dv/tb/*.cpp dv/ref/*.cpp \
+    local hook=()
+    [[ -n $coverage ]] && hook=(-LDFLAGS "-Wl,--wrap=_ZN9Vcll_link5finalEv" "$root/dv/coverage/coverage_hook.cpp")
+    verilator --cc --exe --build -j "$jobs" "${common[@]}" "${cover_args[@]}" "${extra[@]}" --Mdir "$dir" -o tb_link \
+      dv/tb/*.cpp dv/ref/*.cpp "${hook[@]}" \
       >"$dir/build.log" 2>&1 || { tail -40 "$dir/build.log" >&2; exit 1; }
   ) 9>"$dir.lock" || { echo "build failed: $dir" >&2; return 1; }
   echo "$dir/tb_link"
@@ -101,7 +111,7 @@ build() {
 
 IFS=, read -r -a tests <<<"$test_name"
 default=
-if [[ $test_name == all || $test_name != reorder_overflow ]]; then
+if [[ $test_name == all || ! $test_name =~ ^(reorder_overflow|regs_top_reorder)$ ]]; then
   default=$(build "${params[@]}") || { echo "0 passed, 1 failed"; exit 1; }
 fi
 [[ $test_name == all ]] && mapfile -t tests < <("$default" --list)
@@ -113,7 +123,7 @@ for test in "${tests[@]}"; do
   binary=$default
   # Reorder overflow needs a receiver smaller than the sender's window, so
   # without one in the configuration both ends get REORDER_DEPTH 32
-  if [[ $test == reorder_overflow && " ${params[*]} ${params_b[*]} " != *" REORDER_DEPTH="* ]]; then
+  if [[ ($test == reorder_overflow || $test == regs_top_reorder) && " ${params[*]} ${params_b[*]} " != *" REORDER_DEPTH="* ]]; then
     binary=$(build "${params[@]}" REORDER_DEPTH=32) || {
       echo "0 passed, 1 failed"
       status=1
@@ -123,6 +133,11 @@ for test in "${tests[@]}"; do
     binary=$(build "${params[@]}") || { echo "0 passed, 1 failed"; exit 1; }
   fi
   # Run in the build folder, which is where a trace lands
-  (cd "$(dirname "$binary")" && ./tb_link "$test" "$seed" "${run_flags[@]}") || status=1
+  prefix=
+  [[ -n $coverage ]] && mkdir -p "$coverage" && prefix=$coverage/$(basename "${BUILD_DIR:-tb}").$test
+  code=0
+  (cd "$(dirname "$binary")" && CLL_COVERAGE_PREFIX=$prefix ./tb_link "$test" "$seed" "${run_flags[@]}") || code=$?
+  ((code == 0)) || status=1
+  [[ -z $prefix ]] || echo "$code" >"$prefix.status"
 done
 exit $status

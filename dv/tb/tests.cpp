@@ -9,6 +9,7 @@
 #include "link_pair.h"
 #include "loop_probe.h"
 #include "register_map.h"
+#include "tests_regs.h"
 
 namespace tb {
 int test_window_wrap(Checks& checks, uint64_t seed, bool trace);
@@ -793,6 +794,12 @@ const std::vector<TestEntry>& registry() {
       {"first_cycle_core_b", [](Checks& c, uint64_t s, bool t) { return test_first_cycle(c, s, t, 1, true); }},
       {"first_cycle_lane_a", [](Checks& c, uint64_t s, bool t) { return test_first_cycle(c, s, t, 0, false); }},
       {"first_cycle_lane_b", [](Checks& c, uint64_t s, bool t) { return test_first_cycle(c, s, t, 1, false); }},
+      {"regs_top", test_regs_top},
+      {"regs_top_down", test_regs_top_down},
+      {"regs_top_skew", test_regs_top_skew},
+      {"regs_top_lanes", test_regs_top_lanes},
+      {"regs_top_renak", test_regs_top_renak},
+      {"regs_top_reorder", test_regs_top_reorder},
   };
   return tests;
 }

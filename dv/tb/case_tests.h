@@ -10,6 +10,7 @@
 namespace tb {
 
 int test_rate(Checks& checks, uint64_t seed, bool trace);
+int test_rate_rt400(Checks& checks, uint64_t seed, bool trace);
 int test_degrade(Checks& checks, uint64_t seed, bool trace);
 int test_retrain_stored(Checks& checks, uint64_t seed, bool trace);
 int test_fresh_retry(Checks& checks, uint64_t seed, bool trace, bool marker_lost);

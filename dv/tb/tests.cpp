@@ -785,6 +785,7 @@ const std::vector<TestEntry>& registry() {
       {"training_payload", test_training_payload},
       {"reversal", test_reversal},
       {"rate", test_rate},
+      {"rate_rt400", test_rate_rt400},
       {"degrade", test_degrade},
       {"retrain_stored", test_retrain_stored},
       {"fresh_retry_hold", [](Checks& c, uint64_t s, bool t) { return test_fresh_retry(c, s, t, false); }},

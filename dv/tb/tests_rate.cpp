@@ -213,11 +213,6 @@ void rate_window(LinkPair& pair, Checks& checks, const std::string& name, uint64
                  bool credit_may_bind) {
   SenderView view(pair);
   pair.run_cycles(4000);
-  pair.monitor[0].start_window();
-  pair.monitor[1].start_window();
-  uint64_t accepted[kSides] = {};
-  for (int side = 0; side < kSides; side++)
-    for (int vc = 0; vc < kChannels; vc++) accepted[side] += pair.source[side][vc].accepted_beats;
 
   // Credit stall counters read back to back through the window, with a margin
   // of the longest allowance either side
@@ -232,6 +227,11 @@ void rate_window(LinkPair& pair, Checks& checks, const std::string& name, uint64
   };
   sample_until(pair.core_cycles(0) + margin_cycles);
   for (int side = 0; side < kSides; side++) stalls_before[side] = count[side];
+  pair.monitor[0].start_window();
+  pair.monitor[1].start_window();
+  uint64_t accepted[kSides] = {};
+  for (int side = 0; side < kSides; side++)
+    for (int vc = 0; vc < kChannels; vc++) accepted[side] += pair.source[side][vc].accepted_beats;
   uint64_t start = pair.now();
   uint64_t start_cycles = pair.core_cycles(0);
   view.start(start);

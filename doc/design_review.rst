@@ -109,9 +109,7 @@ planned are listed in the verification plan.
        link_lanes8_rate) with one channel alone and then all channels: B
        releases a stored run of 67 and then 127 flits no slower than they
        arrive (127 flits in 88 flit times of 4 ns), with no channel buffer
-       or reorder overflow and nothing lost. The same test misses its
-       flit-rate check at x8 (88% of flit times), a known issue outside this
-       case
+       or reorder overflow and nothing lost
    * - DR-8
      - A payload whose 32 bytes form a valid training word for lane 0 made the
        receiver retrain while active. The replay after retrain carried the

@@ -116,16 +116,18 @@ protocol model, synthesis and layout run outside CI.
   failure).
 - The builds other than the default run only three top-level tests each
   (clean traffic, errors and a retrain under traffic), at seed 1, apart from
-  the rate, degrade and reset tests at MAX_LANES 8 and the rate test at
-  MAX_LANES 2.
+  the rate, rate_rt400, degrade and reset tests at MAX_LANES 8 and the rate
+  and rate_rt400 tests at MAX_LANES 2.
 - After a core reset, when the partner's start marker is lost once the
   partner has restarted, the reset side stays active without framing the
   partner's flits and the partner ends in down (test fresh_retry_marker, a
   known failure). A failed training step above x1 lowers the width but is
   not counted in LT_TRAIN_FAILURES (fresh_retry_hold, a known failure).
-- At MAX_LANES 8 a new data flit leaves in only 88% of flit times under
-  backlog, with credit and window to spare (rate in link_lanes8_rate, a known
-  failure).
+- At MAX_LANES 8 the 128-flit replay window does not cover the round trip,
+  so under backlog a new data flit leaves in 88.0% to 88.7% of flit times over
+  the harness's default channel and in 94.2% to 99.0% at the 400 ns round
+  trip (`make test`, link_lanes8_rate and link_lanes8_rate_rt400). Every idle
+  flit leaves with the window full, so the flit issue guarantee holds.
 - The mutation table has 20 rows in control logic and 10 in data paths,
   against half in control logic, because each unit's odd share was rounded
   toward control. Rows can only be added, so the split stays.

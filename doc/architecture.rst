@@ -348,19 +348,246 @@ drains its elastic buffers after a corrected flit, and the reorder buffer
 empties after a replay while new flits keep arriving.
 
 The replay loop sets the window. A 400 ns round trip is 50 flits at x4, and
-recovering one lost flit takes about two round trips plus the pipelines at
-both ends, which by hand comes close to the 128-flit window. That is why the
-flits queued between the mux and the PHY are kept to what avoids underrun
-(at most 6.5 flits at x4) instead of the full lane FIFOs, and why the receive
-pipeline is kept short. The goodput test shows that this is not yet enough.
-The loop from a loss to its ack comes out longer than the window, and the
-verification plan lists the measured cause among its known issues.
+recovering one lost flit takes two round trips plus the turnarounds at the
+sender, which must fit in the 128-flit window. `Recovery loop`_ gives the
+budget.
 
 Credits are cumulative and counted in slots. The receiver advertises
 (RX_VC_SLOTS + freed) / 4 modulo 256, one channel per flit in rotation, and
 the sender compares limit minus sent as an unsigned number between 0 and 512.
 A corrupted flit costs nothing beyond a short delay because the next field
 for the same channel carries the full count.
+
+Recovery loop
+=============
+
+A flit lost on the line keeps its replay entry until the ack for its replay
+comes back, and the sender goes on issuing new flits in the meantime. If the
+loop from the loss to that ack takes longer than the window, the sender runs
+out of entries and stalls. At x4 the window is 128 flit times, 368.6 core
+cycles, counted from the lost flit's issue at the flit mux.
+
+We follow one lost flit L from A to B at x4 and count in core cycles
+(2.78 ns, a lane word is 1.44 cycles and a flit time 2.88). The round trip is
+the one the goodput test measures, from a flit's last lane word at A's PHY
+transmit port to the last lane word, at A's PHY receive port, of the flit
+that acks it. It holds both channel delays, the lane skew and B's ack
+turnaround. The test sets the channel so that the round trip is 400 to 408 ns,
+so a shorter turnaround at B is paid back with a longer channel and does not
+shorten the loop. The loop only gets shorter where it leaves the two round
+trips: the lost flit's way out of A, B's reaction to the loss, A's replay
+turnaround and A's handling of the ack.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 11 11 38
+
+   * - Step
+     - Before
+     - After
+     - Change
+   * - L from the flit mux to its last lane word at A's PHY
+     - 18
+     - 10.5
+     - Transmit queue sized from the synchronizer latency, CRC and FEC side
+       by side
+   * - Round trip of L to the NAK at A's PHY receive port
+     - 155
+     - 146
+     - Channel set for a 404 ns round trip instead of 431.5 ns
+   * - B's reaction to the loss
+     - 14
+     - 10
+     - B NAKs on the failed flit itself instead of the first good flit after
+       the burst (4.5 flit times on average). A failed flit leaves the decode
+       section 9 cycles later than a clean one
+   * - Replay turnaround at A, to the replay's last lane word
+     - 28
+     - 21.5
+     - No feedback register in the sequencer, shorter queue and pipeline
+   * - Round trip of the replay to the ack at A's PHY receive port
+     - 158
+     - 149
+     - As above, plus about 3 cycles for B to store the replay and read it
+       back for release
+   * - A's receive path and ack retirement, until a new flit can issue
+     - 10
+     - 9
+     - No feedback register in the sequencer
+   * - Loop
+     - 384
+     - 345
+     - Against 368.6 for the window
+
+These figures are counted by hand from the RTL and rounded, with the round
+trip of the goodput test before the change (431.5 ns) and the calibrated
+404 ns after. B's ack turnaround before the change (23 cycles) follows from
+the measured round trip less the channel and the lane skew of seed 1. The
+margin after the change is about 8 flit times at 404 ns and 7 at 408 ns. The
+same count with the channel set for 404 ns but without the design changes
+gives 364 cycles, too close to the window. Note that the known-issues list of
+the verification plan puts the loop before the change at about 420 cycles,
+36 more than this count, and we have not found where they go. The goodput
+test's measured turnarounds and loop decide, and the margin above is only as
+good as the count.
+
+The lost flits of one burst are NAKed and replayed one flit time apart, like
+the flits that follow them, so a longer burst adds replays but no stall.
+
+A loss in the other direction costs more than the loop. A NAK carried in a
+corrupted flit, or a replay that is corrupted again, is only repeated by the
+receiver's re-NAK after one to two RENAK_INTERVAL periods (512 cycles by
+default), and the sender stalls for most of that time. The design changes
+below do not shorten that case.
+
+Turnarounds
+-----------
+
+Each end turns a received flit into feedback, and the sender turns a NAK into
+a replay. Both pass through the same transmit queue, in core cycles at x4:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 18 18 18
+
+   * - Turnaround
+     - Step
+     - Before
+     - After
+   * - Ack or NAK: last lane word received to the first lane word of the
+       flit that carries it
+     - Receive path to the reorder engine outputs
+     - 8
+     - 8
+   * -
+     - Wait for the next flit's link control word
+     - 1.5
+     - 1.5
+   * -
+     - From there to the PHY transmit port
+     - 13.5
+     - 4.5
+   * -
+     - Total
+     - 23
+     - 14
+   * - Replay: last lane word of the NAK's flit received to the first lane
+       word of the replay
+     - Receive path into the sequencer
+     - 9
+     - 8
+   * -
+     - NAK FIFO and wait for a flit slot
+     - 2.5
+     - 2.5
+   * -
+     - Flit mux to the lane adapter
+     - 5
+     - 4
+   * -
+     - Input buffer, lane FIFO and write pointer synchronizer
+     - 10
+     - 5.5
+   * -
+     - Total
+     - 26.5
+     - 20
+
+Transmit queue
+--------------
+
+Before the change the sequencer held three flit credits and the lane adapter
+moved a whole flit from its input buffer into the lane FIFOs while every FIFO
+held fewer than 6 words. The link control word was filled in stage B of the
+sequencer, so an ack or NAK waited behind the CRC and FEC stages, the input
+buffer and the lane FIFOs.
+
+After the change the lane adapter has no queue of its own. It tells the
+sequencer that a flit may be issued when, on every lane, the FIFO fill seen
+through the read pointer synchronizer plus the lane words of flits already
+issued but not yet written, plus the lane words of one more flit, is at most
+the limit for the width. A flit that is issued is therefore always written
+into the lane FIFOs as it arrives, and at full width no beat waits. The
+limit is the lane words of one flit plus TX_LOOP_WORDS (7). That covers the
+lane words a lane sends between a pop and the first pop that can use the
+refill it makes room for. That time is made of the read pointer synchronizer
+(2 to 3 core cycles), the issue decision, the four stages from the flit mux
+to the lane FIFO write and the write pointer synchronizer (2 to 3 lane
+cycles). Counted at the worst clock phases it needs 6 lane words beyond the
+flit itself, and we add one word of margin.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 25 25 25
+
+   * - Width
+     - Lane words per flit
+     - Limit
+     - Lane FIFO words at most
+   * - x8
+     - 1
+     - 8
+     - 8
+   * - x4
+     - 2
+     - 9
+     - 9
+   * - x2
+     - 4
+     - 11
+     - 11
+   * - x1
+     - 8
+     - 15
+     - 15
+
+At narrow widths a beat takes several core cycles to write, so the adapter
+keeps a buffer of 3 beats for the rest of the flit being written. Under
+backlog the line still gets a lane word every lane cycle, because the core
+writes a column per core cycle against a pop every 1.44 cycles.
+
+Late link control fill
+----------------------
+
+The sequencer leaves the ack, nak_seq, nak_gbn, credit_vc and credit fields
+at zero, and the replay buffer stores them that way. The CRC generator and
+the FEC encoder take the same beats side by side, the encoder reading the CRC
+bytes as zero. A fill stage between them and the lane adapter writes the
+feedback fields into the last beat of each flit as it enters the adapter,
+and corrects the CRC and parity by their contribution. Both codes are linear
+over GF(2), and the CRC's initial value and final XOR cancel in a difference,
+so the correction is a constant XOR matrix from the 32 feedback bits to the
+64 CRC bits and 128 parity bits, together with the matrix that adds the
+parity of the CRC bytes. The matrices are built by constant functions in
+``cll_gf_pkg``. Each corrected bit is an XOR of at most 49 inputs, about six
+gate levels.
+
+The fill stage reads the reorder engine's ack and NAK head and the credit
+manager's credit field directly, with no register in between, and pops the
+NAK and takes the credit field as the flit's last beat passes. A new ack or
+NAK therefore leaves in the first flit whose last beat reaches the fill stage
+after it is known. At full width that beat is written to the lane FIFOs in
+the same cycle.
+
+Special cases
+-------------
+
+A flush drops the beats in the pipeline and the fill stage together, as
+before. A NAK that was popped into a flit which the flush then drops is
+lost, and the receiver's re-NAK repeats it, which is also how a NAK lost on
+the line is recovered. If a lane FIFO cannot take a column, which only
+happens while a lane is in reset or a FIFO is being cleared, the adapter
+drops the rest of the flits in flight and offers no room until the flush of
+the retrain that follows. Nothing sent in this state reaches the PHY, and
+the go-back-N after resume resends the dropped data flits. The fill stage
+holds no state, and the adapter's count of lane words in flight restarts at
+zero with the flush.
+
+The receiver may NAK a number at or beyond the sender's next sequence number,
+because it NAKs on a failed flit before it knows what that flit was. The
+sender ignores such a selective NAK: it is not replayed, it changes neither
+the timer nor the replay count and frees no entry. It is counted as a
+received NAK but not as a protocol error, since it is normal operation.
 
 Parameters and scaling
 ======================

@@ -321,5 +321,100 @@ package cll_gf_pkg;
     return mask;
   endfunction
 
+
+  // Late link control fill. The transmit pipeline computes CRC and parity with
+  // the feedback fields of the LCW at zero and the FEC encoder reading the CRC
+  // bytes as zero. Both codes are linear, so the fill stage adds the parity of
+  // the CRC bytes and the CRC and parity of the feedback fields afterwards.
+  localparam int unsigned RS_PARITY_BITS = 8 * RS_PARITY * RS_CODEWORDS;
+
+  typedef logic [CRC_W-1:0][LCW_BITS-1:0] lcw_crc_matrix_t;
+  typedef logic [RS_PARITY_BITS-1:0][LCW_BITS-1:0] lcw_parity_matrix_t;
+  typedef logic [RS_PARITY_BITS-1:0][CRC_W-1:0] crc_parity_matrix_t;
+
+  // Parity bytes 240..255 (byte 240 at bits 7:0) that a value at one message
+  // byte adds, symbol j of codeword c weighing x^(63-j) mod g(x)
+  function automatic logic [RS_PARITY_BITS-1:0] rs_parity_of_byte(int unsigned flit_byte,
+                                                                  gf_t value);
+    logic [RS_PARITY-1:0][7:0] generator;
+    logic [RS_PARITY-1:0][7:0] weight;
+    logic [RS_PARITY_BITS-1:0] parity;
+    int unsigned codeword;
+    int unsigned symbol;
+    generator = rs_generator();
+    codeword = flit_byte % RS_CODEWORDS;
+    symbol = flit_byte / RS_CODEWORDS;
+    weight = '0;
+    weight[0] = 8'h01;
+    for (int i = 0; i < int'(RS_SYMBOLS - 1 - symbol); i++) begin
+      weight = rs_mulx(weight, generator);
+    end
+    parity = '0;
+    for (int n = 0; n < int'(RS_PARITY); n++) begin
+      parity[8*(RS_CODEWORDS*unsigned'(n)+codeword)+:8] =
+          gf_mul_serial(value, weight[RS_PARITY-1-n]);
+    end
+    return parity;
+  endfunction
+
+  // CRC register change for LCW bit i, which is the last covered byte stream
+  // bit count 8 * (7 - i / 8) + i % 8 from the end of bytes 0..231
+  function automatic logic [CRC_W-1:0] lcw_crc_column(int unsigned lcw_bit);
+    return crc_shift(64'(1), int'(CRC_W) + 8 * (7 - int'(lcw_bit / 8)) + int'(lcw_bit % 8));
+  endfunction
+
+  // Parity change for bit m of the CRC, stored big-endian in bytes 232..239
+  function automatic logic [RS_PARITY_BITS-1:0] crc_parity_column(int unsigned crc_bit);
+    return rs_parity_of_byte(CRC_BYTE + 7 - crc_bit / 8, gf_t'(1 << (crc_bit % 8)));
+  endfunction
+
+  function automatic lcw_crc_matrix_t lcw_crc_matrix();
+    lcw_crc_matrix_t rows;
+    logic [CRC_W-1:0] column;
+    for (int i = 0; i < int'(LCW_BITS); i++) begin
+      column = lcw_crc_column(unsigned'(i));
+      for (int k = 0; k < int'(CRC_W); k++) begin
+        rows[k][i] = column[k];
+      end
+    end
+    return rows;
+  endfunction
+
+  function automatic crc_parity_matrix_t crc_parity_matrix();
+    crc_parity_matrix_t rows;
+    logic [RS_PARITY_BITS-1:0] column;
+    for (int m = 0; m < int'(CRC_W); m++) begin
+      column = crc_parity_column(unsigned'(m));
+      for (int p = 0; p < int'(RS_PARITY_BITS); p++) begin
+        rows[p][m] = column[p];
+      end
+    end
+    return rows;
+  endfunction
+
+  // Parity change for LCW bit i, directly and through the CRC change it causes
+  function automatic lcw_parity_matrix_t lcw_parity_matrix();
+    lcw_parity_matrix_t rows;
+    logic [CRC_W-1:0][RS_PARITY_BITS-1:0] through_crc;
+    logic [RS_PARITY_BITS-1:0] column;
+    logic [CRC_W-1:0] crc_change;
+    for (int m = 0; m < int'(CRC_W); m++) begin
+      through_crc[m] = crc_parity_column(unsigned'(m));
+    end
+    for (int i = 0; i < int'(LCW_BITS); i++) begin
+      column = rs_parity_of_byte(LCW_BYTE + unsigned'(i) / 8, gf_t'(1 << (i % 8)));
+      crc_change = lcw_crc_column(unsigned'(i));
+      for (int m = 0; m < int'(CRC_W); m++) begin
+        if (crc_change[m]) begin
+          column ^= through_crc[m];
+        end
+      end
+      for (int p = 0; p < int'(RS_PARITY_BITS); p++) begin
+        rows[p][i] = column[p];
+      end
+    end
+    return rows;
+  endfunction
+
 endpackage
 // verilator lint_on UNUSEDPARAM

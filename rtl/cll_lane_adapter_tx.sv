@@ -1,9 +1,11 @@
-// Transmit lane adapter. Beats are held in an input buffer of TX_FLIT_CREDITS
-// flits and moved whole flits at a time into one asynchronous FIFO per physical
-// lane, one column of lane words per core cycle, striped at the link width and
-// placed on the physical lanes through the transmit lane map. Every column
-// writes every lane FIFO, with a send bit that is clear on lanes outside the
-// width, so the lane side pops all FIFOs in lockstep without knowing the width.
+// Transmit lane adapter. Beats are written as they arrive into one asynchronous
+// FIFO per physical lane, one column of lane words per core cycle, striped at
+// the link width and placed on the physical lanes through the transmit lane
+// map. The sequencer issues a flit only when the FIFO fill plus the lane words
+// already in flight leave room for it within TX_LOOP_WORDS, so a flit never
+// waits behind another one here and the queue holds only what avoids underrun.
+// Every column writes every lane FIFO, with a send bit that is clear on lanes
+// outside the width, so the lane side pops all FIFOs in lockstep.
 
 `include "cll_assert.svh"
 
@@ -11,13 +13,13 @@ module cll_lane_adapter_tx
   import cll_pkg::*;
 #(
     parameter int unsigned FIFO_DEPTH = 16,
-    // A flit or training column is written only while the lane FIFO holds fewer
-    // words than this. The core sees the fill up to three lane words late
-    // (read pointer synchronizer) and a new word reaches the PHY up to two lane
+    // A training column is written only while the lane FIFO holds fewer words
+    // than this. The core sees the fill up to three lane words late (read
+    // pointer synchronizer) and a new word reaches the PHY up to two lane
     // words after it is written, so five words keep the PHY busy and the sixth
-    // is margin. The figure is in lane words, so it holds at every width and
-    // stands for 3 flits at x4, 1.5 at x2 and 0.75 at x1.
-    parameter int unsigned FILL_THRESHOLD = 6
+    // is margin.
+    parameter int unsigned FILL_THRESHOLD = 6,
+    parameter int unsigned LOOP_WORDS = TX_LOOP_WORDS
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -26,10 +28,13 @@ module cll_lane_adapter_tx
 
     input cll_link_ctrl_t link_ctrl_i,
 
-    // Flit beats from the FEC encoder
-    input  logic      beat_valid_i,
-    input  cll_beat_t beat_i,
-    output logic      flit_credit_o,
+    // Flit beats from the control fill stage
+    input logic      beat_valid_i,
+    input cll_beat_t beat_i,
+
+    // Flit issue against the room in the lane FIFOs
+    input  logic issue_i,
+    output logic room_o,
 
     // Training columns from the LTSSM
     input  logic                             train_mode_i,
@@ -41,23 +46,26 @@ module cll_lane_adapter_tx
     output logic [MAX_LANES-1:0]             phy_tx_valid_o
 );
 
-  localparam int unsigned BUF_BEATS = TX_FLIT_CREDITS * BEATS_PER_FLIT;
-  localparam int unsigned BUF_IDX_W = (BUF_BEATS > 1) ? $clog2(BUF_BEATS) : 1;
+  localparam int unsigned BUF_BEATS = TX_BUF_BEATS;
+  localparam int unsigned BUF_IDX_W = $clog2(BUF_BEATS);
   localparam int unsigned BUF_CNT_W = $clog2(BUF_BEATS + 1);
   localparam int unsigned FIFO_PTR_W = $clog2(FIFO_DEPTH) + 1;
   localparam int unsigned FIFO_W = LANE_W + 1;
+  localparam int unsigned COL_W = LANE_IDX_W + 1;
+  localparam int unsigned FLIT_COL_W = $clog2(SEGMENTS + 1);
+  localparam int unsigned BUDGET_W = FIFO_PTR_W + 2;
 
   typedef logic [BUF_IDX_W-1:0] buf_idx_t;
+  typedef logic signed [BUDGET_W-1:0] budget_t;
 
   function automatic buf_idx_t buf_next(buf_idx_t idx);
     return (32'(idx) == BUF_BEATS - 1) ? '0 : idx + 1'b1;
   endfunction
 
-  // Input buffer. A beat that finds the buffer empty can be written to the
-  // lane FIFOs in the cycle it arrives, and a flit starts moving with its first
-  // beat, to keep the credit loop through the transmit pipeline short.
+  // Beat buffer. A beat that finds it empty is written to the lane FIFOs in
+  // the cycle it arrives, which is always the case at full width. At narrower
+  // widths a beat takes several columns and the rest of its flit waits here.
   logic [BEAT_BITS-1:0] buf_data_q[BUF_BEATS];
-  logic [BUF_BEATS-1:0] buf_last_q;
   buf_idx_t buf_wr_q;
   buf_idx_t buf_rd_q;
   logic [BUF_CNT_W-1:0] buf_count_q;
@@ -67,15 +75,12 @@ module cll_lane_adapter_tx
   logic buf_store;
   logic buf_take;
   logic head_valid;
-  logic head_last;
   logic [BEAT_BITS-1:0] head_data;
   logic beat_done;
-  logic flit_done;
 
   assign buf_empty  = (buf_count_q == '0);
   assign buf_push   = beat_valid_i && !link_ctrl_i.flush;
   assign head_valid = !buf_empty || buf_push;
-  assign head_last  = buf_empty ? beat_i.last : buf_last_q[buf_rd_q];
   assign head_data  = buf_empty ? beat_i.data : buf_data_q[buf_rd_q];
   assign buf_store  = buf_push && !(buf_empty && beat_done);
   assign buf_take   = beat_done && !buf_empty;
@@ -88,7 +93,6 @@ module cll_lane_adapter_tx
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      buf_last_q  <= '0;
       buf_wr_q    <= '0;
       buf_rd_q    <= '0;
       buf_count_q <= '0;
@@ -98,7 +102,6 @@ module cll_lane_adapter_tx
       buf_count_q <= '0;
     end else begin
       if (buf_store) begin
-        buf_last_q[buf_wr_q] <= beat_i.last;
         buf_wr_q <= buf_next(buf_wr_q);
       end
       if (buf_take) begin
@@ -109,13 +112,13 @@ module cll_lane_adapter_tx
   end
 
   // Physical lane roles at the current width
-  localparam int unsigned COL_W = LANE_IDX_W + 1;
-
   logic [MAX_LANES-1:0] lane_used_q;
   logic [MAX_LANES-1:0][LANE_IDX_W-1:0] lane_logical_q;
   logic [COL_W-1:0] cols_per_beat;
+  logic [FLIT_COL_W-1:0] cols_per_flit;
 
   assign cols_per_beat = COL_W'(MAX_LANES >> link_ctrl_i.width_log2);
+  assign cols_per_flit = FLIT_COL_W'(SEGMENTS >> link_ctrl_i.width_log2);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -140,8 +143,9 @@ module cll_lane_adapter_tx
   logic [MAX_LANES-1:0][FIFO_PTR_W-1:0] fifo_wfill;
   logic fifo_room;
   logic fifo_below;
-  logic moving_q;
   logic [COL_W-1:0] col_q;
+  logic torn_q;
+  logic col_due;
   logic train_write;
   logic flit_write;
   logic col_write;
@@ -157,25 +161,31 @@ module cll_lane_adapter_tx
     end
   end
 
+  // A column that finds a lane FIFO in reset or in a clear is dropped, with
+  // the rest of what is in flight, until the flush of the retrain that
+  // follows. Under the room rule nothing else can refuse a column.
+  assign col_due = head_valid && !train_mode_i && !link_ctrl_i.flush;
+  assign flit_write = col_due && fifo_room && !torn_q;
   assign train_write = train_mode_i && fifo_room && fifo_below && !link_ctrl_i.flush;
-  assign flit_write = !train_mode_i && fifo_room && !link_ctrl_i.flush && head_valid &&
-      (moving_q || fifo_below);
   assign col_write = train_write || flit_write;
 
   assign last_col = (col_q == cols_per_beat - 1'b1);
-  assign beat_done = flit_write && last_col;
-  assign flit_done = beat_done && head_last;
+  assign beat_done = col_due && last_col;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      moving_q <= 1'b0;
-      col_q    <= '0;
+      col_q  <= '0;
+      torn_q <= 1'b0;
     end else if (link_ctrl_i.flush) begin
-      moving_q <= 1'b0;
-      col_q    <= '0;
-    end else if (flit_write) begin
-      moving_q <= !flit_done;
-      col_q    <= last_col ? '0 : col_q + 1'b1;
+      col_q  <= '0;
+      torn_q <= 1'b0;
+    end else begin
+      if (col_due) begin
+        col_q <= last_col ? '0 : col_q + 1'b1;
+      end
+      if (col_due && !fifo_room) begin
+        torn_q <= 1'b1;
+      end
     end
   end
 
@@ -193,7 +203,39 @@ module cll_lane_adapter_tx
   end
 
   assign train_ready_o = train_write;
-  assign flit_credit_o = flit_done;
+
+  // Room for one more flit. The budget is TX_LOOP_WORDS less the lane words
+  // issued but not yet written, and a flit may go when every FIFO fill seen
+  // through the read pointer synchronizer is within it.
+  budget_t budget_q;
+  budget_t budget_d;
+  logic fill_within;
+
+  always_comb begin
+    budget_d = budget_q + budget_t'(col_due);
+    if (issue_i) begin
+      budget_d = budget_d - budget_t'(cols_per_flit);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      budget_q <= budget_t'(LOOP_WORDS);
+    end else if (link_ctrl_i.flush) begin
+      budget_q <= budget_t'(LOOP_WORDS);
+    end else begin
+      budget_q <= budget_d;
+    end
+  end
+
+  always_comb begin
+    fill_within = 1'b1;
+    for (int p = 0; p < MAX_LANES; p++) begin
+      fill_within &= budget_t'(fifo_wfill[p]) <= budget_q;
+    end
+  end
+
+  assign room_o = fill_within && fifo_room && !torn_q && !train_mode_i && !link_ctrl_i.flush;
 
   // Lane FIFOs
   logic [MAX_LANES-1:0] fifo_rvalid;
@@ -265,11 +307,16 @@ module cll_lane_adapter_tx
   };
 
   // Checks
+  `CLL_ASSERT_INIT(loop_fits_fifo_a, LOOP_WORDS + SEGMENTS <= FIFO_DEPTH)
   `CLL_ASSERT(beat_first_in_order_a, !beat_valid_i || (beat_i.first == !in_flit_q), clk_i, rst_ni)
   `CLL_ASSERT_NEVER(buf_overflow_a, buf_store && (32'(buf_count_q) == BUF_BEATS) && !buf_take,
                     clk_i, rst_ni)
   `CLL_ASSERT(width_in_range_a, (1 << link_ctrl_i.width_log2) <= MAX_LANES, clk_i, rst_ni)
   `CLL_ASSERT_NEVER(write_without_room_a, col_write && !fifo_room, clk_i, rst_ni)
-  `CLL_ASSERT_KNOWN(credit_known_a, flit_credit_o, clk_i, rst_ni)
+  `CLL_ASSERT(issue_needs_room_a, !issue_i || room_o, clk_i, rst_ni)
+  `CLL_ASSERT(budget_bound_a, budget_q >= -budget_t'(SEGMENTS), clk_i, rst_ni)
+  `CLL_ASSERT_NEVER(flit_in_training_a, beat_valid_i && train_mode_i && !link_ctrl_i.flush, clk_i,
+                    rst_ni)
+  `CLL_ASSERT_KNOWN(room_known_a, room_o, clk_i, rst_ni)
 
 endmodule

@@ -13,6 +13,7 @@ rtl/cll_credit_mgr.sv
 rtl/cll_tx_seq.sv
 rtl/cll_crc64_gen.sv
 rtl/cll_fec_enc.sv
+rtl/cll_tx_ctrl_fill.sv
 rtl/cll_lane_adapter_tx.sv
 rtl/cll_lane_adapter_rx.sv
 rtl/cll_rx_aligner.sv

@@ -150,7 +150,10 @@ module cll_link
   cll_beat_t crc_beat;
   logic fec_beat_valid;
   cll_beat_t fec_beat;
-  logic tx_flit_credit;
+  logic fill_beat_valid;
+  cll_beat_t fill_beat;
+  logic tx_issue;
+  logic tx_room;
   logic replay_retrain;
   logic [SEQ_W-1:0] tx_next_seq;
   logic [SEQ_W-1:0] tx_acked;
@@ -218,30 +221,27 @@ module cll_link
   cll_tx_seq #(
       .REPLAY_DEPTH(REPLAY_DEPTH)
   ) u_tx_seq (
-      .clk_i              (clk_i),
-      .rst_ni             (core_rst_n),
-      .cfg_i              (cfg),
-      .link_ctrl_i        (link_ctrl),
-      .flit_valid_i       (pk_flit_valid),
-      .flit_i             (pk_flit),
-      .flit_ready_o       (pk_flit_ready),
-      .fb_valid_i         (fb_valid),
-      .fb_i               (fb),
-      .rx_ack_i           (rx_ack),
-      .nak_valid_i        (nak_valid),
-      .nak_i              (nak),
-      .nak_pop_o          (nak_pop),
-      .credit_field_i     (credit_field),
-      .credit_field_take_o(credit_field_take),
-      .tx_flit_credit_i   (tx_flit_credit),
-      .beat_valid_o       (seq_beat_valid),
-      .beat_o             (seq_beat),
-      .retrain_req_o      (replay_retrain),
-      .next_seq_o         (tx_next_seq),
-      .acked_o            (tx_acked),
-      .events_o           (tx_events)
+      .clk_i        (clk_i),
+      .rst_ni       (core_rst_n),
+      .cfg_i        (cfg),
+      .link_ctrl_i  (link_ctrl),
+      .flit_valid_i (pk_flit_valid),
+      .flit_i       (pk_flit),
+      .flit_ready_o (pk_flit_ready),
+      .fb_valid_i   (fb_valid),
+      .fb_i         (fb),
+      .lane_room_i  (tx_room),
+      .issue_o      (tx_issue),
+      .beat_valid_o (seq_beat_valid),
+      .beat_o       (seq_beat),
+      .retrain_req_o(replay_retrain),
+      .next_seq_o   (tx_next_seq),
+      .acked_o      (tx_acked),
+      .events_o     (tx_events)
   );
 
+  // CRC and parity side by side, the encoder reading the still empty CRC bytes
+  // as zero, and the control fill completes both
   cll_crc64_gen u_crc64_gen (
       .clk_i       (clk_i),
       .rst_ni      (core_rst_n),
@@ -256,10 +256,28 @@ module cll_link
       .clk_i       (clk_i),
       .rst_ni      (core_rst_n),
       .flush_i     (link_ctrl.flush),
-      .beat_valid_i(crc_beat_valid),
-      .beat_i      (crc_beat),
+      .beat_valid_i(seq_beat_valid),
+      .beat_i      (seq_beat),
       .beat_valid_o(fec_beat_valid),
       .beat_o      (fec_beat)
+  );
+
+  cll_tx_ctrl_fill u_tx_ctrl_fill (
+      .clk_i              (clk_i),
+      .rst_ni             (core_rst_n),
+      .flush_i            (link_ctrl.flush),
+      .beat_valid_i       (crc_beat_valid),
+      .beat_i             (crc_beat),
+      .parity_valid_i     (fec_beat_valid),
+      .parity_beat_i      (fec_beat),
+      .rx_ack_i           (rx_ack),
+      .nak_valid_i        (nak_valid),
+      .nak_i              (nak),
+      .nak_pop_o          (nak_pop),
+      .credit_field_i     (credit_field),
+      .credit_field_take_o(credit_field_take),
+      .beat_valid_o       (fill_beat_valid),
+      .beat_o             (fill_beat)
   );
 
   cll_lane_adapter_tx u_lane_adapter_tx (
@@ -268,9 +286,10 @@ module cll_link
       .lane_clk_i    (lane_clk_i),
       .lane_rst_ni   (lane_rst_n),
       .link_ctrl_i   (link_ctrl),
-      .beat_valid_i  (fec_beat_valid),
-      .beat_i        (fec_beat),
-      .flit_credit_o (tx_flit_credit),
+      .beat_valid_i  (fill_beat_valid),
+      .beat_i        (fill_beat),
+      .issue_i       (tx_issue),
+      .room_o        (tx_room),
       .train_mode_i  (train_mode),
       .train_word_i  (train_word),
       .train_ready_o (train_ready),

@@ -52,6 +52,16 @@ package cll_pkg;
   // the lanes busy.
   localparam int unsigned TX_FLIT_CREDITS = (MAX_LANES == 8) ? 5 : 3;
 
+  // Lane words a transmit lane FIFO may hold or have in flight beyond the
+  // flit being issued. They cover the words a lane sends between a pop and
+  // the first pop that can use the refill it makes room for (read pointer
+  // synchronizer, issue, four stages to the lane FIFO, write pointer
+  // synchronizer), 6 words at the worst clock phases, plus one word of margin.
+  localparam int unsigned TX_LOOP_WORDS = 7;
+
+  // Transmit lane adapter beat buffer, for the rest of a flit at narrow widths
+  localparam int unsigned TX_BUF_BEATS = 3;
+
   // AXI4-Stream message ports
   localparam int unsigned AXIS_DATA_W = 512;
   localparam int unsigned AXIS_KEEP_W = AXIS_DATA_W / 8;

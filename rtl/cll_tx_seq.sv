@@ -1,8 +1,9 @@
-// Transmit sequencer and replay buffer. Once per flit slot the mux picks a selective
-// replay, a timer replay, a go-back-N replay, a new flit from the packer or an idle
-// flit, and the chosen flit leaves one beat a cycle. The replay RAM is touched only in
-// stage A (written for a new flit, read for a replay), and the link control fields are
-// filled in stage B so every copy of a flit carries fresh ack, NAK and credit.
+// Transmit sequencer and replay buffer. Once per flit slot with room in the lane
+// FIFOs the mux picks a selective replay, a timer replay, a go-back-N replay, a new
+// flit from the packer or an idle flit, and the chosen flit leaves one beat a cycle.
+// The replay RAM is touched only in stage A (written for a new flit, read for a
+// replay). The ack, NAK and credit fields leave here at zero and are filled in
+// later, just before the lane FIFOs, so every copy of a flit carries fresh ones.
 
 `include "cll_assert.svh"
 
@@ -26,19 +27,12 @@ module cll_tx_seq
     output logic         flit_ready_o,
 
     /* verilator lint_off UNUSEDSIGNAL */
-    input logic                      fb_valid_i,
-    input cll_feedback_t             fb_i,
+    input logic          fb_valid_i,
+    input cll_feedback_t fb_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic          [SEQ_W-1:0] rx_ack_i,
 
-    input  logic     nak_valid_i,
-    input  cll_nak_t nak_i,
-    output logic     nak_pop_o,
-
-    input  cll_credit_field_t credit_field_i,
-    output logic              credit_field_take_o,
-
-    input logic tx_flit_credit_i,
+    input  logic lane_room_i,
+    output logic issue_o,
 
     output logic      beat_valid_o,
     output cll_beat_t beat_o,
@@ -53,7 +47,6 @@ module cll_tx_seq
   localparam int unsigned ROWS = REPLAY_DEPTH * BEATS_PER_FLIT;
   localparam int unsigned ROW_ADDR_W = $clog2(ROWS);
   localparam int unsigned NAK_PTR_W = $clog2(NAK_FIFO_DEPTH + 1);
-  localparam int unsigned CREDIT_CNT_W = $clog2(TX_FLIT_CREDITS + 1);
   localparam int unsigned LCW_OFFSET = LCW_BYTE * 8 - (BEATS_PER_FLIT - 1) * BEAT_BITS;
   localparam logic [SEQ_W-1:0] DEPTH_SEQ = SEQ_W'(REPLAY_DEPTH);
   localparam logic [SEQ_W-1:0] HALF_SEQ = SEQ_W'(SEQ_HALF);
@@ -98,20 +91,6 @@ module cll_tx_seq
   logic [7:0] replay_count_q;
   logic [7:0] replay_count_d;
 
-  // Lane adapter flow control
-  logic [CREDIT_CNT_W-1:0] credits_q;
-  logic [CREDIT_CNT_W-1:0] credits_d;
-
-  // Registered feedback, ack and NAK fields only
-  typedef struct packed {
-    logic [SEQ_W-1:0] ack;
-    logic [SEQ_W-1:0] nak_seq;
-    logic nak_gbn;
-  } fb_fields_t;
-
-  logic fb_valid_q;
-  fb_fields_t fb_q;
-
   // Stage A: one beat a cycle, RAM access
   logic a_valid_q;
   kind_e a_kind_q;
@@ -120,7 +99,7 @@ module cll_tx_seq
   logic a_abort_q;
   cll_tx_flit_t flit_q;
 
-  // Stage B: link control fill
+  // Stage B: RAM data and the idle flit's control word
   logic b_valid_q;
   kind_e b_kind_q;
   logic [BEAT_IDX_W-1:0] b_beat_q;
@@ -142,7 +121,7 @@ module cll_tx_seq
 
   assign slot_free = !a_valid_q || (a_beat_q == LAST_BEAT);
   assign can_issue = slot_free && link_ctrl_i.active && !link_ctrl_i.flush &&
-      !link_ctrl_i.resume && (credits_q != '0);
+      !link_ctrl_i.resume && lane_room_i;
   assign nak_head_live = (nak_count_q != '0) && ((nak_fifo_q[0] - oldest) < outstanding);
   assign timer_replay = timeout_pending_q && (outstanding != '0);
   assign flit_ready_o = can_issue && !nak_head_live && !timer_replay && !gbn_q &&
@@ -181,13 +160,13 @@ module cll_tx_seq
   logic [SEQ_W-1:0] resume_offset;
   logic resume_ok;
 
-  assign ack_step = fb_q.ack - acked_q;
-  assign ack_moves = fb_valid_q && (ack_step != '0) && (ack_step <= outstanding);
-  assign ack_ahead = fb_valid_q && (ack_step > outstanding) && (ack_step < HALF_SEQ);
-  assign fb_oldest = (ack_moves ? fb_q.ack : acked_q) + SEQ_W'(1);
+  assign ack_step = fb_i.ack - acked_q;
+  assign ack_moves = fb_valid_i && (ack_step != '0) && (ack_step <= outstanding);
+  assign ack_ahead = fb_valid_i && (ack_step > outstanding) && (ack_step < HALF_SEQ);
+  assign fb_oldest = (ack_moves ? fb_i.ack : acked_q) + SEQ_W'(1);
   assign fb_outstanding = next_seq_q - fb_oldest;
-  assign fb_has_nak = fb_valid_q && (fb_q.nak_seq != fb_q.ack);
-  assign nak_offset = fb_q.nak_seq - fb_oldest;
+  assign fb_has_nak = fb_valid_i && (fb_i.nak_seq != fb_i.ack);
+  assign nak_offset = fb_i.nak_seq - fb_oldest;
   assign nak_in_window = nak_offset < fb_outstanding;
   assign nak_ahead = (nak_offset > fb_outstanding) && (nak_offset < HALF_SEQ);
   assign resume_offset = link_ctrl_i.resume_seq - oldest;
@@ -238,22 +217,24 @@ module cll_tx_seq
 
     // Cumulative ack
     if (ack_moves) begin
-      acked_d = fb_q.ack;
+      acked_d = fb_i.ack;
       replay_count_d = '0;
       timeout_pending_d = 1'b0;
     end
 
     // NAK, checked against the window left after the ack
-    if (fb_has_nak && fb_q.nak_gbn) begin
+    if (fb_has_nak && fb_i.nak_gbn) begin
       if (nak_in_window) begin
         gbn_d = 1'b1;
-        gbn_ptr_d = fb_q.nak_seq;
+        gbn_ptr_d = fb_i.nak_seq;
       end
       proto_error = proto_error || nak_ahead;
     end
-    if (fb_has_nak && !fb_q.nak_gbn) begin
+
+    // A selective NAK at or past the next number comes from the NAK of a failed
+    // flit that was not new data, so it is dropped without a count
+    if (fb_has_nak && !fb_i.nak_gbn) begin
       nak_push = nak_in_window;
-      proto_error = proto_error || (!nak_in_window && (nak_offset < HALF_SEQ));
     end
 
     // A replay pointer the ack has passed restarts at the oldest flit
@@ -303,7 +284,7 @@ module cll_tx_seq
       nak_count_d = nak_count_q - NAK_PTR_W'(1);
     end
     if (nak_push && nak_count_d < NAK_PTR_W'(NAK_FIFO_DEPTH)) begin
-      nak_fifo_d[nak_count_d] = fb_q.nak_seq;
+      nak_fifo_d[nak_count_d] = fb_i.nak_seq;
       nak_count_d = nak_count_d + NAK_PTR_W'(1);
     end
     if (link_ctrl_i.resume) begin
@@ -322,18 +303,7 @@ module cll_tx_seq
     end
   end
 
-  always_comb begin
-    credits_d = credits_q;
-    if (can_issue) begin
-      credits_d = credits_d - CREDIT_CNT_W'(1);
-    end
-    if (tx_flit_credit_i) begin
-      credits_d = credits_d + CREDIT_CNT_W'(1);
-    end
-    if (link_ctrl_i.flush) begin
-      credits_d = CREDIT_CNT_W'(TX_FLIT_CREDITS);
-    end
-  end
+  assign issue_o = can_issue;
 
   // Discarded entries at a partner restart, saturated to the event width
   assign discard_count = (outstanding > SEQ_W'(255)) ? 8'd255 : outstanding[7:0];
@@ -381,7 +351,7 @@ module cll_tx_seq
       .rdata_o(ram_rdata)
   );
 
-  // Stage B: link control fill
+  // Stage B: beat out, with the control word of an idle flit
   logic b_send;
   logic b_last;
   logic [BEAT_BITS-1:0] b_data;
@@ -398,22 +368,14 @@ module cll_tx_seq
       b_lcw = '0;
       b_lcw.seq = b_seq_q;
     end
-    b_lcw.ack = rx_ack_i;
-    b_lcw.nak_seq = nak_valid_i ? nak_i.seq : rx_ack_i;
-    b_lcw.nak_gbn = nak_valid_i && nak_i.gbn;
-    b_lcw.credit_vc = credit_field_i.vc;
-    b_lcw.credit = credit_field_i.credit;
 
     beat_d.first = (b_beat_q == '0);
-    beat_d.last = b_last;
-    beat_d.data = b_data;
+    beat_d.last  = b_last;
+    beat_d.data  = b_data;
     if (b_last) begin
       beat_d.data[LCW_OFFSET+:LCW_BITS] = b_lcw;
     end
   end
-
-  assign nak_pop_o = b_send && b_last && nak_valid_i;
-  assign credit_field_take_o = b_send && b_last;
 
   // Events
   cll_tx_events_t events_d;
@@ -426,8 +388,8 @@ module cll_tx_seq
     if (b_send && b_last && b_kind_q == KIND_NEW) begin
       events_d.slots = b_lcw.slot_count;
     end
-    events_d.nak_rx = fb_has_nak && !fb_q.nak_gbn;
-    events_d.gbn_rx = fb_has_nak && fb_q.nak_gbn;
+    events_d.nak_rx = fb_has_nak && !fb_i.nak_gbn;
+    events_d.gbn_rx = fb_has_nak && fb_i.nak_gbn;
     events_d.replay_timeout = timer_expired;
     events_d.proto_error = proto_error;
     events_d.replay_limit = replay_limit_hit;
@@ -447,9 +409,6 @@ module cll_tx_seq
       timeout_pending_q <= 1'b0;
       timer_q           <= '0;
       replay_count_q    <= '0;
-      credits_q         <= CREDIT_CNT_W'(TX_FLIT_CREDITS);
-      fb_valid_q        <= 1'b0;
-      fb_q              <= '0;
       a_valid_q         <= 1'b0;
       a_kind_q          <= KIND_IDLE;
       a_beat_q          <= '0;
@@ -472,13 +431,6 @@ module cll_tx_seq
       timeout_pending_q <= timeout_pending_d;
       timer_q           <= timer_d;
       replay_count_q    <= replay_count_d;
-      credits_q         <= credits_d;
-      fb_valid_q        <= fb_valid_i;
-      if (fb_valid_i) begin
-        fb_q.ack     <= fb_i.ack;
-        fb_q.nak_seq <= fb_i.nak_seq;
-        fb_q.nak_gbn <= fb_i.nak_gbn;
-      end
 
       // Stage A; a new flit that is flushed still finishes its RAM writes
       if (can_issue) begin
@@ -523,11 +475,7 @@ module cll_tx_seq
   `CLL_ASSERT_INIT(depth_power_of_two_a, REPLAY_DEPTH == (1 << IDX_W))
   `CLL_ASSERT_INIT(depth_range_a, REPLAY_DEPTH >= 32 && REPLAY_DEPTH <= 256)
   `CLL_ASSERT(window_bound_a, outstanding <= DEPTH_SEQ, clk_i, rst_ni)
-  `CLL_ASSERT(issue_needs_credit_a, !can_issue || credits_q != '0, clk_i, rst_ni)
-  `CLL_ASSERT_NEVER(
-      credit_overflow_a,
-      tx_flit_credit_i && !can_issue && !link_ctrl_i.flush && credits_q == CREDIT_CNT_W'(TX_FLIT_CREDITS),
-      clk_i, rst_ni)
+  `CLL_ASSERT(issue_needs_room_a, !can_issue || lane_room_i, clk_i, rst_ni)
   `CLL_ASSERT(new_entry_free_a, !(can_issue && issue_kind == KIND_NEW) || outstanding < DEPTH_SEQ,
               clk_i, rst_ni)
   `CLL_ASSERT(replay_inside_window_a,
@@ -537,7 +485,10 @@ module cll_tx_seq
               !(b_send && b_last && b_kind_q == KIND_REPLAY) || b_lcw.seq == b_seq_q, clk_i, rst_ni)
   `CLL_ASSERT(entry_freed_by_ack_a, (acked_d == acked_q) || ack_moves || link_ctrl_i.resume, clk_i,
               rst_ni)
-  `CLL_ASSERT(nak_pop_needs_valid_a, !nak_pop_o || nak_valid_i, clk_i, rst_ni)
+  `CLL_ASSERT(
+      feedback_fields_zero_a,
+      !(b_send && b_last) || (b_lcw.ack == '0 && b_lcw.nak_seq == '0 && !b_lcw.nak_gbn && b_lcw.credit_vc == '0 && b_lcw.credit == '0),
+      clk_i, rst_ni)
   `CLL_ASSERT(beats_back_to_back_a,
               !(beat_valid_o && !beat_o.last && !link_ctrl_i.flush) || b_send, clk_i, rst_ni)
   `CLL_ASSERT(nak_fifo_bound_a, nak_count_q <= NAK_PTR_W'(NAK_FIFO_DEPTH), clk_i, rst_ni)

@@ -12,8 +12,8 @@ module cll_tx_seq_sva_tb
       "sent_not_acked_a",
       "resend_same_payload_a",
       "next_seq_step_a",
-      "fields_current_a",
-      "lane_credit_a",
+      "fields_left_zero_a",
+      "issued_with_room_a",
       "sent_while_active_a"
   };
 
@@ -29,11 +29,7 @@ module cll_tx_seq_sva_tb
   logic [SEQ_W-1:0] fb_ack;
   logic [SEQ_W-1:0] fb_nak_seq;
   logic fb_nak_gbn;
-  logic [SEQ_W-1:0] rx_ack;
-  logic nak_valid;
-  cll_nak_t nak;
-  cll_credit_field_t credit_field;
-  logic lane_credit_raw;
+  logic lane_room;
   logic retrain_raw;
   logic resume_raw;
   logic fresh_raw;
@@ -53,11 +49,7 @@ module cll_tx_seq_sva_tb
       .fb_ack_i         (fb_ack),
       .fb_nak_seq_i     (fb_nak_seq),
       .fb_nak_gbn_i     (fb_nak_gbn),
-      .rx_ack_i         (rx_ack),
-      .nak_valid_i      (nak_valid),
-      .nak_i            (nak),
-      .credit_field_i   (credit_field),
-      .lane_credit_raw_i(lane_credit_raw),
+      .lane_room_i      (lane_room),
       .retrain_raw_i    (retrain_raw),
       .resume_raw_i     (resume_raw),
       .fresh_raw_i      (fresh_raw),
@@ -91,11 +83,7 @@ module cll_tx_seq_sva_tb
     ) : (pick < 95) ? u_props.acked - SEQ_W'($urandom % 4) : SEQ_W'($urandom);
     fb_nak_seq <= (($urandom % 4) == 0) ? u_props.acked + 1'b1 + SEQ_W'($urandom % 8) : fb_ack;
     fb_nak_gbn <= ($urandom % 4) == 0;
-    rx_ack <= SEQ_W'($urandom);
-    nak_valid <= ($urandom % 3) == 0;
-    nak <= cll_nak_t'($urandom);
-    credit_field <= cll_credit_field_t'($urandom);
-    lane_credit_raw <= ($urandom % 4) != 0;
+    lane_room <= ($urandom % 4) != 0;
     retrain_raw <= ($urandom % 2000) == 0;
     resume_raw <= ($urandom % 20) == 0;
     fresh_raw <= ($urandom % 3) == 0;

@@ -17,11 +17,7 @@ module cll_tx_seq_props
     input logic              [     SEQ_W-1:0] fb_ack_i,
     input logic              [     SEQ_W-1:0] fb_nak_seq_i,
     input logic                               fb_nak_gbn_i,
-    input logic              [     SEQ_W-1:0] rx_ack_i,
-    input logic                               nak_valid_i,
-    input cll_nak_t                           nak_i,
-    input cll_credit_field_t                  credit_field_i,
-    input logic                               lane_credit_raw_i,
+    input logic                               lane_room_i,
     input logic                               retrain_raw_i,
     input logic                               resume_raw_i,
     input logic                               fresh_raw_i,
@@ -31,7 +27,6 @@ module cll_tx_seq_props
 );
 
   localparam logic [SEQ_W-1:0] DEPTH_SEQ = SEQ_W'(REPLAY_DEPTH);
-  localparam int unsigned CREDIT_CNT_W = $clog2(TX_FLIT_CREDITS + 1) + 1;
   localparam int unsigned LCW_OFFSET = LCW_BYTE * 8 - (BEATS_PER_FLIT - 1) * BEAT_BITS;
 
   logic started_q = 1'b0;
@@ -98,21 +93,16 @@ module cll_tx_seq_props
     cfg.replay_limit = 8'(limit_q);
   end
 
-  // Lane adapter: returns a credit for a flit it has received
-  logic [CREDIT_CNT_W-1:0] lane_held_q = '0;
-  logic lane_credit;
+  // Lane adapter room is a free input
+  logic issue;
   logic beat_valid;
   cll_beat_t beat;
   logic flit_ready;
-  logic nak_pop;
-  logic credit_field_take;
   logic retrain_req;
   logic [SEQ_W-1:0] next_seq;
   logic [SEQ_W-1:0] acked;
   cll_tx_events_t events;
   cll_feedback_t fb;
-
-  assign lane_credit = lane_credit_raw_i && lane_held_q != '0 && !flush;
 
   always_comb begin
     fb = '0;
@@ -144,21 +134,16 @@ module cll_tx_seq_props
       .flit_valid_i       (flit_valid_i),
       .flit_i             (flit),
       .flit_ready_o       (flit_ready),
-      .fb_valid_i         (fb_valid_i),
-      .fb_i               (fb),
-      .rx_ack_i           (rx_ack_i),
-      .nak_valid_i        (nak_valid_i),
-      .nak_i              (nak_i),
-      .nak_pop_o          (nak_pop),
-      .credit_field_i     (credit_field_i),
-      .credit_field_take_o(credit_field_take),
-      .tx_flit_credit_i   (lane_credit),
-      .beat_valid_o       (beat_valid),
-      .beat_o             (beat),
-      .retrain_req_o      (retrain_req),
-      .next_seq_o         (next_seq),
-      .acked_o            (acked),
-      .events_o           (events)
+      .fb_valid_i   (fb_valid_i),
+      .fb_i         (fb),
+      .lane_room_i  (lane_room_i),
+      .issue_o      (issue),
+      .beat_valid_o (beat_valid),
+      .beat_o       (beat),
+      .retrain_req_o(retrain_req),
+      .next_seq_o   (next_seq),
+      .acked_o      (acked),
+      .events_o     (events)
   );
 
   // Output flit fields
@@ -175,16 +160,15 @@ module cll_tx_seq_props
 
   logic [LAG-1:0][SEQ_W-1:0] acked_pipe_q = '1;
   logic [LAG-1:0][SEQ_W-1:0] next_pipe_q = '0;
-  logic [1:0] fb_valid_pipe_q = '0;
-  logic [1:0][SEQ_W-1:0] fb_ack_pipe_q;
+  logic [LAG-1:0] issued_pipe_q = '0;
+  logic last_fb_valid_q = 1'b0;
+  logic [SEQ_W-1:0] last_fb_ack_q;
   logic [SEQ_W-1:0] last_acked_q = '1;
   logic [SEQ_W-1:0] last_next_q = '0;
   logic last_take_q = 1'b0;
   logic last_resume_q = 1'b0;
   logic last_fresh_q = 1'b0;
   logic [SEQ_W-1:0] last_resume_seq_q = '0;
-  logic [SEQ_W-1:0] last_rx_ack_q = '0;
-  cll_credit_field_t last_credit_field_q;
   logic watched_taken_q = 1'b0;
   cll_tx_flit_t watched_flit_q;
 
@@ -193,23 +177,15 @@ module cll_tx_seq_props
     if (rst_n) begin
       acked_pipe_q <= {acked_pipe_q[LAG-2:0], acked};
       next_pipe_q <= {next_pipe_q[LAG-2:0], next_seq};
-      fb_valid_pipe_q <= {fb_valid_pipe_q[0], fb_valid_i};
-      fb_ack_pipe_q <= {fb_ack_pipe_q[0], fb_ack_i};
+      issued_pipe_q <= {issued_pipe_q[LAG-2:0], issue && lane_room_i};
+      last_fb_valid_q <= fb_valid_i;
+      last_fb_ack_q <= fb_ack_i;
       last_acked_q <= acked;
       last_next_q <= next_seq;
       last_take_q <= take;
       last_resume_q <= resume;
       last_fresh_q <= fresh;
       last_resume_seq_q <= resume_seq_i;
-      last_rx_ack_q <= rx_ack_i;
-      last_credit_field_q <= credit_field_i;
-
-      if (flush) begin
-        lane_held_q <= '0;
-      end else begin
-        lane_held_q <= lane_held_q + CREDIT_CNT_W'(beat_valid && beat.last) -
-            CREDIT_CNT_W'(lane_credit);
-      end
 
       if (take && next_seq == watched_q) begin
         watched_taken_q <= 1'b1;
@@ -229,17 +205,20 @@ module cll_tx_seq_props
   logic [SEQ_W-1:0] ack_room;
   logic ack_source;
   logic payload_match;
+  logic fields_zero;
 
   assign outstanding = next_seq - (acked + 1'b1);
   assign issue_offset = out_lcw.seq - (acked_pipe_q[LAG-1] + 1'b1);
   assign issue_window = next_pipe_q[LAG-1] - (acked_pipe_q[LAG-1] + 1'b1);
   assign ack_step = acked - last_acked_q;
   assign ack_room = last_next_q - last_acked_q;
-  assign ack_source = (fb_valid_pipe_q[1] && fb_ack_pipe_q[1] == acked) ||
+  assign ack_source = (last_fb_valid_q && last_fb_ack_q == acked) ||
       (last_resume_q && last_resume_seq_q - 1'b1 == acked) || (last_fresh_q && acked == '1);
   assign payload_match = beat.data[PAYLOAD_BITS-1:0] == watched_flit_q.payload &&
       out_lcw.slot_count == watched_flit_q.slot_count &&
       out_lcw.slot_vc == watched_flit_q.slot_vc && out_lcw.slot_last == watched_flit_q.slot_last;
+  assign fields_zero = out_lcw.ack == '0 && out_lcw.nak_seq == '0 && !out_lcw.nak_gbn &&
+      out_lcw.credit == '0 && out_lcw.credit_vc == '0;
 
 `ifdef FORMAL
 
@@ -270,15 +249,15 @@ module cll_tx_seq_props
         next_seq_step_a : assert (next_seq == last_next_q + SEQ_W'(last_take_q));
       end
 
-      // Every flit carries the current ack and credit field
+      // Every flit leaves its feedback fields at zero for the control fill
       if (beat_valid) begin
-        fields_current_a :
-        assert (out_lcw.ack == last_rx_ack_q && out_lcw.credit == last_credit_field_q.credit &&
-                out_lcw.credit_vc == last_credit_field_q.vc && beat.first && beat.last);
+        fields_left_zero_a : assert (fields_zero && beat.first && beat.last);
       end
 
-      // Never more flits in the lane adapter than it has credits for
-      lane_credit_a : assert (lane_held_q <= CREDIT_CNT_W'(TX_FLIT_CREDITS));
+      // Every flit was issued with lane room
+      if (beat_valid) begin
+        issued_with_room_a : assert (issued_pipe_q[LAG-1]);
+      end
 
       // Nothing leaves while the link is inactive
       if (beat_valid) begin
@@ -328,19 +307,15 @@ module cll_tx_seq_props
   )))
   else fail_count[5]++;
 
-  fields_current_a :
-  assert property (@(posedge clk_i) disable iff (!rst_n) beat_valid |-> out_lcw.ack == $past(
-      rx_ack_i
-  ) && out_lcw.credit == $past(
-      credit_field_i.credit
-  ) && out_lcw.credit_vc == $past(
-      credit_field_i.vc
-  ) && beat.first && beat.last)
+  fields_left_zero_a :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+      beat_valid |-> fields_zero && beat.first && beat.last)
   else fail_count[6]++;
 
-  lane_credit_a :
-  assert property (@(posedge clk_i) disable iff (!rst_n)
-      lane_held_q <= CREDIT_CNT_W'(TX_FLIT_CREDITS))
+  issued_with_room_a :
+  assert property (@(posedge clk_i) disable iff (!rst_n) beat_valid |-> $past(
+      issue && lane_room_i, LAG
+  ))
   else fail_count[7]++;
 
   sent_while_active_a :
@@ -356,7 +331,7 @@ module cll_tx_seq_props
       if (out_data && out_lcw.seq == watched_q && watched_taken_q) hit_count[4]++;
       if (take) hit_count[5]++;
       if (beat_valid) hit_count[6]++;
-      if (lane_held_q == CREDIT_CNT_W'(TX_FLIT_CREDITS)) hit_count[7]++;
+      if (beat_valid && !$past(lane_room_i)) hit_count[7]++;
       if (beat_valid && flush) hit_count[8]++;
     end
   end

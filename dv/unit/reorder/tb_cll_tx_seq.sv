@@ -1,4 +1,4 @@
-// Small sequencer testbench: window, ack, NAK, go-back-N, timer and idle numbering
+// Small sequencer testbench: window, ack, NAK, go-back-N, timer, lane room and idle numbering
 
 module tb_cll_tx_seq
   import cll_pkg::*;
@@ -19,13 +19,12 @@ module tb_cll_tx_seq
   cll_feedback_t fb;
   logic beat_valid;
   cll_beat_t beat;
-  logic credit_take;
-  logic nak_pop;
+  logic lane_room;
+  logic issue;
   logic retrain_req;
   logic [SEQ_W-1:0] next_seq;
   logic [SEQ_W-1:0] acked;
   cll_tx_events_t events;
-  logic flit_credit;
 
   cll_tx_seq #(
       .REPLAY_DEPTH(REPLAY_DEPTH)
@@ -37,21 +36,16 @@ module tb_cll_tx_seq
       .flit_valid_i       (flit_valid),
       .flit_i             (flit),
       .flit_ready_o       (flit_ready),
-      .fb_valid_i         (fb_valid),
-      .fb_i               (fb),
-      .rx_ack_i           (10'd77),
-      .nak_valid_i        (1'b0),
-      .nak_i              ('0),
-      .nak_pop_o          (nak_pop),
-      .credit_field_i     ('{vc: 3'd1, credit: 8'd42}),
-      .credit_field_take_o(credit_take),
-      .tx_flit_credit_i   (flit_credit),
-      .beat_valid_o       (beat_valid),
-      .beat_o             (beat),
-      .retrain_req_o      (retrain_req),
-      .next_seq_o         (next_seq),
-      .acked_o            (acked),
-      .events_o           (events)
+      .fb_valid_i   (fb_valid),
+      .fb_i         (fb),
+      .lane_room_i  (lane_room),
+      .issue_o      (issue),
+      .beat_valid_o (beat_valid),
+      .beat_o       (beat),
+      .retrain_req_o(retrain_req),
+      .next_seq_o   (next_seq),
+      .acked_o      (acked),
+      .events_o     (events)
   );
 
   int unsigned errors = 0;
@@ -75,8 +69,10 @@ module tb_cll_tx_seq
     flit.slot_vc = 3'd2;
   end
 
-  // Lane adapter model: the flit credit comes back as the flit leaves
-  assign flit_credit = credit_take;
+  // Lane adapter model: room is given or withheld by the test
+  always @(posedge clk) begin
+    if (rst_n && issue && !lane_room) fail("flit issued without lane room");
+  end
 
   // Flit monitor
   typedef struct {
@@ -105,8 +101,9 @@ module tb_cll_tx_seq
         rec.seq = lcw.seq;
         rec.tag = cur_tag;
         rec.at = cycle;
-        if (lcw.ack != 10'd77 || lcw.nak_seq != 10'd77 || lcw.nak_gbn) fail("ack or NAK field");
-        if (lcw.credit_vc != 3'd1 || lcw.credit != 8'd42) fail("credit field");
+        if (lcw.ack != 0 || lcw.nak_seq != 0 || lcw.nak_gbn || lcw.credit_vc != 0 ||
+            lcw.credit != 0)
+          fail("feedback fields not left at zero for the control fill");
         if (lcw.is_data && lcw.slot_count != 4'd14) fail("slot map lost");
         if (!lcw.is_data && (lcw.slot_count != 0 || cur_tag != 0)) fail("idle flit not empty");
         flits.push_back(rec);
@@ -205,6 +202,7 @@ module tb_cll_tx_seq
     fb_valid = 1'b0;
     fb = '0;
     flit_valid = 1'b0;
+    lane_room = 1'b1;
     cycles(3);
     rst_n = 1'b1;
     cycles(2);
@@ -265,23 +263,66 @@ module tb_cll_tx_seq
     if (n != 1) fail("NAK did not resend exactly one flit");
     check("nak_resend", e0);
 
-    // A NAK outside the window is a protocol error
+    // A selective NAK at or past the next number is ignored without a count,
+    // a go-back-N NAK past it is a protocol error
     e0 = errors;
     flits.delete();
-    fork
-      send_fb(9, 9 + REPLAY_DEPTH + 20, 1'b0);
-      begin
-        n = 0;
-        repeat (4) begin
-          @(negedge clk);
-          n += events.proto_error;
+    begin
+      automatic int unsigned errors_seen = 0;
+      automatic int unsigned naks_seen = 0;
+      automatic int unsigned next_before = next_seq;
+      fork
+        begin
+          send_fb(9, next_before, 1'b0);
+          send_fb(9, next_before + 3, 1'b0);
+          send_fb(9, 9 + REPLAY_DEPTH + 20, 1'b0);
         end
-      end
-    join
-    cycles(10);
-    foreach (flits[i]) if (flits[i].is_data) fail("resend for a NAK outside the window");
-    if (n != 1) fail("NAK outside the window not counted");
-    check("nak_outside_window", e0);
+        begin
+          repeat (6) begin
+            @(negedge clk);
+            errors_seen += events.proto_error;
+            naks_seen += events.nak_rx;
+          end
+        end
+      join
+      cycles(10);
+      foreach (flits[i]) if (flits[i].is_data) fail("resend for a NAK past the next number");
+      if (errors_seen != 0) fail("selective NAK past the next number counted as an error");
+      if (naks_seen != 3) fail($sformatf("%0d of 3 selective NAKs counted as received", naks_seen));
+      if (acked != 10'd9) fail("ignored NAK moved the ack");
+      flits.delete();
+      errors_seen = 0;
+      fork
+        send_fb(9, 9 + REPLAY_DEPTH + 20, 1'b1);
+        begin
+          repeat (4) begin
+            @(negedge clk);
+            errors_seen += events.proto_error;
+          end
+        end
+      join
+      cycles(10);
+      foreach (flits[i]) if (flits[i].is_data) fail("resend for a go-back-N NAK past the window");
+      if (errors_seen != 1) fail("go-back-N NAK past the next number not counted");
+    end
+    check("nak_past_next_number", e0);
+
+    // Without lane room no flit is issued, and issue resumes with it
+    e0 = errors;
+    flits.delete();
+    lane_room = 1'b0;
+    cycles(4 * BEATS_PER_FLIT);
+    flits.delete();
+    cycles(20 * BEATS_PER_FLIT);
+    if (flits.size() != 0) fail("flits left without lane room");
+    for (int unsigned i = 0; i < 40 * BEATS_PER_FLIT; i++) begin
+      lane_room = $urandom_range(0, 2) != 0;
+      @(negedge clk);
+    end
+    lane_room = 1'b1;
+    cycles(4 * BEATS_PER_FLIT);
+    if (flits.size() == 0) fail("no flit after lane room came back");
+    check("lane_room", e0);
 
     // Go-back-N resends everything from the NAKed number in order
     e0 = errors;

@@ -30,23 +30,24 @@ Block diagram
           v                       | and feedback                 ^
   +---------------+               |                     +-----------------+
   |  cll_tx_seq   |<--------------+---------------------| cll_rx_reorder  |
-  |  replay RAM   |    ack, NAK queue, feedback         |   reorder RAM   |
+  |  replay RAM   |    acks and NAKs received           |   reorder RAM   |
   +---------------+                                     +-----------------+
           | beats                                                ^
           v                                                      |
   +---------------+                                     +-----------------+
   | cll_crc64_gen |                                     |  cll_rx_decode  |
-  +---------------+                                     | fec_dec crc_chk |
-          |                                             +-----------------+
-          v                                                      ^
-  +---------------+                                     +-----------------+
-  |  cll_fec_enc  |                                     |cll_lane_destripe|
+  |  cll_fec_enc  |                                     | fec_dec crc_chk |
   +---------------+                                     +-----------------+
           |                                                      ^
           v                                             +-----------------+
-  +-------------------+ training  +-----------+   ts    | cll_rx_aligner  |
+  +----------------+  ack, NAK head and credit field    |cll_lane_destripe|
+  |cll_tx_ctrl_fill|<-- from cll_rx_reorder and         +-----------------+
+  +----------------+    cll_credit_mgr                           ^
+          |                                             +-----------------+
+          v                                             | cll_rx_aligner  |
+  +-------------------+ training  +-----------+   ts    |                 |
   |cll_lane_adapter_tx|<----------| cll_ltssm |<--------+-----------------+
-  |    lane FIFOs     |           +-----------+                  ^
+  |  room, lane FIFOs |           +-----------+                  ^
   +-------------------+                                 +-------------------+
           |                                             |cll_lane_adapter_rx|
           v                                             |    lane FIFOs     |
@@ -73,19 +74,23 @@ Units
        receive buffer accounting, and the rotating credit field
    * - cll_tx_seq
      - Flit mux (replay, new, idle), sequence numbers, replay RAM, ack
-       retirement, selective and go-back-N replay, replay timer and count, LCW
-       fill
+       retirement, selective and go-back-N replay, replay timer and count
    * - cll_crc64_gen, cll_crc64_chk
      - CRC-64 over one beat a cycle, accumulated over the beats of a flit
    * - cll_fec_enc
-     - Parity of the four codewords, accumulated over the beats
+     - Parity of the four codewords, accumulated over the beats, beside the
+       CRC generator
+   * - cll_tx_ctrl_fill
+     - Ack, NAK and credit fields written into the last beat, with the CRC
+       and parity corrected for them
    * - cll_rx_decode
      - Receive decode section. It wraps cll_fec_dec (syndromes, pipelined
        two-error Peterson solver, parallel Chien search, Forney correction,
        uncorrectable flag) and cll_crc64_chk, and attaches the LCW and status
        to each beat
    * - cll_lane_adapter_tx
-     - Striping, logical to physical lane map, transmit lane FIFOs
+     - Issue room, striping, logical to physical lane map, transmit lane
+       FIFOs
    * - cll_lane_adapter_rx
      - Receive lane FIFOs into the core clock
    * - cll_rx_aligner
@@ -133,24 +138,36 @@ grant is registered and re-decided in the cycle the granted flit is taken, and
 the flit keeps taking slots until then. Under backlog this means each flit
 taken is full, and under light traffic a message waits at most one flit time.
 
-The sequencer chooses, once per flit slot, the head of its selective NAK FIFO,
-then a timer replay of the oldest flit, then the next go-back-N flit, then a
-new flit if the window has room, and otherwise an idle flit. The NAK FIFO is
-4 deep and drops a NAK when full, because the receiver's re-NAK will repeat
-it. A new flit is written into the replay RAM one beat a cycle as it goes out
-(stage A), and a replayed flit is read from it. The RAM is touched at this one
-stage only, so a single-port RAM is enough. The LCW is filled in stage B from
-the reorder engine's ack, its NAK head and the credit manager's rotating credit
-field. A flush stops both stages, except that a new flit finishes its RAM
-writes so that its entry is whole for the go-back-N after the retrain. The CRC
-generator and FEC encoder then fill bytes 232 to 255 of the last beat, and the
-lane adapter stripes the beats into the lane FIFOs.
+The sequencer chooses, once per flit slot in which the lane adapter has room,
+the head of its selective NAK FIFO, then a timer replay of the oldest flit,
+then the next go-back-N flit, then a new flit if the window has room, and
+otherwise an idle flit. The NAK FIFO is 4 deep and drops a NAK when full,
+because the receiver's re-NAK will repeat it. A new flit is written into the
+replay RAM one beat a cycle as it goes out (stage A), and a replayed flit is
+read from it. The RAM is touched at this one stage only, so a single-port RAM
+is enough. Stage B takes the RAM data or the new flit and writes the control
+word of an idle flit. The ack, NAK and credit fields leave the sequencer at
+zero, and the replay RAM keeps them that way. A flush stops both stages,
+except that a new flit finishes its RAM writes so that its entry is whole for
+the go-back-N after the retrain. The sequencer takes the acks and NAKs of
+received flits straight from the reorder engine's registered feedback
+output.
 
-The transmit lane adapter holds TX_FLIT_CREDITS flits (3, or 5 at
-MAX_LANES = 8) in an input buffer and moves a whole flit into the lane FIFOs
-only when every lane FIFO holds fewer than 6 words. The threshold is the same
-at every width, and at x4 it bounds the queue after the flit mux to 7 lane
-words per lane (3.5 flits) plus the 3 flits of the input buffer.
+The CRC generator and the FEC encoder take each beat side by side, the encoder
+reading the still empty CRC bytes as zero. The control fill stage
+(``cll_tx_ctrl_fill``) then writes the ack, NAK and credit fields into the last
+beat, adds the parity of the CRC bytes, and corrects the CRC and parity by the
+contribution of the fields, as described in `Late link control fill`_. It
+reads the reorder engine's ack and NAK head and the credit manager's credit
+field without a register in between, and the lane adapter writes the beat
+into the lane FIFOs in the same cycle.
+
+The transmit lane adapter offers the sequencer room for a flit while, on every
+lane, the FIFO fill seen through the read pointer synchronizer plus the lane
+words issued but not yet written is at most TX_LOOP_WORDS (7). A flit issued
+against that room is written as it arrives, so no flit waits behind another
+one, and the queue after the flit mux is at most 7 lane words per lane plus
+the flit itself (4.5 flits at x4). `Transmit queue`_ derives the figure.
 
 Receive path
 ============
@@ -214,9 +231,9 @@ default build, with first and last markers and a valid but no ready. The beat
 holds the same bytes at all link widths, so only the lane adapter and the
 destriper know the width. The transmit path after the flit mux never stalls,
 and the receive path never pushes back on the PHY. Instead, the sequencer
-issues a flit only when it holds a lane credit. It starts with TX_FLIT_CREDITS
-(3, or 5 at MAX_LANES = 8), and the lane adapter returns one each time it has
-moved a whole flit from its input buffer into the lane FIFOs. Where a receive
+issues a flit only when the lane adapter has room for all its lane words in
+the lane FIFOs, counting the flits already between the mux and the FIFOs.
+Where a receive
 unit can fall behind (a corrected flit, a reorder release), it holds flits in
 a small elastic buffer and catches up with the core's headroom.
 
@@ -280,7 +297,7 @@ Memories
      - two or more per channel, 14 slots each
      - flops
    * - Transmit lane FIFOs
-     - 16 words per lane, below 6 before each flit is added (at most 7 at
+     - 16 words per lane, at most 7 plus the lane words of one flit (9 at
        x4)
      - flops, gray-coded pointers through ``cll_sync``
    * - Receive lane FIFOs

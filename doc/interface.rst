@@ -401,8 +401,8 @@ A flit is 256 bytes. Byte i sits at bits 8i+7:8i of a flit vector.
 A data flit carries slots of one channel only, in slots 0 to slot_count-1.
 Unused slots are zero. An idle flit has is_data, slot_count, slot_vc,
 slot_last and the whole payload at zero. Each flit, data or idle, new or
-replayed, gets current ack, NAK and credit fields when it is sent, so the CRC
-and parity are computed after the LCW is filled in.
+replayed, gets current ack, NAK and credit fields when it is sent, and its CRC
+and parity cover the fields as sent.
 
 Link control word
 -----------------
@@ -929,15 +929,20 @@ Flit issue
 ----------
 
 Nothing is sent while the link is not active. While it is active the
-sequencer issues a flit whenever it holds a lane credit, so the lanes do not
-run dry. It starts with TX_FLIT_CREDITS (3, or 5 at MAX_LANES 8), one for each
-flit the lane adapter's input buffer holds, and gets one back each time the
-adapter moves a whole flit into the lane FIFOs. The adapter does so only when
-every lane FIFO holds fewer than 6 words, at every width. At x4 the queue
-between the flit mux and the PHY is therefore at most 7 lane words per lane
-(3.5 flits) plus 3 flits in the input buffer. A longer queue would add to the
-ack round trip and push the replay loop past the 128-flit window at a 400 ns
-round trip.
+sequencer issues a flit whenever the lane FIFOs have room for it, so the lanes
+do not run dry. A flit has room when, on every lane, the FIFO fill as the core
+sees it plus the lane words of flits issued but not yet written is at most
+TX_LOOP_WORDS (7). At x4 the queue between the flit mux and the PHY is
+therefore at most 9 lane words per lane (4.5 flits), and under backlog a flit
+leaves every flit time at every width. A longer queue would add to the replay
+turnaround and push the replay loop past the 128-flit window at a 400 ns round
+trip.
+
+The ack, NAK and credit fields of a flit are written as its last beat enters
+the lane FIFOs, so a new ack or NAK leaves in the first flit whose last beat
+is written after the receiver has it, and the credit field rotates with the
+flits written. A flit that a flush drops takes its NAK with it, and the
+receiver's re-NAK repeats that NAK.
 
 Restart after a core reset
 --------------------------

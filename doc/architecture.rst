@@ -432,8 +432,8 @@ turnaround and A's handling of the ack.
      - 9
      - No feedback register in the sequencer
    * - Loop
-     - 384
-     - 345
+     - 383
+     - 346
      - Against 368.6 for the window
 
 These figures are counted by hand from the RTL and rounded, with the round
@@ -442,9 +442,9 @@ trip of the goodput test before the change (431.5 ns) and the calibrated
 the measured round trip less the channel and the lane skew of seed 1. The
 margin after the change is about 8 flit times at 404 ns and 7 at 408 ns. The
 same count with the channel set for 404 ns but without the design changes
-gives 364 cycles, too close to the window. Note that the known-issues list of
+gives 365 cycles, too close to the window. Note that the known-issues list of
 the verification plan puts the loop before the change at about 420 cycles,
-36 more than this count, and we have not found where they go. The goodput
+37 more than this count, and we have not found where they go. The goodput
 test's measured turnarounds and loop decide, and the margin above is only as
 good as the count.
 
@@ -519,49 +519,67 @@ held fewer than 6 words. The link control word was filled in stage B of the
 sequencer, so an ack or NAK waited behind the CRC and FEC stages, the input
 buffer and the lane FIFOs.
 
-After the change the lane adapter has no queue of its own. It tells the
-sequencer that a flit may be issued when, on every lane, the FIFO fill seen
-through the read pointer synchronizer plus the lane words of flits already
-issued but not yet written, plus the lane words of one more flit, is at most
-the limit for the width. A flit that is issued is therefore always written
-into the lane FIFOs as it arrives, and at full width no beat waits. The
-limit is the lane words of one flit plus TX_LOOP_WORDS (7). That covers the
-lane words a lane sends between a pop and the first pop that can use the
-refill it makes room for. That time is made of the read pointer synchronizer
-(2 to 3 core cycles), the issue decision, the four stages from the flit mux
-to the lane FIFO write and the write pointer synchronizer (2 to 3 lane
-cycles). Counted at the worst clock phases it needs 6 lane words beyond the
-flit itself, and we add one word of margin.
+Now the lane adapter has no queue of its own. It offers the sequencer room
+for a flit when, on every lane, the FIFO fill seen through the read pointer
+synchronizer plus the lane words of flits issued but not yet written is at
+most TX_LOOP_WORDS. A flit issued against that room is written into the lane
+FIFOs as it arrives, and at full width no beat waits. The limit on the lane
+words held or in flight is therefore the flit's own words C plus
+TX_LOOP_WORDS.
+
+The limit must keep a word in every lane FIFO at every pop. A pop at a lane
+edge reaches the core's second synchronizer flop at most 2 core cycles later.
+The sequencer decides in the following cycle, but may wait up to
+BEATS_PER_FLIT - 1 cycles for its flit slot. The flit's first beat passes
+stage A, stage B, the CRC and FEC stage and the control fill, and is written
+at the end of the fifth cycle after the decision. The write pointer reaches
+the first lane synchronizer flop within 4 ns, and the word pops 8 ns later.
+At MAX_LANES 4 (2 beats per flit) this is at most
+(2 + 1 + 5) x 2.78 + 12 = 34.2 ns, so the refill freed by a pop can be popped
+8 lane cycles later at the latest. At each pop the 7 words popped in the
+8 lane cycles before it may still be waiting for their refills, and up to
+C - 1 words of room may be unused because they do not make up a flit. One
+word must remain, so the limit must be at least 7 + (C - 1) + 1, that is
+TX_LOOP_WORDS = 7. The same count gives 9 lane cycles and 8 words at
+MAX_LANES 2, and 7 lane cycles and 6 words at MAX_LANES 8, where we keep 7
+and so one word spare. Every term is taken at its worst clock phase, so
+the count is an upper bound.
 
 .. list-table::
    :header-rows: 1
-   :widths: 25 25 25 25
+   :widths: 20 16 16 16 16 16
 
-   * - Width
-     - Lane words per flit
-     - Limit
-     - Lane FIFO words at most
-   * - x8
-     - 1
+   * - MAX_LANES
+     - TX_LOOP_WORDS
+     - x8
+     - x4
+     - x2
+     - x1
+   * - 2
      - 8
-     - 8
-   * - x4
-     - 2
+     -
+     -
+     - 12
+     - 16
+   * - 4
+     - 7
+     -
      - 9
-     - 9
-   * - x2
-     - 4
      - 11
-     - 11
-   * - x1
-     - 8
      - 15
+   * - 8
+     - 7
+     - 8
+     - 9
+     - 11
      - 15
 
-At narrow widths a beat takes several core cycles to write, so the adapter
-keeps a buffer of 3 beats for the rest of the flit being written. Under
-backlog the line still gets a lane word every lane cycle, because the core
-writes a column per core cycle against a pop every 1.44 cycles.
+The table gives the limit C + TX_LOOP_WORDS at each width, which is also the
+most a lane FIFO of 16 words can hold. At narrow widths a beat takes several
+core cycles to write, so the adapter keeps a buffer of two flits of beats for
+the rest of the flits being written. Under backlog the line still gets a lane
+word every lane cycle, because the core writes a column per core cycle
+against a pop every 1.44 cycles.
 
 Late link control fill
 ----------------------

@@ -120,9 +120,9 @@ looked at.
 The side enters active as the first start column is written. ``active`` rises,
 ``resume`` pulses with ``resume_seq`` set to the partner's E, and
 ``partner_fresh`` pulses with it when this side restarted for a fresh partner.
-The sequencer may issue flits at once, and they wait in the lane adapter
-until the rest of the marker is written. Lanes outside the width then send
-nothing.
+The lane adapter offers the sequencer no room until the rest of the marker
+is written, so the first flit follows the marker. Lanes outside the width
+then send nothing.
 
 A partner that still sends TS_LOCK restarts the configure timeout, since it is
 making progress. If ``train_timeout`` passes otherwise, the step has failed.

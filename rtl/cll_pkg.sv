@@ -53,14 +53,17 @@ package cll_pkg;
   localparam int unsigned TX_FLIT_CREDITS = (MAX_LANES == 8) ? 5 : 3;
 
   // Lane words a transmit lane FIFO may hold or have in flight beyond the
-  // flit being issued. They cover the words a lane sends between a pop and
-  // the first pop that can use the refill it makes room for (read pointer
-  // synchronizer, issue, four stages to the lane FIFO, write pointer
-  // synchronizer), 6 words at the worst clock phases, plus one word of margin.
-  localparam int unsigned TX_LOOP_WORDS = 7;
+  // flit being issued. A pop reaches the sequencer after up to 2 core cycles,
+  // the issue can wait up to BEATS_PER_FLIT - 1 cycles for its slot, the refill
+  // is written 5 cycles after the decision and pops up to 12 ns later. That is
+  // at most 9, 8 and 7 lane cycles at 4, 2 and 1 beats per flit, so 8, 7 and 6
+  // words popped in the meantime must be covered. The single-beat build keeps
+  // one word spare.
+  localparam int unsigned TX_LOOP_WORDS = (BEATS_PER_FLIT > 2) ? 8 : 7;
 
-  // Transmit lane adapter beat buffer, for the rest of a flit at narrow widths
-  localparam int unsigned TX_BUF_BEATS = 3;
+  // Transmit lane adapter beat buffer, for the rest of the flits being
+  // written at narrow widths, two flits at most under the room rule
+  localparam int unsigned TX_BUF_BEATS = 2 * BEATS_PER_FLIT;
 
   // AXI4-Stream message ports
   localparam int unsigned AXIS_DATA_W = 512;

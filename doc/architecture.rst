@@ -146,15 +146,15 @@ because the receiver's re-NAK will repeat it. A new flit is written into the
 replay RAM one beat a cycle as it goes out (stage A), and a replayed flit is
 read from it. The RAM is touched at this one stage only, so a single-port RAM
 is enough. Stage B takes the RAM data or the new flit and writes the control
-word of an idle flit. The ack, NAK and credit fields leave the sequencer at
+word of an idle flit, and its beat goes out without a register. The ack, NAK and credit fields leave the sequencer at
 zero, and the replay RAM keeps them that way. A flush stops both stages,
 except that a new flit finishes its RAM writes so that its entry is whole for
 the go-back-N after the retrain. The sequencer takes the acks and NAKs of
 received flits straight from the reorder engine's registered feedback
 output.
 
-The CRC generator and the FEC encoder take each beat side by side, the encoder
-reading the still empty CRC bytes as zero. The control fill stage
+The CRC generator and the FEC encoder take each beat from stage B side by
+side, the encoder reading the still empty CRC bytes as zero. The control fill stage
 (``cll_tx_ctrl_fill``) then writes the ack, NAK and credit fields into the last
 beat, adds the parity of the CRC bytes, and corrects the CRC and parity by the
 contribution of the fields, as described in `Late link control fill`_. It
@@ -164,10 +164,11 @@ into the lane FIFOs in the same cycle.
 
 The transmit lane adapter offers the sequencer room for a flit while, on every
 lane, the FIFO fill seen through the read pointer synchronizer plus the lane
-words issued but not yet written is at most TX_LOOP_WORDS (7). A flit issued
-against that room is written as it arrives, so no flit waits behind another
-one, and the queue after the flit mux is at most 7 lane words per lane plus
-the flit itself (4.5 flits at x4). `Transmit queue`_ derives the figure.
+words issued but not yet written is at most TX_LOOP_WORDS (6, or 8 at
+MAX_LANES = 2). A flit issued against that room is written as it arrives, so
+no flit waits behind another one, and the queue after the flit mux is at most
+6 lane words per lane plus the flit itself (4 flits at x4). `Transmit queue`_
+derives the figure.
 
 Receive path
 ============
@@ -297,8 +298,8 @@ Memories
      - two or more per channel, 14 slots each
      - flops
    * - Transmit lane FIFOs
-     - 16 words per lane, at most 7 plus the lane words of one flit (9 at
-       x4)
+     - 16 words per lane, at most TX_LOOP_WORDS plus the lane words of one
+       flit (8 at x4)
      - flops, gray-coded pointers through ``cll_sync``
    * - Receive lane FIFOs
      - 8 words per lane, at most 6 used
@@ -531,19 +532,18 @@ The limit must keep a word in every lane FIFO at every pop. A pop at a lane
 edge reaches the core's second synchronizer flop at most 2 core cycles later.
 The sequencer decides in the following cycle, but may wait up to
 BEATS_PER_FLIT - 1 cycles for its flit slot. The flit's first beat passes
-stage A, stage B, the CRC and FEC stage and the control fill, and is written
-at the end of the fifth cycle after the decision. The write pointer reaches
-the first lane synchronizer flop within 4 ns, and the word pops 8 ns later.
-At MAX_LANES 4 (2 beats per flit) this is at most
-(2 + 1 + 5) x 2.78 + 12 = 34.2 ns, so the refill freed by a pop can be popped
-8 lane cycles later at the latest. At each pop the 7 words popped in the
-8 lane cycles before it may still be waiting for their refills, and up to
-C - 1 words of room may be unused because they do not make up a flit. One
-word must remain, so the limit must be at least 7 + (C - 1) + 1, that is
-TX_LOOP_WORDS = 7. The same count gives 9 lane cycles and 8 words at
-MAX_LANES 2, and 7 lane cycles and 6 words at MAX_LANES 8, where we keep 7
-and so one word spare. Every term is taken at its worst clock phase, so
-the count is an upper bound.
+stage A, then stage B together with the CRC and FEC stage, and the control
+fill writes it into the lane FIFO at the end of the fourth cycle counted from
+the decision. The write pointer reaches the first lane synchronizer flop
+within 4 ns, and the word pops 8 ns later. At MAX_LANES 4 (2 beats per flit)
+this is at most (2 + 1 + 4) x 2.78 + 12 = 31.5 ns, so the refill freed by a
+pop can be popped 7 lane cycles later at the latest. At each pop the 6 words
+popped in the 7 lane cycles before it may still be waiting for their refills,
+and up to C - 1 words of room may be unused because they do not make up a
+flit. One word must remain, so the limit must be at least 6 + (C - 1) + 1,
+that is TX_LOOP_WORDS = 6. The same count gives 9 lane cycles and 8 words at
+MAX_LANES 2, and 7 lane cycles and 6 words at MAX_LANES 8. Every term is taken
+at its worst clock phase, so the count is an upper bound.
 
 .. list-table::
    :header-rows: 1
@@ -562,17 +562,17 @@ the count is an upper bound.
      - 12
      - 16
    * - 4
-     - 7
+     - 6
      -
-     - 9
-     - 11
-     - 15
+     - 8
+     - 10
+     - 14
    * - 8
+     - 6
      - 7
      - 8
-     - 9
-     - 11
-     - 15
+     - 10
+     - 14
 
 The table gives the limit C + TX_LOOP_WORDS at each width, which is also the
 most a lane FIFO of 16 words can hold. At narrow widths a beat takes several
@@ -621,8 +621,9 @@ zero with the flush.
 The receiver may NAK a number at or beyond the sender's next sequence number,
 because it NAKs on a failed flit before it knows what that flit was. The
 sender ignores such a selective NAK: it is not replayed, it changes neither
-the timer nor the replay count and frees no entry. It is counted as a
-received NAK but not as a protocol error, since it is normal operation.
+the timer nor the replay count and frees no entry. It is not a protocol
+error, since it is normal operation, and like every selective NAK it is
+counted in TX_NAKS_RECEIVED.
 
 Parameters and scaling
 ======================

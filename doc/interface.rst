@@ -932,9 +932,9 @@ Nothing is sent while the link is not active. While it is active the
 sequencer issues a flit whenever the lane FIFOs have room for it, so the lanes
 do not run dry. A flit has room when, on every lane, the FIFO fill as the core
 sees it plus the lane words of flits issued but not yet written is at most
-TX_LOOP_WORDS (7). At x4 the queue between the flit mux and the PHY is
-therefore at most 9 lane words per lane (4.5 flits), and under backlog a flit
-leaves every flit time at every width. A longer queue would add to the replay
+TX_LOOP_WORDS (6, or 8 at MAX_LANES 2). At x4 the queue between the flit mux
+and the PHY is therefore at most 8 lane words per lane (4 flits), and under
+backlog a flit leaves every flit time at every width. A longer queue would add to the replay
 turnaround and push the replay loop past the 128-flit window at a 400 ns round
 trip.
 

@@ -55,11 +55,10 @@ package cll_pkg;
   // Lane words a transmit lane FIFO may hold or have in flight beyond the
   // flit being issued. A pop reaches the sequencer after up to 2 core cycles,
   // the issue can wait up to BEATS_PER_FLIT - 1 cycles for its slot, the refill
-  // is written 5 cycles after the decision and pops up to 12 ns later. That is
-  // at most 9, 8 and 7 lane cycles at 4, 2 and 1 beats per flit, so 8, 7 and 6
-  // words popped in the meantime must be covered. The single-beat build keeps
-  // one word spare.
-  localparam int unsigned TX_LOOP_WORDS = (BEATS_PER_FLIT > 2) ? 8 : 7;
+  // is written 4 cycles after the decision and pops up to 12 ns later. That is
+  // at most 9, 7 and 7 lane cycles at 4, 2 and 1 beats per flit, so 8, 6 and 6
+  // words popped in the meantime must be covered.
+  localparam int unsigned TX_LOOP_WORDS = (BEATS_PER_FLIT > 2) ? 8 : 6;
 
   // Transmit lane adapter beat buffer, for the rest of the flits being
   // written at narrow widths, two flits at most under the room rule

@@ -352,6 +352,7 @@ module cll_tx_seq
   );
 
   // Stage B: beat out, with the control word of an idle flit
+  logic mid_flit_q;
   logic b_send;
   logic b_last;
   logic [BEAT_BITS-1:0] b_data;
@@ -418,7 +419,7 @@ module cll_tx_seq
       b_kind_q          <= KIND_IDLE;
       b_beat_q          <= '0;
       b_seq_q           <= '0;
-      beat_valid_o      <= 1'b0;
+      mid_flit_q        <= 1'b0;
       retrain_req_o     <= 1'b0;
       events_o          <= '0;
     end else begin
@@ -453,7 +454,7 @@ module cll_tx_seq
       b_kind_q      <= a_kind_q;
       b_beat_q      <= a_beat_q;
       b_seq_q       <= a_seq_q;
-      beat_valid_o  <= b_send;
+      mid_flit_q    <= b_send && !b_last;
       retrain_req_o <= replay_limit_hit;
       events_o      <= events_d;
     end
@@ -465,8 +466,13 @@ module cll_tx_seq
       flit_q <= flit_i;
     end
     b_data_q <= (a_kind_q == KIND_NEW) ? new_beats[a_beat_q] : '0;
-    beat_o   <= beat_d;
   end
+
+  // The beat leaves unregistered, so the CRC and FEC stage takes the RAM data
+  // in the cycle it is read. That saves a cycle on every flit's way to the
+  // lane FIFOs and one lane word of the queue that covers it.
+  assign beat_valid_o = b_send;
+  assign beat_o = beat_d;
 
   assign next_seq_o = next_seq_q;
   assign acked_o = acked_q;
@@ -489,8 +495,7 @@ module cll_tx_seq
       feedback_fields_zero_a,
       !(b_send && b_last) || (b_lcw.ack == '0 && b_lcw.nak_seq == '0 && !b_lcw.nak_gbn && b_lcw.credit_vc == '0 && b_lcw.credit == '0),
       clk_i, rst_ni)
-  `CLL_ASSERT(beats_back_to_back_a,
-              !(beat_valid_o && !beat_o.last && !link_ctrl_i.flush) || b_send, clk_i, rst_ni)
+  `CLL_ASSERT(beats_back_to_back_a, !(mid_flit_q && !link_ctrl_i.flush) || b_send, clk_i, rst_ni)
   `CLL_ASSERT(nak_fifo_bound_a, nak_count_q <= NAK_PTR_W'(NAK_FIFO_DEPTH), clk_i, rst_ni)
 
 endmodule

@@ -155,8 +155,8 @@ module cll_tx_seq_props
   assign out_data = beat_valid && out_lcw.is_data;
   assign take = flit_valid_i && flit_ready;
 
-  // Tracking: issue decisions leave the port three cycles later
-  localparam int unsigned LAG = 3;
+  // Tracking: issue decisions leave the port two cycles later
+  localparam int unsigned LAG = 2;
 
   logic [LAG-1:0][SEQ_W-1:0] acked_pipe_q = '1;
   logic [LAG-1:0][SEQ_W-1:0] next_pipe_q = '0;
@@ -166,6 +166,7 @@ module cll_tx_seq_props
   logic [SEQ_W-1:0] last_acked_q = '1;
   logic [SEQ_W-1:0] last_next_q = '0;
   logic last_take_q = 1'b0;
+  logic last_flush_q = 1'b0;
   logic last_resume_q = 1'b0;
   logic last_fresh_q = 1'b0;
   logic [SEQ_W-1:0] last_resume_seq_q = '0;
@@ -183,6 +184,7 @@ module cll_tx_seq_props
       last_acked_q <= acked;
       last_next_q <= next_seq;
       last_take_q <= take;
+      last_flush_q <= flush;
       last_resume_q <= resume;
       last_fresh_q <= fresh;
       last_resume_seq_q <= resume_seq_i;
@@ -286,11 +288,11 @@ module cll_tx_seq_props
 
   sent_not_acked_a :
   assert property (@(posedge clk_i) disable iff (!rst_n) out_data |-> (out_lcw.seq - ($past(
-      acked, 3
+      acked, LAG
   ) + 1'b1)) <= ($past(
-      next_seq, 3
+      next_seq, LAG
   ) - ($past(
-      acked, 3
+      acked, LAG
   ) + 1'b1)))
   else fail_count[3]++;
 
@@ -332,7 +334,7 @@ module cll_tx_seq_props
       if (take) hit_count[5]++;
       if (beat_valid) hit_count[6]++;
       if (beat_valid && !$past(lane_room_i)) hit_count[7]++;
-      if (beat_valid && flush) hit_count[8]++;
+      if (last_flush_q) hit_count[8]++;
     end
   end
 

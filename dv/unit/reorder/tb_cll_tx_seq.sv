@@ -114,7 +114,9 @@ module tb_cll_tx_seq
     end
   end
 
-  // Flit events against the flits that left, counted even when a flush drops them later
+  // Flit events against the flits that left, counted even when a flush drops them later.
+  // The events come one cycle after the beat, so they are held against the line
+  // counts of the cycle before.
   int unsigned line_new = 0;
   int unsigned line_replay = 0;
   int unsigned line_idle = 0;
@@ -123,9 +125,17 @@ module tb_cll_tx_seq
   int unsigned event_replay = 0;
   int unsigned event_idle = 0;
   int unsigned event_slots = 0;
+  int unsigned seen_new = 0;
+  int unsigned seen_replay = 0;
+  int unsigned seen_idle = 0;
+  int unsigned seen_slots = 0;
   bit sent_before[SEQ_SPACE];
 
   always @(posedge clk) begin
+    seen_new = line_new;
+    seen_replay = line_replay;
+    seen_idle = line_idle;
+    seen_slots = line_slots;
     if (rst_n && link_ctrl.resume && link_ctrl.partner_fresh) begin
       foreach (sent_before[i]) sent_before[i] = 1'b0;
     end
@@ -390,19 +400,19 @@ module tb_cll_tx_seq
     // Every flit that left is counted once, by kind
     e0 = errors;
     cycles(4);
-    if (event_new != line_new || event_replay != line_replay || event_idle != line_idle) begin
+    if (event_new != seen_new || event_replay != seen_replay || event_idle != seen_idle) begin
       fail($sformatf(
            "flit events new %0d replay %0d idle %0d, line new %0d replay %0d idle %0d",
            event_new,
            event_replay,
            event_idle,
-           line_new,
-           line_replay,
-           line_idle
+           seen_new,
+           seen_replay,
+           seen_idle
            ));
     end
-    if (event_slots != line_slots)
-      fail($sformatf("slot event sum %0d, line %0d", event_slots, line_slots));
+    if (event_slots != seen_slots)
+      fail($sformatf("slot event sum %0d, line %0d", event_slots, seen_slots));
     if (line_new == 0 || line_replay == 0 || line_idle == 0) fail("a flit kind never left");
     check("flit_events", e0);
 

@@ -390,11 +390,11 @@ We follow one lost flit L from A to B at x4 and count in core cycles
 the one the goodput test measures, from a flit's last lane word at A's PHY
 transmit port to the last lane word, at A's PHY receive port, of the flit
 that acks it. It holds both channel delays, the lane skew and B's ack
-turnaround. The test sets the channel so that the round trip is 400 to 408 ns,
-so a shorter turnaround at B is paid back with a longer channel and does not
-shorten the loop. The loop only gets shorter where it leaves the two round
-trips: the lost flit's way out of A, B's reaction to the loss, A's replay
-turnaround and A's handling of the ack.
+turnaround. The test sets the channel so that the least round trip is 400 to
+408 ns, so a shorter turnaround at B is paid back with a longer channel and
+does not shorten the loop. The loop only gets shorter where it leaves the two
+round trips: the lost flit's way out of A, B's reaction to the loss, A's
+replay turnaround and A's handling of the ack.
 
 .. list-table::
    :header-rows: 1
@@ -406,48 +406,83 @@ turnaround and A's handling of the ack.
      - Change
    * - L from the flit mux to its last lane word at A's PHY
      - 18
-     - 10.5
-     - Transmit queue sized from the synchronizer latency, CRC and FEC side
-       by side
+     - 10
+     - Queue sized from the synchronizer latency, no sequencer output
+       register, CRC and FEC side by side
    * - Round trip of L to the NAK at A's PHY receive port
-     - 155
-     - 146
-     - Channel set for a 404 ns round trip instead of 431.5 ns
+     - 145
+     - 145
+     - Set to 402 ns by the test in both cases
    * - B's reaction to the loss
      - 14
      - 10
      - B NAKs on the failed flit itself instead of the first good flit after
        the burst (4.5 flit times on average). A failed flit leaves the decode
-       section 9 cycles later than a clean one
+       section 9 cycles later than a clean one. This is the receive side's
+       change
    * - Replay turnaround at A, to the replay's last lane word
-     - 28
-     - 21.5
-     - No feedback register in the sequencer, shorter queue and pipeline
+     - 26
+     - 20
+     - Measured first word plus one lane word, see below
    * - Round trip of the replay to the ack at A's PHY receive port
-     - 158
-     - 149
-     - As above, plus about 3 cycles for B to store the replay and read it
+     - 148
+     - 148
+     - Round trip plus about 3 cycles for B to store the replay and read it
        back for release
    * - A's receive path and ack retirement, until a new flit can issue
      - 10
      - 9
      - No feedback register in the sequencer
    * - Loop
-     - 383
-     - 346
+     - 361
+     - 342
      - Against 368.6 for the window
 
-These figures are counted by hand from the RTL and rounded, with the round
-trip of the goodput test before the change (431.5 ns) and the calibrated
-404 ns after. B's ack turnaround before the change (23 cycles) follows from
-the measured round trip less the channel and the lane skew of seed 1. The
-margin after the change is about 8 flit times at 404 ns and 7 at 408 ns. The
-same count with the channel set for 404 ns but without the design changes
-gives 365 cycles, too close to the window. Note that the known-issues list of
-the verification plan puts the loop before the change at about 420 cycles,
-37 more than this count, and we have not found where they go. The goodput
-test's measured turnarounds and loop decide, and the margin above is only as
-good as the count.
+The replay turnarounds are the goodput test's measurements at seed 1, and the
+other steps are counted by hand from the RTL and rounded. Before the change
+the goodput test ran with a 431.5 ns round trip, which added another 21
+cycles and put the loop at 382 against the window. The margin after the
+change looks like 9 flit times, but the round trip as the test measures it
+takes the earliest lane of the return direction, while A can act only once
+the latest lane has arrived. The lane skew of the return direction (8 words,
+or 11.5 cycles, at seed 1 and up to 16 words) therefore comes on top of each
+round trip, and at seed 1 it takes most of the margin.
+
+The goodput test also measures the loop itself, from the first lane word of
+the lost flit at A's transmit port to the arrival of the freeing ack at A's
+receive port. That span leaves out the first and last rows of the table. At
+seed 1 and a least round trip of 402 ns it measured as follows (core cycles,
+minimum, mean and maximum over the run):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 27 27
+
+   * - Measurement
+     - Before
+     - After
+   * - Ack or NAK turnaround at A
+     - 24.5, 48.4, 156.9
+     - 15.8, 40.6, 148.3
+   * - Ack or NAK turnaround at B
+     - 24.5, 45.0, 156.9
+     - 17.3, 41.4, 146.9
+   * - Replay turnaround at A
+     - 24.5, 24.5, 24.5
+     - 18.7, 18.7, 18.7
+   * - Loss to freeing ack, A to B
+     - 358.5, 372.0, 378.7
+     - 352.8, 366.3, 393.1
+   * - Goodput (target 97%)
+     - 98.42%
+     - 98.65%
+
+The before column is the same test run on the RTL before this change. The
+mean turnarounds include flits whose ack waits behind corrupted flits. The
+measured loop is about 40 cycles longer than the steps counted for it. The
+lane skew of the return direction accounts for about 25 of them, and B's
+reaction still waits for the first good flit after the burst until the
+receive side's change lands.
 
 The lost flits of one burst are NAKed and replayed one flit time apart, like
 the flits that follow them, so a longer burst adds replays but no stall.
@@ -462,54 +497,42 @@ Turnarounds
 -----------
 
 Each end turns a received flit into feedback, and the sender turns a NAK into
-a replay. Both pass through the same transmit queue, in core cycles at x4:
+a replay. Both pass through the same transmit queue. The counted steps after
+the change, in core cycles at x4 and at the mean of the lane FIFO wait, are:
 
 .. list-table::
    :header-rows: 1
-   :widths: 46 18 18 18
+   :widths: 52 24 24
 
    * - Turnaround
      - Step
-     - Before
-     - After
+     - Cycles
    * - Ack or NAK: last lane word received to the first lane word of the
        flit that carries it
      - Receive path to the reorder engine outputs
      - 8
-     - 8
    * -
-     - Wait for the next flit's link control word
-     - 1.5
+     - Wait for the next flit's last beat at the control fill
      - 1.5
    * -
-     - From there to the PHY transmit port
-     - 13.5
-     - 4.5
-   * -
-     - Total
-     - 23
-     - 14
+     - Lane FIFO and write pointer synchronizer, from the first beat
+     - 4
    * - Replay: last lane word of the NAK's flit received to the first lane
        word of the replay
      - Receive path into the sequencer
-     - 9
      - 8
    * -
      - NAK FIFO and wait for a flit slot
      - 2.5
-     - 2.5
    * -
-     - Flit mux to the lane adapter
-     - 5
+     - Flit mux to the lane FIFO write
      - 4
    * -
-     - Input buffer, lane FIFO and write pointer synchronizer
-     - 10
-     - 5.5
-   * -
-     - Total
-     - 26.5
-     - 20
+     - Lane FIFO and write pointer synchronizer
+     - 5
+
+The measured minima are a few cycles above these sums, because the receive
+path depends on the lane skew and the clock phases.
 
 Transmit queue
 --------------

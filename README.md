@@ -82,7 +82,7 @@ harness or the FEC bench on fixed seeds.
 | Target | Required | Measured by | Result |
 |---|---|---|---|
 | Payload slots filled under backlog, 16 to 256-byte messages over four channels | at least 97% | `make test` (link, test fill) | 100.00% on all four traffic mixes, both directions |
-| Goodput with 1% of flits uncorrectable in bursts, 400 ns round trip | at least 97% of error-free | `make test` (link_goodput) | 95.63% at seed 1 (95.1% to 96.6% over seeds 1 to 3), missed |
+| Goodput with 1% of flits uncorrectable in bursts, 400 ns round trip | at least 97% of error-free | `make test` (link_goodput, link_goodput_s2 to link_goodput_s5) | 98.17%, 96.74%, 94.59%, 96.29% and 98.84% at seeds 1 to 5, missed at seeds 2 to 4 |
 | Corrupted payloads accepted over 200,000 flits with random and burst symbol errors | zero | `make test` (fec_soak) | 0 of 200,000 |
 | Last lane word of a clean flit to its first message word | at most 12 core cycles | `make test` (link, test latency) | at most 11, mean 9.0, over 2,509 flits |
 | RTL line and branch coverage | at least 90% | `make coverage` | 94.33%, but 21 of 43 cover points missed |
@@ -115,9 +115,17 @@ protocol model, synthesis and layout run outside CI.
   test fails in that pair (`make test`, link_unequal, a listed known
   failure).
 - The builds other than the default run only three top-level tests each
-  (clean traffic, errors and a retrain under traffic), at seed 1.
-- The held fresh flag across a failed training (a start marker lost during
-  the restart handshake) has no directed test yet.
+  (clean traffic, errors and a retrain under traffic), at seed 1, apart from
+  the rate, degrade and reset tests at MAX_LANES 8 and the rate test at
+  MAX_LANES 2.
+- After a core reset, when the partner's start marker is lost once the
+  partner has restarted, the reset side stays active without framing the
+  partner's flits and the partner ends in down (test fresh_retry_marker, a
+  known failure). A failed training step above x1 lowers the width but is
+  not counted in LT_TRAIN_FAILURES (fresh_retry_hold, a known failure).
+- At MAX_LANES 8 a new data flit leaves in only 88% of flit times under
+  backlog, with credit and window to spare (rate in link_lanes8_rate, a known
+  failure).
 - The mutation table has 20 rows in control logic and 10 in data paths,
   against half in control logic, because each unit's odd share was rounded
   toward control. Rows can only be added, so the split stays.

@@ -389,8 +389,8 @@ We follow one lost flit L from A to B at x4 and count in core cycles
 (2.78 ns, a lane word is 1.44 cycles and a flit time 2.88). The round trip is
 the one the goodput test measures, from a flit's last lane word at A's PHY
 transmit port to the last lane word, at A's PHY receive port, of the flit
-that acks it. It holds both channel delays, the lane skew and B's ack
-turnaround. The test sets the channel so that the least round trip is 400 to
+that acks it. It holds both channel delays, the lane skew of the outward
+direction and B's ack turnaround. The test sets the channel so that the least round trip is 400 to
 408 ns, so a shorter turnaround at B is paid back with a longer channel and
 does not shorten the loop. The loop only gets shorter where it leaves the two
 round trips: the lost flit's way out of A, B's reaction to the loss, A's
@@ -477,7 +477,11 @@ minimum, mean and maximum over the run):
      - 98.42%
      - 98.65%
 
-The before column is the same test run on the RTL before this change. The
+The before column is the same test run on the RTL before this change. Over
+seeds 1 to 5 (``make test``, link_goodput and link_goodput_s2 to s5) the
+goodput after the change is 98.65%, 98.87%, 97.78%, 98.04% and 97.26%, and
+before it was 98.42%, 98.18%, 96.88%, 96.51% and 98.95%. A single re-NAK
+wait in a run costs about 1%, which is most of the spread between seeds. The
 mean turnarounds include flits whose ack waits behind corrupted flits. The
 measured loop is about 40 cycles longer than the steps counted for it. The
 lane skew of the return direction accounts for about 25 of them, and B's

@@ -30,23 +30,24 @@ Block diagram
           v                       | and feedback                 ^
   +---------------+               |                     +-----------------+
   |  cll_tx_seq   |<--------------+---------------------| cll_rx_reorder  |
-  |  replay RAM   |    ack, NAK queue, feedback         |   reorder RAM   |
+  |  replay RAM   |    acks and NAKs received           |   reorder RAM   |
   +---------------+                                     +-----------------+
           | beats                                                ^
           v                                                      |
   +---------------+                                     +-----------------+
   | cll_crc64_gen |                                     |  cll_rx_decode  |
-  +---------------+                                     | fec_dec crc_chk |
-          |                                             +-----------------+
-          v                                                      ^
-  +---------------+                                     +-----------------+
-  |  cll_fec_enc  |                                     |cll_lane_destripe|
+  |  cll_fec_enc  |                                     | fec_dec crc_chk |
   +---------------+                                     +-----------------+
           |                                                      ^
           v                                             +-----------------+
-  +-------------------+ training  +-----------+   ts    | cll_rx_aligner  |
+  +----------------+  ack, NAK head and credit field    |cll_lane_destripe|
+  |cll_tx_ctrl_fill|<-- from cll_rx_reorder and         +-----------------+
+  +----------------+    cll_credit_mgr                           ^
+          |                                             +-----------------+
+          v                                             | cll_rx_aligner  |
+  +-------------------+ training  +-----------+   ts    |                 |
   |cll_lane_adapter_tx|<----------| cll_ltssm |<--------+-----------------+
-  |    lane FIFOs     |           +-----------+                  ^
+  |  room, lane FIFOs |           +-----------+                  ^
   +-------------------+                                 +-------------------+
           |                                             |cll_lane_adapter_rx|
           v                                             |    lane FIFOs     |
@@ -73,19 +74,23 @@ Units
        receive buffer accounting, and the rotating credit field
    * - cll_tx_seq
      - Flit mux (replay, new, idle), sequence numbers, replay RAM, ack
-       retirement, selective and go-back-N replay, replay timer and count, LCW
-       fill
+       retirement, selective and go-back-N replay, replay timer and count
    * - cll_crc64_gen, cll_crc64_chk
      - CRC-64 over one beat a cycle, accumulated over the beats of a flit
    * - cll_fec_enc
-     - Parity of the four codewords, accumulated over the beats
+     - Parity of the four codewords, accumulated over the beats, beside the
+       CRC generator
+   * - cll_tx_ctrl_fill
+     - Ack, NAK and credit fields written into the last beat, with the CRC
+       and parity corrected for them
    * - cll_rx_decode
      - Receive decode section. It wraps cll_fec_dec (syndromes, pipelined
        two-error Peterson solver, parallel Chien search, Forney correction,
        uncorrectable flag) and cll_crc64_chk, and attaches the LCW and status
        to each beat
    * - cll_lane_adapter_tx
-     - Striping, logical to physical lane map, transmit lane FIFOs
+     - Issue room, striping, logical to physical lane map, transmit lane
+       FIFOs
    * - cll_lane_adapter_rx
      - Receive lane FIFOs into the core clock
    * - cll_rx_aligner
@@ -133,24 +138,37 @@ grant is registered and re-decided in the cycle the granted flit is taken, and
 the flit keeps taking slots until then. Under backlog this means each flit
 taken is full, and under light traffic a message waits at most one flit time.
 
-The sequencer chooses, once per flit slot, the head of its selective NAK FIFO,
-then a timer replay of the oldest flit, then the next go-back-N flit, then a
-new flit if the window has room, and otherwise an idle flit. The NAK FIFO is
-4 deep and drops a NAK when full, because the receiver's re-NAK will repeat
-it. A new flit is written into the replay RAM one beat a cycle as it goes out
-(stage A), and a replayed flit is read from it. The RAM is touched at this one
-stage only, so a single-port RAM is enough. The LCW is filled in stage B from
-the reorder engine's ack, its NAK head and the credit manager's rotating credit
-field. A flush stops both stages, except that a new flit finishes its RAM
-writes so that its entry is whole for the go-back-N after the retrain. The CRC
-generator and FEC encoder then fill bytes 232 to 255 of the last beat, and the
-lane adapter stripes the beats into the lane FIFOs.
+The sequencer chooses, once per flit slot in which the lane adapter has room,
+the head of its selective NAK FIFO, then a timer replay of the oldest flit,
+then the next go-back-N flit, then a new flit if the window has room, and
+otherwise an idle flit. The NAK FIFO is 4 deep and drops a NAK when full,
+because the receiver's re-NAK will repeat it. A new flit is written into the
+replay RAM one beat a cycle as it goes out (stage A), and a replayed flit is
+read from it. The RAM is touched at this one stage only, so a single-port RAM
+is enough. Stage B takes the RAM data or the new flit and writes the control
+word of an idle flit, and its beat goes out without a register. The ack, NAK and credit fields leave the sequencer at
+zero, and the replay RAM keeps them that way. A flush stops both stages,
+except that a new flit finishes its RAM writes so that its entry is whole for
+the go-back-N after the retrain. The sequencer takes the acks and NAKs of
+received flits straight from the reorder engine's registered feedback
+output.
 
-The transmit lane adapter holds TX_FLIT_CREDITS flits (3, or 5 at
-MAX_LANES = 8) in an input buffer and moves a whole flit into the lane FIFOs
-only when every lane FIFO holds fewer than 6 words. The threshold is the same
-at every width, and at x4 it bounds the queue after the flit mux to 7 lane
-words per lane (3.5 flits) plus the 3 flits of the input buffer.
+The CRC generator and the FEC encoder take each beat from stage B side by
+side, the encoder reading the still empty CRC bytes as zero. The control fill stage
+(``cll_tx_ctrl_fill``) then writes the ack, NAK and credit fields into the last
+beat, adds the parity of the CRC bytes, and corrects the CRC and parity by the
+contribution of the fields, as described in `Late link control fill`_. It
+reads the reorder engine's ack and NAK head and the credit manager's credit
+field without a register in between, and the lane adapter writes the beat
+into the lane FIFOs in the same cycle.
+
+The transmit lane adapter offers the sequencer room for a flit while, on every
+lane, the FIFO fill seen through the read pointer synchronizer plus the lane
+words issued but not yet written is at most TX_LOOP_WORDS (6, or 8 at
+MAX_LANES = 2). A flit issued against that room is written as it arrives, so
+no flit waits behind another one, and the queue after the flit mux is at most
+6 lane words per lane plus the flit itself (4 flits at x4). `Transmit queue`_
+derives the figure.
 
 Receive path
 ============
@@ -264,9 +282,9 @@ default build, with first and last markers and a valid but no ready. The beat
 holds the same bytes at all link widths, so only the lane adapter and the
 destriper know the width. The transmit path after the flit mux never stalls,
 and the receive path never pushes back on the PHY. Instead, the sequencer
-issues a flit only when it holds a lane credit. It starts with TX_FLIT_CREDITS
-(3, or 5 at MAX_LANES = 8), and the lane adapter returns one each time it has
-moved a whole flit from its input buffer into the lane FIFOs. Where a receive
+issues a flit only when the lane adapter has room for all its lane words in
+the lane FIFOs, counting the flits already between the mux and the FIFOs.
+Where a receive
 unit can fall behind (a corrected flit, a reorder release), it holds flits in
 a small elastic buffer and catches up with the core's headroom.
 
@@ -330,8 +348,8 @@ Memories
      - two or more per channel, 14 slots each
      - flops
    * - Transmit lane FIFOs
-     - 16 words per lane, below 6 before each flit is added (at most 7 at
-       x4)
+     - 16 words per lane, at most TX_LOOP_WORDS plus the lane words of one
+       flit (8 at x4)
      - flops, gray-coded pointers through ``cll_sync``
    * - Receive lane FIFOs
      - 8 words per lane, at most 6 used
@@ -398,19 +416,291 @@ drains its elastic buffers after a corrected flit, and the reorder buffer
 empties after a replay while new flits keep arriving.
 
 The replay loop sets the window. A 400 ns round trip is 50 flits at x4, and
-recovering one lost flit takes about two round trips plus the pipelines at
-both ends, which by hand comes close to the 128-flit window. That is why the
-flits queued between the mux and the PHY are kept to what avoids underrun
-(at most 6.5 flits at x4) instead of the full lane FIFOs, and why the receive
-pipeline is kept short. The goodput test shows that this is not yet enough.
-The loop from a loss to its ack comes out longer than the window, and the
-verification plan lists the measured cause among its known issues.
+recovering one lost flit takes two round trips plus the turnarounds at the
+sender, which must fit in the 128-flit window. `Recovery loop`_ gives the
+budget.
 
 Credits are cumulative and counted in slots. The receiver advertises
 (RX_VC_SLOTS + freed) / 4 modulo 256, one channel per flit in rotation, and
 the sender compares limit minus sent as an unsigned number between 0 and 512.
 A corrupted flit costs nothing beyond a short delay because the next field
 for the same channel carries the full count.
+
+Recovery loop
+=============
+
+A flit lost on the line keeps its replay entry until the ack for its replay
+comes back, and the sender goes on issuing new flits in the meantime. If the
+loop from the loss to that ack takes longer than the window, the sender runs
+out of entries and stalls. At x4 the window is 128 flit times, 368.6 core
+cycles, counted from the lost flit's issue at the flit mux.
+
+We follow one lost flit L from A to B at x4 and count in core cycles
+(2.78 ns, a lane word is 1.44 cycles and a flit time 2.88). The round trip is
+the one the goodput test measures, from a flit's last lane word at A's PHY
+transmit port to the last lane word, at A's PHY receive port, of the flit
+that acks it. It holds both channel delays, the lane skew of the outward
+direction and B's ack turnaround. The test sets the channel so that the least round trip is 400 to
+408 ns, so a shorter turnaround at B is paid back with a longer channel and
+does not shorten the loop. The loop only gets shorter where it leaves the two
+round trips: the lost flit's way out of A, B's reaction to the loss, A's
+replay turnaround and A's handling of the ack.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 11 11 38
+
+   * - Step
+     - Before
+     - After
+     - Change
+   * - L from the flit mux to its last lane word at A's PHY
+     - 18
+     - 10
+     - Queue sized from the synchronizer latency, no sequencer output
+       register, CRC and FEC side by side
+   * - Round trip of L to the NAK at A's PHY receive port
+     - 145
+     - 145
+     - Set to 402 ns by the test in both cases
+   * - B's reaction to the loss
+     - 14
+     - 10
+     - B NAKs on the failed flit itself instead of the first good flit after
+       the burst (4.5 flit times on average). A failed flit leaves the decode
+       section 9 cycles later than a clean one. This is the receive side's
+       change
+   * - Replay turnaround at A, to the replay's last lane word
+     - 26
+     - 20
+     - Measured first word plus one lane word, see below
+   * - Round trip of the replay to the ack at A's PHY receive port
+     - 148
+     - 148
+     - Round trip plus about 3 cycles for B to store the replay and read it
+       back for release
+   * - A's receive path and ack retirement, until a new flit can issue
+     - 10
+     - 9
+     - No feedback register in the sequencer
+   * - Loop
+     - 361
+     - 342
+     - Against 368.6 for the window
+
+The replay turnarounds are the goodput test's measurements at seed 1, and the
+other steps are counted by hand from the RTL and rounded. Before the change
+the goodput test ran with a 431.5 ns round trip, which added another 21
+cycles and put the loop at 382 against the window. The margin after the
+change looks like 9 flit times, but the round trip as the test measures it
+takes the earliest lane of the return direction, while A can act only once
+the latest lane has arrived. The lane skew of the return direction (8 words,
+or 11.5 cycles, at seed 1 and up to 16 words) therefore comes on top of each
+round trip, and at seed 1 it takes most of the margin.
+
+The goodput test also measures the loop itself, from the first lane word of
+the lost flit at A's transmit port to the arrival of the freeing ack at A's
+receive port. That span leaves out the first and last rows of the table. At
+seed 1 and a least round trip of 402 ns it measured as follows (core cycles,
+minimum, mean and maximum over the run):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 27 27
+
+   * - Measurement
+     - Before
+     - After
+   * - Ack or NAK turnaround at A
+     - 24.5, 48.4, 156.9
+     - 15.8, 40.6, 148.3
+   * - Ack or NAK turnaround at B
+     - 24.5, 45.0, 156.9
+     - 17.3, 41.4, 146.9
+   * - Replay turnaround at A
+     - 24.5, 24.5, 24.5
+     - 18.7, 18.7, 18.7
+   * - Loss to freeing ack, A to B
+     - 358.5, 372.0, 378.7
+     - 352.8, 366.3, 393.1
+   * - Goodput (target 97%)
+     - 98.42%
+     - 98.65%
+
+The before column is the same test run on the RTL before this change. Over
+seeds 1 to 5 (``make test``, link_goodput and link_goodput_s2 to s5) the
+goodput after the change is 98.65%, 98.87%, 97.78%, 98.48% and 97.26%, where
+seeds 2 to 4 were below 97% before. A single re-NAK wait in a run costs
+about 1%, which is most of the spread between seeds. The
+mean turnarounds include flits whose ack waits behind corrupted flits. The
+measured loop is about 40 cycles longer than the steps counted for it. The
+lane skew of the return direction accounts for about 25 of them, and B's
+reaction still waits for the first good flit after the burst until the
+receive side's change lands.
+
+The lost flits of one burst are NAKed and replayed one flit time apart, like
+the flits that follow them, so a longer burst adds replays but no stall.
+
+A loss in the other direction costs more than the loop. A NAK carried in a
+corrupted flit, or a replay that is corrupted again, is only repeated by the
+receiver's re-NAK after one to two RENAK_INTERVAL periods (512 cycles by
+default), and the sender stalls for most of that time. The design changes
+below do not shorten that case.
+
+Turnarounds
+-----------
+
+Each end turns a received flit into feedback, and the sender turns a NAK into
+a replay. Both pass through the same transmit queue. The counted steps after
+the change, in core cycles at x4 and at the mean of the lane FIFO wait, are:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 52 24 24
+
+   * - Turnaround
+     - Step
+     - Cycles
+   * - Ack or NAK: last lane word received to the first lane word of the
+       flit that carries it
+     - Receive path to the reorder engine outputs
+     - 8
+   * -
+     - Wait for the next flit's last beat at the control fill
+     - 1.5
+   * -
+     - Lane FIFO and write pointer synchronizer, from the first beat
+     - 4
+   * - Replay: last lane word of the NAK's flit received to the first lane
+       word of the replay
+     - Receive path into the sequencer
+     - 8
+   * -
+     - NAK FIFO and wait for a flit slot
+     - 2.5
+   * -
+     - Flit mux to the lane FIFO write
+     - 4
+   * -
+     - Lane FIFO and write pointer synchronizer
+     - 5
+
+The measured minima are a few cycles above these sums, because the receive
+path depends on the lane skew and the clock phases.
+
+Transmit queue
+--------------
+
+Before the change the sequencer held three flit credits and the lane adapter
+moved a whole flit from its input buffer into the lane FIFOs while every FIFO
+held fewer than 6 words. The link control word was filled in stage B of the
+sequencer, so an ack or NAK waited behind the CRC and FEC stages, the input
+buffer and the lane FIFOs.
+
+Now the lane adapter has no queue of its own. It offers the sequencer room
+for a flit when, on every lane, the FIFO fill seen through the read pointer
+synchronizer plus the lane words of flits issued but not yet written is at
+most TX_LOOP_WORDS. A flit issued against that room is written into the lane
+FIFOs as it arrives, and at full width no beat waits. The limit on the lane
+words held or in flight is therefore the flit's own words C plus
+TX_LOOP_WORDS.
+
+The limit must keep a word in every lane FIFO at every pop. A pop at a lane
+edge reaches the core's second synchronizer flop at most 2 core cycles later.
+The sequencer decides in the following cycle, but may wait up to
+BEATS_PER_FLIT - 1 cycles for its flit slot. The flit's first beat passes
+stage A, then stage B together with the CRC and FEC stage, and the control
+fill writes it into the lane FIFO at the end of the fourth cycle counted from
+the decision. The write pointer reaches the first lane synchronizer flop
+within 4 ns, and the word pops 8 ns later. At MAX_LANES 4 (2 beats per flit)
+this is at most (2 + 1 + 4) x 2.78 + 12 = 31.5 ns, so the refill freed by a
+pop can be popped 7 lane cycles later at the latest. At each pop the 6 words
+popped in the 7 lane cycles before it may still be waiting for their refills,
+and up to C - 1 words of room may be unused because they do not make up a
+flit. One word must remain, so the limit must be at least 6 + (C - 1) + 1,
+that is TX_LOOP_WORDS = 6. The same count gives 9 lane cycles and 8 words at
+MAX_LANES 2, and 7 lane cycles and 6 words at MAX_LANES 8. Every term is taken
+at its worst clock phase, so the count is an upper bound.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 16 16 16 16 16
+
+   * - MAX_LANES
+     - TX_LOOP_WORDS
+     - x8
+     - x4
+     - x2
+     - x1
+   * - 2
+     - 8
+     -
+     -
+     - 12
+     - 16
+   * - 4
+     - 6
+     -
+     - 8
+     - 10
+     - 14
+   * - 8
+     - 6
+     - 7
+     - 8
+     - 10
+     - 14
+
+The table gives the limit C + TX_LOOP_WORDS at each width, which is also the
+most a lane FIFO of 16 words can hold. At narrow widths a beat takes several
+core cycles to write, so the adapter keeps a buffer of two flits of beats for
+the rest of the flits being written. Under backlog the line still gets a lane
+word every lane cycle, because the core writes a column per core cycle
+against a pop every 1.44 cycles.
+
+Late link control fill
+----------------------
+
+The sequencer leaves the ack, nak_seq, nak_gbn, credit_vc and credit fields
+at zero, and the replay buffer stores them that way. The CRC generator and
+the FEC encoder take the same beats side by side, the encoder reading the CRC
+bytes as zero. A fill stage between them and the lane adapter writes the
+feedback fields into the last beat of each flit as it enters the adapter,
+and corrects the CRC and parity by their contribution. Both codes are linear
+over GF(2), and the CRC's initial value and final XOR cancel in a difference,
+so the correction is a constant XOR matrix from the 32 feedback bits to the
+64 CRC bits and 128 parity bits, together with the matrix that adds the
+parity of the CRC bytes. The matrices are built by constant functions in
+``cll_gf_pkg``. Each corrected bit is an XOR of at most 49 inputs, about six
+gate levels.
+
+The fill stage reads the reorder engine's ack and NAK head and the credit
+manager's credit field directly, with no register in between, and pops the
+NAK and takes the credit field as the flit's last beat passes. A new ack or
+NAK therefore leaves in the first flit whose last beat reaches the fill stage
+after it is known. At full width that beat is written to the lane FIFOs in
+the same cycle.
+
+Special cases
+-------------
+
+A flush drops the beats in the pipeline and the fill stage together, as
+before. A NAK that was popped into a flit which the flush then drops is
+lost, and the receiver's re-NAK repeats it, which is also how a NAK lost on
+the line is recovered. If a lane FIFO cannot take a column, which only
+happens while a lane is in reset or a FIFO is being cleared, the adapter
+drops the rest of the flits in flight and offers no room until the flush of
+the retrain that follows. Nothing sent in this state reaches the PHY, and
+the go-back-N after resume resends the dropped data flits. The fill stage
+holds no state, and the adapter's count of lane words in flight restarts at
+zero with the flush.
+
+The receiver may NAK a number at or beyond the sender's next sequence number,
+because it NAKs on a failed flit before it knows what that flit was. The
+sender ignores such a selective NAK: it is not replayed, it changes neither
+the timer nor the replay count and frees no entry. It is not a protocol
+error, since it is normal operation, and like every selective NAK it is
+counted in TX_NAKS_RECEIVED.
 
 Parameters and scaling
 ======================

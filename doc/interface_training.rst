@@ -76,8 +76,10 @@ and any type counts. Once every lane being trained is locked, the aligner
 compares the indices of the oldest word held on each lane and drops words on
 the lanes that are behind until all lanes agree. From then on a column of
 words leaves the aligner only when every lane has a word, so words with equal
-index leave together. An early lane can be held back by up to 16 words. The
-aligner holds 20 words per lane, and a larger skew fails the step.
+index leave together. A skew of up to 16 words is removed at any clock phase.
+The aligner holds 20 words per lane and passes one more straight through, so
+a skew of more than 22 words always fails the step. Between the two the
+outcome depends on the clock phases.
 
 The step ends when every lane is locked, the lanes are deskewed and each lane
 has delivered a deskewed training word, which gives the partner lane number
@@ -120,9 +122,9 @@ looked at.
 The side enters active as the first start column is written. ``active`` rises,
 ``resume`` pulses with ``resume_seq`` set to the partner's E, and
 ``partner_fresh`` pulses with it when this side restarted for a fresh partner.
-The sequencer may issue flits at once, and they wait in the lane adapter
-until the rest of the marker is written. Lanes outside the width then send
-nothing.
+The lane adapter offers the sequencer no room until the rest of the marker
+is written, so the first flit follows the marker. Lanes outside the width
+then send nothing.
 
 A partner that still sends TS_LOCK restarts the configure timeout, since it is
 making progress. If ``train_timeout`` passes otherwise, the step has failed.
@@ -160,13 +162,13 @@ count and not above its width cap. The agreed width is the smaller of its own
 proposal and the partner's width byte, which both sides compute alike.
 
 The width cap starts at MAX_LANES after reset and whenever ``link_enable``
-goes low. A failed lock or configure step lowers the cap one step and goes
-through retrain to detect. A failed step at a cap of x1 goes to down and
-raises the link down and training failure events, and the interrupt comes from
-the registers. A lane that fails to come up or to lock lowers the width
-through the usable lane count instead. The degrade event pulses when the link
-enters active at a width below the one it last ran at, counting MAX_LANES as
-the width before the first training.
+goes low. A failed lock or configure step raises the training failure event,
+lowers the cap one step and goes through retrain to detect. A failed step at a
+cap of x1 goes to down and raises the link down and training failure events,
+and the interrupt comes from the registers. A lane that fails to come up or to
+lock lowers the width through the usable lane count instead. The degrade event
+pulses when the link enters active at a width below the one it last ran at,
+counting MAX_LANES as the width before the first training.
 
 Deskew failures are not tied to a lane, so a skew above 16 words on one lane
 fails every width and ends in down.
@@ -190,6 +192,9 @@ Retrain
      - retrain waits until it has ended
    * - ``retrain_bad_flits`` bad flits in a row, each with a training word
      - a good flit or a bad flit without a training word restarts the count,
+       and zero turns this cause off
+   * - No flit framed within ``train_timeout`` cycles of entering active
+     - the partner's start marker was lost or the partner is still training,
        and zero turns this cause off
 
 Retrain pulses ``flush``, clears ``active`` and raises the retrain event. The

@@ -25,8 +25,10 @@ decoding of the four codewords, lane striping and training words, a packing
 model of the transmit side (one channel per flit, spanning messages, end
 bits) and transaction-level sender and receiver models of the replay protocol
 (sequence numbers, window, cumulative ack, NAK and go-back-N, reorder buffer,
-re-NAK and timer). The harness uses it as the scoreboard and as the checker of
-each flit seen on the wire.
+re-NAK and timer). The receiver model includes the NAK of a failed flit, with
+its NAK front and sent bound, and the sender model ignores a selective NAK
+for a number it has not sent. The harness uses the model as the scoreboard
+and as the checker of each flit seen on the wire.
 
 The model's Reed-Solomon code is checked against reedsolo on vectors made
 during the test. ``dv/unit/ref/run.sh`` draws random 60-byte messages and
@@ -40,40 +42,135 @@ check value and the model's CRC-32 against Python's ``zlib.crc32``. If
 reedsolo cannot be imported the check fails. Its version is pinned in
 ``dv/requirements.txt``. The same program also checks the flit example of the
 specification, the LCW, training word parsing, the packing model and runs of
-the replay model at several loss rates.
+the replay model at several loss rates. In those runs a lost flit arrives as a
+failed flit, so the receiver model NAKs its front, every NAK passes the wire
+checker's NAK rule, and no feedback field may count as a transmit protocol
+error.
 
 Two-instance harness
 ====================
 
 The harness in ``dv/tb`` is a Verilator C++ testbench with two ``cll_link``
-instances, A and B, built once and run as ``dv/tb/run.sh <test> [seed]``. The
+instances, A and B, run as ``dv/tb/run.sh <test[,test...]> [seed]``. The
 core clocks run at 360 MHz and the lane clocks at 250 MHz, with phases that
-change with the seed. Assertions are on, and each build starts from a random
-initial state (``--x-assign unique --x-initial unique`` with a per-test seed).
+change with the seed. Assertions are on. Both models are built with
+``--x-assign unique --x-initial unique``, and the harness selects random reset
+(mode 2) seeded with the test seed before it creates them. Verilator hashes
+each model's instance name into its values, so A and B start from different
+random register and memory contents, and a given test and seed always start
+from the same ones.
+
+The harness is built once per configuration, which these environment
+variables of ``run.sh`` select:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Variable
+     - Meaning
+   * - ``CLL_BUILD``
+     - One of the shipped builds of ``scripts/builds.sh`` (lanes2, lanes8,
+       vc2, vc8, depth32, depth256), which sets the rest
+   * - ``CLL_MAX_LANES``, ``CLL_NUM_VC``
+     - The package macros, 4 by default
+   * - ``CLL_PARAMS``
+     - Top parameters of both ends, for example ``"REPLAY_DEPTH=32
+       REORDER_DEPTH=32"``
+   * - ``CLL_PARAMS_B``
+     - Top parameters of B alone. B is then a second Verilator model with the
+       class prefix ``Vcll_link_b``, built as a library and linked into the
+       harness, and A keeps ``CLL_PARAMS``
+   * - ``VERILATOR_JOBS``
+     - Compile jobs of each build, 2 by default
+
+The build folder is named after the configuration. ``make test`` places these
+folders under ``build/harness``, so the tests of one configuration share one
+build. A lock on the folder makes parallel tests wait while the first one
+builds, and the others then find the build up to date. reorder_overflow needs
+a receiver smaller than the sender's window, so where the configuration gives
+no REORDER_DEPTH, ``run.sh`` runs it in a build with REORDER_DEPTH 32 at both
+ends.
 
 The PHY and channel model handles each lane and direction. It delays every
 word by a fixed number of lane cycles each way, adds a per-lane skew of 0 to
 16 words drawn from the seed, can cross lanes to model lane reversal, and
 injects random symbol errors, bursts of up to 8 bytes on one lane, whole-flit
-corruption and lane loss (valid and lock low). It also models PHY lock, signal
-detect and the reset request and acknowledge handshake. Errors and lane loss
-are off unless a test turns them on.
+corruption and lane loss (valid and lock low). A test can also lose chosen
+lane words of one direction, for example every training word of one type or
+with one flag set, by breaking their check bytes. It also models PHY lock,
+signal detect and the reset request and acknowledge handshake. Errors and lane
+loss are off unless a test turns them on.
 
 Every top-level test prints the round trip from a new flit leaving A's PHY
 port to the ack that covers it arriving back at A. The default delay is 40
-lane cycles each way, and the goodput test sets 35 to come close to the
-required 400 ns:
+lane cycles each way, which gives 448 to 476 ns.
+
+The goodput test sets the delay so that the round trip is the
+specification's 400 ns, because the design's own share of the round trip
+changes as the design changes. Before each of its two runs it repeats the
+first 8,000 core cycles of that run at a trial delay, reads the least round
+trip and moves the delay, starting from 35 lane cycles. The first step splits
+the error between both directions. Later steps move the B to A delay alone,
+because the round trip follows it one for one, while a change of the A to B
+delay moves B's ack across its own flit boundaries in steps of 8 ns. The
+search aims at 402 ns and stops between 401 and 406 ns. The delay is a whole
+number of picoseconds, so it need not be a whole number of lane cycles. The
+shortened run draws the same random numbers as the full one, so the full run
+can only find a lower minimum. The full run then fails unless its least round
+trip lies between 400 and 408 ns, one flit time above the required figure.
+
+The delay is found for each run because the design's turnaround can settle
+one flit time apart in the two runs of one seed. At seed 4, for example, the
+same delays gave 402 ns without errors and 410 ns with them, from the first
+acks to the end of the run. The last ``make test`` runs of goodput chose
+these delays:
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 60
+   :widths: 10 24 16 24 16 10
 
-   * - Channel delay each way
-     - Round trip measured (make test)
-   * - 40 lane cycles (default)
-     - 448 to 476 ns
-   * - 35 lane cycles (goodput)
-     - 407 to 413 ns
+   * - Seed
+     - Error-free run, delay A->B and B->A (ns)
+     - Least round trip (ns)
+     - Errored run, delay A->B and B->A (ns)
+     - Least round trip (ns)
+     - Wall time (s)
+   * - 1
+     - 125.230, 126.461
+     - 402.000
+     - 125.230, 126.461
+     - 402.000
+     - 691
+   * - 2
+     - 122.849, 122.849
+     - 403.150
+     - 122.849, 122.849
+     - 403.150
+     - 698
+   * - 3
+     - 134.699, 137.398
+     - 402.000
+     - 134.699, 137.398
+     - 402.000
+     - 632
+   * - 4
+     - 123.783, 123.783
+     - 402.217
+     - 119.674, 131.566
+     - 402.000
+     - 629
+   * - 5
+     - 131.725, 131.725
+     - 402.275
+     - 131.725, 131.725
+     - 402.275
+     - 280
+
+These runs were made before the harness builds were shared, so each wall time
+includes a fresh harness build of its own, on a machine with about three times
+as many jobs as cores. The build took most of it. The two simulations of one
+seed with their calibration runs take about a minute on their own.
 
 Traffic generators drive all slave ports with messages of 16 to 256 bytes.
 Depending on the test they add random TVALID gaps, null slots inside
@@ -86,7 +183,18 @@ and TLAST on its last word, and after a drain that nothing is missing. A wire
 monitor decodes both directions and checks each flit with the model for CRC,
 parity and the LCW rules (idle seq equal to the next number, a data seq either
 new or a resend with the same payload, acks monotonic, slot map consistent
-with the payload). The harness also fails a test when TREADY, master TVALID or
+with the payload). It also checks the NAK fields. A NAK must lie 1 to
+REORDER_DEPTH ahead of the ack in the same flit (one more for go-back-N), and
+nak_gbn must be clear when no NAK is carried. A go-back-N NAK may name the
+sender's next number but none beyond it. A selective NAK may name a number the
+sender has not sent yet only as far as the failed flits of that direction
+since the receiver's last good idle flit allow, because each failed flit moves
+the NAK front by one and a good idle pulls it back. A flit counts as failed
+when the channel model put any error into it or lost a lane while it was
+sent, so corrected flits count too and the check errs on the side of
+accepting. A good idle counts for this check 500 ns after it reaches the
+receive port, since the receiver applies it only after its pipeline and a NAK
+already on its way out may still name a number beyond it. The harness also fails a test when TREADY, master TVALID or
 PREADY is high while its core is in reset, or when a lane word is sent in a
 lane reset or more than four lane cycles into a core reset. A watchdog fails a
 test that stops transferring messages while traffic is pending. An APB driver reads and writes registers, using ``sw/cll_regs.h`` for
@@ -94,11 +202,9 @@ the offsets.
 
 The harness has these limits today:
 
-- Only MAX_LANES 4 and NUM_VC 4 are built at the top level.
-- Both ends share one build, so the two ends cannot have different depths.
-  reorder_overflow therefore runs with REORDER_DEPTH 32 at both ends.
+- The two ends can differ in their top parameters only. Both are built with
+  the same MAX_LANES and NUM_VC.
 - Latency is measured at B only, and goodput in the A to B direction only.
-- The error log and the interrupt are not checked at the top level.
 
 Unit testbenches
 ================
@@ -106,9 +212,12 @@ Unit testbenches
 Only the hardest units have a testbench of their own. Each bench prints its
 checks and a last line "N passed, M failed", and exits non-zero when a check
 fails or the bench cannot be built. Every bench runs with assertions on. The
-packer, aligner, training and FEC benches also start from a random initial
-state (``--x-assign unique --x-initial unique`` with random reset at run
-time), and the others do not yet.
+packer, aligner, training, FEC, unpacker and register benches also start from
+a random initial state. They are built with ``--x-assign unique --x-initial
+unique`` and run with random reset on a fixed seed, which the unpacker and
+register benches take on the command line (``+verilator+seed+N
++verilator+rand+reset+2``, N being 1 to 4 for the unpacker builds and 1 to 3
+for the register builds). The reorder and sequencer benches do not yet.
 
 .. list-table::
    :header-rows: 1
@@ -128,8 +237,8 @@ time), and the others do not yet.
        512 and 32. Random traffic with gaps, null slots, empty TLAST words
        after pauses, empty and long messages, partner restarts and core
        resets with a word offered in the first cycle after. Slot fill and
-       absence of empty flit slots under backlog for five mixes (fill_mix,
-       fill_small, fill_half, fill_half_x4, fill_half_long)
+       absence of empty flit slots under backlog for six mixes (fill_mix,
+       fill_small, fill_half, fill_half_x4, fill_x8, fill_half_long)
      - packer
    * - ``dv/unit/aligner``
      - cll_rx_aligner, cll_lane_destripe
@@ -241,10 +350,21 @@ Top-level tests
 ===============
 
 Top-level tests run in the two-instance harness at x4 with the default build
-unless the table says otherwise. ``make test`` runs them at seed 1 in four
+unless the table says otherwise. ``make test`` runs them at seed 1 in these
 entries of ``dv/tests.list``: link, link_resets, link_reorder_overflow and
-link_goodput. Every test that exists was also run at seeds 2 and 3, and the
-status column gives the result over seeds 1 to 3.
+link_goodput. goodput also runs at seeds 2 to 5, in link_goodput_s2 to
+link_goodput_s5. Every other test of these entries that existed before
+window_wrap was also run at seeds 2 and 3, window_wrap was run at seeds 1 to
+3, and the status column gives the result over those seeds. The other builds
+run a subset in entries of their own (see `Builds`_). The entries link_cases
+and link_fresh_retry run the later tests below in the default build, and
+link_lanes8_cases, link_lanes8_rate and link_lanes2_rate run them in the
+MAX_LANES 8 and 2 builds. rate_rt400 runs in link_rate_rt400,
+link_lanes2_rate_rt400 and link_lanes8_rate_rt400. The tests rate,
+rate_rt400, degrade and the first_cycle tests take the width from the build
+they run in, and their status names the seeds. The entries link_regs and
+link_regs_renak run the register tests (see `Register tests`_), which were
+also run at seed 2.
 
 .. list-table::
    :header-rows: 1
@@ -286,11 +406,12 @@ status column gives the result over seeds 1 to 3.
      - passes
    * - goodput
      - Backlog in both directions, once with no errors and once with 1% of
-       flits uncorrectable in bursts of 1 to 8 flits, at a channel delay of
-       35 lane cycles. Slots delivered at B over 60,000 cycles, against the
-       error-free run
+       flits uncorrectable in bursts of 1 to 8 flits, each at the channel
+       delay that puts its least round trip at 400 to 408 ns. Slots delivered
+       at B over 60,000 cycles, against the error-free run. The recovery loop
+       is measured at the PHY ports (see `Recovery loop`_)
      - Re-NAK. Window full
-     - fails, known issue
+     - passes at seeds 1 and 5, fails at seeds 2 to 4 (known issue)
    * - lost_tail
      - Light traffic with gaps of up to 400 cycles, and one in ten new data
        flits from A lost, so that many losses are followed only by idle
@@ -310,9 +431,12 @@ status column gives the result over seeds 1 to 3.
      - Replay timeout with the flit then delivered
      - passes
    * - reorder_overflow
-     - Both ends at REORDER_DEPTH 32 and REPLAY_DEPTH 128, backlog, one flit
-       lost so that more than 32 later flits arrive before its replay. A
-       go-back-N NAK and the reorder overflow counter
+     - A's REPLAY_DEPTH 128 against B's REORDER_DEPTH 32, with both ends at
+       REORDER_DEPTH 32 (link_reorder_overflow) and in the unequal pair
+       (link_unequal). Backlog, one flit lost so that more than 32 later
+       flits arrive before its replay. A go-back-N NAK and the reorder
+       overflow counter. The log gives the resends of the lost flit and A's
+       go-back-N, replay limit and retrain counters
      - Reorder overflow and the go-back-N that follows
      - passes
    * - lane_fail_replay
@@ -347,16 +471,32 @@ status column gives the result over seeds 1 to 3.
      - Release of a stored run
      - planned
    * - window_wrap
-     - REPLAY_DEPTH 256 with B's acks held back so that the window reaches
-       256 flits across the 1023 wrap, then a replay
-     - Full 256-flit window across the wrap. Stale replay taken as old
-     - planned
+     - Backlog. The first copy of A's flit 960 and its first replay are lost,
+       so B stores what follows and its ack stays at 959 while A fills its
+       128-flit window from 960 across the wrap to 63 and then sends idle
+       flits. The re-NAK brings 960 back. A's window as seen at its port must
+       reach exactly REPLAY_DEPTH and never pass it, A must send at least 16
+       idle flits while it is full, B's acks must then land on both sides of
+       the wrap, and the protocol error counters of both ends must stay at
+       zero. Scoreboard and wire monitor
+     - Full window across the wrap. Stale replay taken as old (not hit)
+     - passes
    * - retrain_stored
-     - A retrain forced while B holds flits stored but not yet released, so
-       that B's ack lags the E it advertises. Transmit protocol errors must
-       stay at zero
-     - Ack behind the window after resume
-     - planned
+     - Flit X from A lost with every copy of it, until B holds at least 40
+       later flits and A has resent X at least once. Then a retrain, first
+       by CONTROL.RETRAIN at B and then by 60 lane cycles of lock loss on
+       one of B's receive lanes. B must advertise E = X in its configure
+       words, A must resume go-back-N with X, B must count as duplicates at
+       least the flits it held when the retrain started, and both sides must
+       return to x4 with no transmit or receive protocol error. The lock loss
+       is counted once at B
+     - Retrain with flits stored and replays outstanding. The ack behind the
+       window after resume is not reached, because B releases the stored run
+       long before training ends, so its first ack after resume is E - 1. A
+       trial round that let the replay through and requested the retrain 40
+       cycles after it reached B (100 flits stored) still saw E - 1, so it
+       was not kept
+     - passes at seeds 1 to 3 (link_cases)
    * - credit_start
      - Start-up at RX_VC_SLOTS 512 and 32, a full drain, and more than 1024
        slots on one channel
@@ -372,29 +512,169 @@ status column gives the result over seeds 1 to 3.
      - Four flits lost forward and their NAKs lost backward
      - Re-NAK of several numbers in one interval
      - planned
-   * - rate_x8
-     - MAX_LANES 8, one channel at full rate, a replay and its drain
-     - Reorder release while new flits arrive every 1.44 cycles
-     - planned
+   * - rate
+     - Full width of the build over the default channel. Channel 0 alone
+       with a word offered every cycle, then all channels. In each phase a
+       window of 20,000 cycles without errors is judged at each sender's own
+       PHY ports (see `Flit rate`_), and then one new data flit of A is lost
+       so that B stores what follows it and releases the run through the
+       reorder RAM when the replay arrives. The run must hold at least 32
+       flits, and B's ack must cover it no later than one flit time per flit
+       plus two. One channel alone cannot fill x4 or x8 (4 slots a core
+       cycle), so there only its rate is printed, and at x2 its rate and fill
+       are checked only when its port never waited for credit in the window.
+       No channel buffer or reorder overflow and no protocol error
+     - Reorder release while new flits arrive every 1.44 cycles (design
+       review DR-7)
+     - passes at x2 (link_lanes2_rate, seed 1, where one channel alone was
+       credit bound and not checked), x4 (link_cases, seed 1) and x8
+       (link_lanes8_rate, seeds 1 to 3)
+   * - rate_rt400
+     - All channels backlogged at the full width of the build over the
+       specification's 400 ns round trip. The channel delays are found as in
+       goodput, from runs of the test's first 8,000 cycles of traffic, and
+       the full run fails unless its least round trip is 400 to 408 ns. The
+       window and its checks are those of rate
+     - None
+     - passes at seed 1 at x2, x4 and x8 (link_lanes2_rate_rt400,
+       link_rate_rt400, link_lanes8_rate_rt400), and at seeds 2 and 3 at x8
    * - degrade
-     - Lanes lost one after another, x4 to x2 to x1, then link down at x1
-     - Each width. Link down interrupt
-     - planned
-   * - fresh_retry
-     - Core reset of A while training keeps failing, so A must hold fresh
-       across failed trainings
+     - Lanes reversed both ways. Under mixed traffic B's receive lanes fail
+       one after another, each time the lane carrying the last logical lane
+       of the width: x4 to x2 on three lanes, x2 again on two (a lane failing
+       at x2), then x1. At MAX_LANES 8 one lost lane takes x8 to x4. After
+       each step STATUS of both sides (active, width, reversal where the
+       width is at least 2, the receive lanes of the width locked and the
+       lost ones not) is compared with the width and lane maps worked out
+       from the link training rules, and the degrade, retrain and lock loss
+       counters and the degrade interrupt bit must move by exactly the
+       expected steps
+     - Each width. Reversal after a degrade. Lane failing at x2
+     - passes at seeds 1 to 3 at x4 (link_cases) and x8 (link_lanes8_cases)
+   * - fresh_retry_hold
+     - Core reset of A with TRAIN_TIMEOUT 20000 at both ends. Every B->A
+       training word with fresh_ack is lost until A's training fails, which
+       shows on the wire as a lower width cap in A's next TS_LOCK. No start
+       marker may be sent while A shows fresh, A's first training word of
+       the retry must still carry fresh, the link must come up, B must
+       restart exactly once and every message accepted after the reset must
+       be delivered once. A's training failure counter must read 1
      - fresh held over a failed training. fresh_ack seen
-     - planned
-   * - build_matrix
-     - clean_x4 at MAX_LANES 2 and 8, NUM_VC 2 and 8, REPLAY_DEPTH and
-       REORDER_DEPTH 32 and 256, and ends with different depths
-     - Each build trains and passes the scoreboard
-     - planned
+     - fails at seed 1 (link_fresh_retry), known issue: A's training failure
+       counter reads 0 after its failed lock step, everything else passes
+   * - fresh_retry_marker
+     - Core reset of A with TRAIN_TIMEOUT 20000 at both ends. Every TS_START
+       word from B is lost until B's first flit, so B restarts and goes
+       active while A never sees B's marker. The link must recover without a
+       hang, B must restart exactly once, and every message accepted after
+       the reset must be delivered once
+     - Partner's marker lost after it restarted
+     - fails at seed 1 (link_fresh_retry), known issue: A stays active
+       without framing B's flits, B retrains on its replay limit, fails lock
+       at every width and goes down
    * - regs_top
-     - APB access to each register through the top, counters against the
-       event counts kept by the harness
-     - PSLVERR. Interrupt raised and cleared
-     - planned
+     - Every register through the top in phases, each counter compared with
+       the harness's own count of the events it drove (see `Register
+       tests`_)
+     - PSLVERR. Interrupt raised and cleared. Empty message dropped and
+       counted
+     - passes
+   * - regs_top_lanes
+     - Lanes crossed both ways, then B's receive lanes lost in two steps,
+       x4 to x2 to x1. Width, reversal and lane registers, degrade and lock
+       loss counters, log and interrupt at each step
+     - Width x1. Reversal detected after a degrade
+     - passes
+   * - regs_top_renak
+     - Two flits lost in a row and the first NAK for each lost, with the
+       replay timer off. Both numbers NAKed again in one interval, RX_RENAKS
+       against the re-NAKs on the wire
+     - Re-NAK of several numbers in one interval
+     - fails, known issue
+   * - regs_top_down
+     - Every A to B byte damaged from reset, so B locks no lane. Three failed
+       trainings, link down, its log entries and interrupt, then LINK_ENABLE
+       low and high trains again at x4
+     - Link down interrupt
+     - passes at seed 1
+   * - regs_top_skew
+     - As regs_top_down, with the A to B channel clean but lane 1 skewed by
+       24 words against the others, more than the 22 that always fail the
+       lock step. Training must fail at every width
+     -
+     - passes at seed 1
+   * - regs_top_reorder
+     - REORDER_DEPTH 32 build. One flit lost under backlog: reorder
+       overflows, go-back-N NAKs and duplicates against the wire. Then B's
+       credit fields for channel 0 raised in flight, so that A oversteps the
+       credit and B's channel buffer overflows
+     - Reorder overflow
+     - passes
+
+Register tests
+--------------
+
+The register tests read every counter over APB and compare it with what the
+harness itself did or saw. The harness counts the flits on each PHY transmit
+port through the model's decoding, the messages at the master ports, and the
+damage it puts in. Damage is placed in segment 7 of a flit in flight (the
+LCW, CRC and parity), and the model's decoder on the damaged bytes decides
+whether the flit counts as corrected (and by how many symbols), as a CRC
+failure or as uncorrectable. Protocol errors come from flits whose LCW the
+harness rewrites in flight with a good CRC and parity: an ack 201 ahead, a
+selective NAK 50 ahead or naming the next number, an ack or NAK behind the
+window, and an idle flit whose seq is behind E. Empty messages are words with
+no kept slot and TLAST between messages, and long messages have 20 slots.
+
+Most phases start from a quiet link with counters cleared and end with the
+link quiet again, so that data flit, slot, replay, NAK, duplicate and decode
+counters are compared exactly. Some counts cannot be exact from outside, and
+those are checked against bounds:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Counter
+     - Bound and reason
+   * - TX_IDLE_FLITS, RX_IDLE_FLITS, RX_FLITS
+     - Idle flits never stop, so the wire count is taken when the counter is
+       cleared and read, within 8 flits at the sender (the transmit queue the
+       specification allows, plus the counter lag) and within 48 flits at the
+       receiver (channel delay, skew and aligner depth as well). The parts of
+       RX_FLITS and RX_GOOD_FLITS must add up between two reads of the whole
+   * - RX_DUPLICATES and RX_REORDER_OVERFLOWS
+     - Every good data copy is taken once as new or discarded as one of the
+       two, so their sum must equal RX_DATA_FLITS less the new flits. How the
+       discards split depends on release timing, so overflows are checked to
+       be at least the flits that arrived REORDER_DEPTH or more ahead of the
+       missing one
+   * - RX_NAKS_SENT
+     - Between the selective NAKs on the wire less RX_RENAKS and all NAKs on
+       the wire, because the specification does not say whether re-NAKs and
+       go-back-N NAKs are counted
+   * - Counters in a phase with a retrain
+     - Flits in flight are cut by the flush, and a partner's retrain shows up
+       as bad flits. New data flits may be up to 8 fewer than on the wire per
+       training, because a flit the flush stops is first seen whole in the
+       go-back-N, and bad flits up to 8 more per training
+   * - TX_FRESH_DISCARDS
+     - B's flits on the wire that A's last ack did not cover, plus up to 16
+       queued or cut
+   * - RX_FRESH_DISCARDS, TX_GBN_RECEIVED and TX_NAKS_RECEIVED for ignored NAKs
+     - 0 or 1 (0 to 3), because the specification does not say whether an
+       empty reorder buffer or an ignored NAK is counted
+   * - LT_DEGRADES in regs_top_down
+     - 0 to 2, because the errors table counts a degrade per failed training
+       above x1 and the training section only on entering active
+   * - RX_BUFFER_OVERFLOWS
+     - Between one less than the channel 0 flits sent past the credit and two
+       per flit, because a flit has two beats at MAX_LANES 4
+
+TX_CREDIT_STALLS is checked exactly over 3,000 cycles in which channel 0 waits
+for credit with nothing else offered. The log entries are checked for code,
+channel, order and TIME (within 16 cycles of the event, against the TIME
+register), and the interrupt status and irq_o after every phase.
 
 Reset tests
 -----------
@@ -436,6 +716,109 @@ The reset rules of the harness (see `Two-instance harness`_) apply throughout.
        and no message is lost or repeated
      - Retrain caused by a lane reset
      - passes
+   * - first_cycle_core_a, first_cycle_core_b
+     - Core reset of one side. Two core edges after the reset input rises
+       the logic is out of reset, and in the next cycle an ID read is set up
+       and every channel offers a word with kept slots. The read must
+       complete with no wait state. No word may be taken in that cycle, and
+       on each channel the first word taken after the reset must come later
+       than the partner's first credit field for that channel could have
+       arrived (its send time plus the channel delay)
+     - Fresh side waits for a credit field
+     - passes at seeds 1 to 3 at x4 (link_cases) and x8 (link_lanes8_cases)
+   * - first_cycle_lane_a, first_cycle_lane_b
+     - Lane reset of one side, whose sources pause 3,000 cycles before it so
+       that its flit buffers are empty and its credit is back, while the
+       other direction keeps running. In the first core cycle after the lane
+       logic is out of reset an ID read is set up and every channel offers a
+       word. The read must complete with no wait state and every channel
+       must take its word in that cycle. No sequence restart, nothing lost
+       or repeated
+     - Message ports working through a lane reset
+     - passes at seeds 1 to 3 at x4 (link_cases) and x8 (link_lanes8_cases)
+
+At MAX_LANES 8 the reset tests above run with the same checks, reset_lane_a
+in link_lanes8 and reset_core_a, reset_core_b and reset_lane_b in
+link_lanes8_cases. All four passed there at seed 1.
+
+Builds
+------
+
+Each shipped build other than the default runs three tests in its own
+``make test`` entry, at seed 1: clean_x4 (mixed traffic with random TREADY on
+the master ports, which trains at the build's full width despite its name),
+errors, and reset_lane_a, which retrains the link under traffic. Each of them
+ends with the scoreboard drain and the wire and reset checks. The unequal pair
+also runs reorder_overflow. A is the sender and B the receiver there, so A's
+128-flit window meets B's 32-flit reorder buffer.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 34 28 22
+
+   * - make test entry
+     - Build
+     - Last run (seed 1)
+     - Build and run time
+   * - link_lanes2
+     - MAX_LANES 2, trained at x2
+     - 54 checks pass
+     - 89 s build, 99 s in all
+   * - link_lanes8
+     - MAX_LANES 8, trained at x8
+     - 54 checks pass
+     - 250 s build, 279 s in all
+   * - link_vc2
+     - NUM_VC 2
+     - 54 checks pass
+     - 195 s build, 233 s in all
+   * - link_vc8
+     - NUM_VC 8
+     - 54 checks pass
+     - 389 s build, 457 s in all
+   * - link_depth32
+     - REPLAY_DEPTH 32, REORDER_DEPTH 32, RX_VC_SLOTS 32
+     - 54 checks pass
+     - 319 s build, 341 s in all
+   * - link_depth256
+     - REPLAY_DEPTH 256, REORDER_DEPTH 256
+     - 54 checks pass
+     - 255 s build, 290 s in all
+   * - link_unequal
+     - A default, B with REPLAY_DEPTH 32 and REORDER_DEPTH 32
+     - fails, known issue. clean_x4, reset_lane_a and reorder_overflow pass,
+       errors fails 2 of 17 checks
+     - 115 s for B's model and 220 s for the harness, 372 s in all
+
+The same tests were also run at seeds 2 and 3 on these builds, outside
+``make test``. Every run passed except the errors test of the unequal pair,
+which failed the same two bounds with 27 and 23 trainings. The errors test
+logs each side's replay limit and retrain counters.
+
+The times were taken with ``VERILATOR_JOBS=2`` and two entries at a time on a
+machine that other jobs kept at a load of 14 to 23 on 8 cores, so they vary
+by a factor of three from build to build and are upper figures. The run of
+the tests takes 10 to 70 seconds in every build.
+
+In the unequal pair nothing is lost or repeated, but the reorder overflows
+end in retrains. After the one lost flit of reorder_overflow, B sent 53 flits
+with nak_gbn set, and A counted 10 go-back-N NAKs, reached its replay limit
+once and retrained. In the errors test the link retrained 20 times, and A's
+counters give the replay limit as the cause of all 20. So 460 flits were
+replayed in the correctable phase (the test allows 1 in 200 of 19,628) and B
+counted 124 uncorrectable flits against the 15 damaged on purpose plus the 100
+the test allows. We expect most of that
+excess to be the bad flits a receiver takes before it detects each retrain,
+which has not been checked. The go-back-N rules of the interface
+specification (a go-back-N NAK for each dropped flit, a restart for each NAK
+that arrives during a go-back-N, and each restart counted as a resend of the
+oldest flit) can give more than replay_limit resends within one round trip.
+The reference model does not restart a go-back-N for a repeated NAK, so the
+two disagree here. link_reorder_overflow, with both ends at REORDER_DEPTH 32,
+shows the same retrain (52 flits with nak_gbn set, replay limit reached
+once), and it passes only because it does not check for a retrain. The errors test's bounds also assume selective replay,
+which a receiver smaller than the partner's window does not give. The case
+is listed in ``dv/known_failures.list``.
 
 Measurements
 ============
@@ -459,8 +842,10 @@ those of the specification.
    * - Goodput with 1% of flits uncorrectable in bursts, 400 ns round trip,
        against error-free goodput
      - at least 97%
-     - goodput (make test, link_goodput)
-     - 95.1% to 96.6% over seeds 1 to 3, target missed
+     - goodput (make test, link_goodput and link_goodput_s2 to
+       link_goodput_s5)
+     - 98.17%, 96.74%, 94.59%, 96.29% and 98.84% at seeds 1 to 5, target
+       missed at seeds 2 to 4
    * - Corrupted messages over 200,000 flits with random and burst symbol
        errors at the FEC testbench
      - zero
@@ -495,22 +880,228 @@ replace the top-level ones.
    * - Slot fill, sources offering a word every other cycle (fill_half)
      - packer
      - 97.22%
+   * - Slot fill and flit slots without a flit, 16 to 256-byte messages on
+       four channels with a flit slot every 1.44 cycles as at x8 (fill_x8)
+     - packer
+     - 100.00%, 0 of 26,389 flit slots empty
 
 fill_half offers about 6.8 slots a cycle against 7 of capacity, so it has
 little margin above the target.
 
+Flit rate
+---------
+
+The rate and rate_rt400 tests check the flit issue guarantee with every
+channel backlogged at the full width of the build, and rate also times how
+fast B releases a run of stored flits after a replay. These are checks of the
+guarantees, not of the x4 targets.
+
+The guarantee holds only while the sender has credit and replay space, so
+each flit time is judged by what the sender knew when it decided that flit.
+We take each sender's view at its own PHY ports. Its unacknowledged flits
+are the newest new data number at its transmit port less the newest ack that
+has arrived at its receive port, modulo 1024. A flit's decision is dated
+back from its first lane word by the sender's own delay from an ack arriving
+to a flit issued on it. The test takes that delay as the shortest time in the
+window from the ack that opened the window to the new data flit it let out,
+plus one core cycle and one lane cycle, because the ack crosses into the core
+clock and the flit crosses back. The delay is never taken above a bound made
+of the transmit queue that Flit issue in the interface specification allows
+(7 lane words a lane and TX_FLIT_CREDITS flits) and 12 core cycles each for
+the receive path to the sequencer and the transmit path up to the flit mux,
+which the specification does not bound. The bound is 142.7 ns at x2,
+118.7 ns at x4 and 114.7 ns at x8.
+
+A flit time is eligible when the window was not full at that date and
+TX_CREDIT_STALLS, read back to back on both sides through the window, did not
+move in the delay before it. A flit time with no flit at all also counts as
+eligible. The test requires a new data flit in at least 99% of at least
+1,000 eligible flit times in each direction, and no new data flit sent with
+REPLAY_DEPTH flits unacknowledged at the sender's ports even without the
+delay. The plain rate over all flit times is printed as a MEASURED line.
+
+At x8 over the default channel, for example, new data flits left 64 to 72 ns
+after the ack that opened their window, so the delay is 70.8 ns. The ack that
+would have opened the window for an idle flit had arrived only 44 to 64 ns
+before it, so every idle flit left with the window full from the sender's
+view. Counted at one instant, even at the sender's own ports, no more than
+121 flits were unacknowledged, so a count that leaves out the sender's delay
+never finds the window full. The 128 flits of the window last 512 ns at x8,
+and they must cover the round trip at the PHY ports, the lane skew of the
+return direction (up to 16 words) and the sender's delay. Over the default
+channel (least round trip 467.5 ns) they do not, and at the 400 ns round trip
+they still fall short in 1% to 6% of flit times over seeds 1 to 3. At x2
+and x4 the window was never full and every flit time was eligible.
+
+The figures below are from seed 1, and at x8 also from seeds 2 and 3.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 11 19 20 18 10 22
+
+   * - Build
+     - Least round trip at the PHY ports (make test entry)
+     - New data flits in all flit times, A->B and B->A
+     - New data flits in eligible flit times (at least 99%)
+     - Slot fill
+     - Stored run released
+   * - MAX_LANES 2
+     - 487.5 ns (link_lanes2_rate)
+     - 100.0%, 100.0%
+     - 100% of 3,473, both ways
+     - 100.00%
+     - 40 flits in 28 flit times of 16 ns
+   * - MAX_LANES 2
+     - 402.0 ns (link_lanes2_rate_rt400)
+     - 100.0%, 100.0%
+     - 100% of 3,473, both ways
+     - 100.00%
+     - not run
+   * - MAX_LANES 4
+     - 475.5 ns (link_cases)
+     - 100.0%, 100.0%
+     - 100% of 6,945, both ways
+     - 100.00%
+     - 76 flits in 52 flit times of 8 ns
+   * - MAX_LANES 4
+     - 402.0 ns (link_rate_rt400)
+     - 100.0%, 100.0%
+     - 100% of 6,945, both ways
+     - 100.00%
+     - not run
+   * - MAX_LANES 8
+     - 467.5 ns (link_lanes8_rate)
+     - 87.98%, 87.98% (88.37% to 88.70% at seeds 2 and 3)
+     - 100% of 3,132 and of 2,287 (1,964 to 4,740 at seeds 2 and 3)
+     - 100.00%
+     - 127 flits in 88 flit times of 4 ns
+   * - MAX_LANES 8
+     - 402.0 ns (link_lanes8_rate_rt400)
+     - 98.50%, 98.96% (94.24% and 95.55% both ways at seeds 2 and 3)
+     - 100% of 5,790 and of 2,090 (4,461 to 5,167 at seeds 2 and 3)
+     - 100.00%
+     - not run
+
+Recovery loop
+-------------
+
+The goodput test times the recovery loop at the PHY ports of both instances
+during its errored run, and prints each timing as a MEASURED line with its
+minimum, mean and maximum in ns, core cycles (2.778 ns) and flit times
+(8 ns). A flit arrives at the lane edge that takes its last lane word at the
+receive port, and it leaves with its first lane word at the transmit port.
+A receiver model on each side, fed with the flits as they arrive and with the
+channel model's knowledge of which ones failed, names the flit that caused
+each ack and NAK.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Timing
+     - From and to
+   * - Turnaround at an end, acks
+     - From the arrival of a flit that lets the receiver release numbers (the
+       flit itself when it arrives in order, the replay that fills a gap
+       otherwise) to the first flit of that end whose ack covers the lowest
+       number it released. A release that waits behind earlier releases
+       counts in full
+   * - Turnaround at an end, first NAKs
+     - From the arrival of the flit that calls for a number's first NAK (the
+       good flit that shows the gap, or the failed flit that moves the NAK
+       front) to the first flit of that end carrying that NAK. Re-NAKs are
+       not counted
+   * - Replay turnaround
+     - From the arrival at the sender of a good flit carrying a NAK for an
+       unacknowledged flit to the first lane word of that flit's replay
+   * - Loss to freeing ack
+     - From the first lane word of a new data flit whose first copy the
+       channel model made uncorrectable to the arrival at the same sender of
+       the first good flit whose ack covers it
+
+The combined turnaround line of each end (ack or NAK) merges the first two.
+The design under test here still waits for the next good flit before it NAKs,
+so its first-NAK turnaround includes the rest of the error burst. The last
+``make test`` runs (link_goodput and link_goodput_s2 to link_goodput_s5) gave
+these means, with the range in parentheses:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 9 17 17 17 17 17
+
+   * - Seed
+     - Goodput (%)
+     - Ack turnaround A, B (ns)
+     - First-NAK turnaround A, B (ns)
+     - Replay turnaround A, B (ns)
+     - Loss to freeing ack, A->B flits (flit times)
+     - Loss to freeing ack, B->A flits (flit times)
+   * - 1
+     - 98.17
+     - 116 (68 to 444), 130 (64 to 440)
+     - 134 (92 to 148), 124 (88 to 144)
+     - 68 (68 to 68), 71 (64 to 72)
+     - 129.0 (124.5 to 134.5)
+     - 138.2 (125.0 to 387.0)
+   * - 2
+     - 96.74
+     - 124 (64 to 440), 124 (68 to 436)
+     - 128 (88 to 144), 131 (92 to 148)
+     - 71 (64 to 72), 68 (68 to 68)
+     - 130.1 (123.0 to 399.0)
+     - 127.7 (122.5 to 136.5)
+   * - 3
+     - 94.59
+     - 117 (64 to 456), 127 (64 to 456)
+     - 128 (88 to 144), 123 (88 to 152)
+     - 71 (64 to 88), 72 (64 to 80)
+     - 147.1 (129.0 to 411.0)
+     - 134.9 (130.0 to 137.0)
+   * - 4
+     - 96.29
+     - 126 (68 to 452), 122 (64 to 448)
+     - 130 (92 to 148), 128 (88 to 152)
+     - 68 (68 to 92), 71 (64 to 72)
+     - 140.4 (126.5 to 432.5)
+     - 132.6 (127.0 to 135.0)
+   * - 5
+     - 98.84
+     - 121 (68 to 444), 129 (64 to 432)
+     - 134 (92 to 148), 128 (88 to 152)
+     - 68 (68 to 68), 72 (64 to 88)
+     - 125.6 (120.5 to 135.5)
+     - 127.4 (122.0 to 133.0)
+
 Coverage
 ========
 
-``make coverage`` builds the harness with Verilator line and user coverage,
-runs every top-level test at seed 1 in the default build (and
-reorder_overflow in its REORDER_DEPTH 32 build), and merges the counts of the
-tests that pass. goodput fails, so its run is left out of the figures.
+Coverage is measured on the link tests of ``dv/tests.list``, the entries
+that run ``dv/tb/run.sh``. With ``CLL_COVERAGE`` set to a folder, ``run.sh``
+builds the harness with Verilator line and user coverage, binds the cover
+properties of ``dv/coverage/cll_cover_points.sv`` and writes each test's
+counts into that folder with its exit status. ``make test COVERAGE=1`` sets it
+for every link entry, and ``make coverage`` afterwards only merges and
+reports, so the two share their builds and runs. Run alone, ``make coverage``
+runs the link entries itself through ``scripts/test.sh``, two at a time
+(``COVERAGE_JOBS``), with the harness builds shared by configuration. Entries
+listed as known failures are not run there, and only tests that pass count in
+the figures.
+
+The cover point cp_window_full_wrap, added with window_wrap, was checked only
+in a coverage build running window_wrap alone at seed 1, where it was hit 822
+times.
+
 Exclusions are listed in ``dv/coverage/exclusions.txt``, each with its reason.
-The cover points of the tables above are cover properties in
-``dv/coverage/cll_cover_points.sv``, and ``dv/coverage/cover_points.txt``
-maps each one to its property or says why it has none. The unit benches are
-not part of the coverage run.
+``dv/coverage/cover_points.txt`` maps each cover point of the tables above to
+its cover property, or says why it has none. Most are cover properties on the
+design. Those that are plain to see at the ports or on the wire are counted by
+the harness itself (``cp_span_every_channel``, ``cp_nak_from_idle``,
+``cp_credit_lost_at_zero``, ``cp_empty_word_close``, ``cp_stored_run_release``,
+``cp_credit_512``, ``cp_sent_wrap``, ``cp_fresh_ack``) or by the register
+tests that place the damage and drop the NAKs (``cp_corrected_then_clean``,
+``cp_renak_several``), and written with the design's counts. A cover point
+is listed under the test that hits it, which is not always the test the point
+was planned for. The unit benches are not part of the coverage run.
 
 .. list-table::
    :header-rows: 1
@@ -521,12 +1112,10 @@ not part of the coverage run.
      - Result (make coverage)
    * - RTL line and branch points
      - 90%
-     - 94.33% (1,048 of 1,111, with 26 excluded)
+     - 98.20% (1,091 of 1,111, with 26 excluded)
    * - Test plan cover points
      - all 43
-     - 22 hit. 16 have no test or no visible signal yet, and 5 are not hit
-       (x1 width, link down, reversal after a degrade, interrupt cleared,
-       empty message)
+     - 36 hit, 7 missed (see below)
 
 The files with the lowest figures are:
 
@@ -536,17 +1125,62 @@ The files with the lowest figures are:
 
    * - File
      - Lines and branches hit
-   * - ``rtl/cll_regs.sv``
-     - 63.77%
-   * - ``rtl/cll_regs_log.sv``
-     - 69.05%
    * - ``rtl/cll_fec_err_beat.sv``
      - 83.33%
    * - ``rtl/cll_ltssm.sv``
-     - 86.60%
+     - 92.78%
+   * - ``rtl/cll_regs_log.sv``
+     - 92.86%
+   * - ``rtl/cll_ltssm_lane_map.sv``
+     - 94.44%
 
-``make coverage`` fails because of the cover points, and it is not part of
-``make ci``.
+The cover points still missed, and what should hit them:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Cover point
+     - Status
+   * - Full 256-flit window across the wrap. Stale replay taken as old
+     - window_wrap, planned, needs a REPLAY_DEPTH 256 build
+   * - Ack behind the window after resume
+     - retrain_stored, planned
+   * - Reorder release while new flits arrive every 1.44 cycles
+     - rate_x8, planned, needs a MAX_LANES 8 build
+   * - fresh held over a failed training
+     - fresh_retry, planned. regs_top_down goes through failed trainings
+       with the fresh flag still set on both sides, but fails on a counter
+   * - Each build trains and passes the scoreboard
+     - build_matrix, planned. Not a cover property but the pass of each
+       build's tests
+   * - Re-NAK of several numbers in one interval
+     - Hit only by regs_top_renak, which fails (known issue), so its counts
+       are left out
+
+None of them is unreachable, so all stay in the plan. ``make coverage``
+fails on them and is not part of ``make ci`` yet.
+
+The figures above come from the link, link_resets, link_reorder_overflow and
+link_regs entries, run by ``scripts/test.sh`` with ``CLL_COVERAGE`` set and
+one entry at a time (about 16 minutes with their two coverage builds at ``-j
+2``), and merged and reported by the same steps as ``make coverage``. All 23
+tests passed. The entries for the other builds and for the later tests
+(link_cases, link_fresh_retry and the rate entries) were not part of this run,
+and a whole ``make coverage`` has not been run since they joined the test
+list, so the missed cover points below are those of that run.
+Before the training fixes the same tests gave 97.39% and 35 cover points.
+
+Run alone, before the other builds joined, ``make coverage`` took 1,263 s of wall time with both coverage
+builds compiled from scratch (the REORDER_DEPTH 32 one took 480 s at ``-j 2``
+on a shared machine) and 21 test runs two at a time, and 307 s with the
+builds up to date. A coverage build of the default harness took 344 s against
+134 s to 214 s for a plain one, and regs_top ran in about 85 s instead of
+about 40 s. After ``make test COVERAGE=1`` it takes about a
+second, because it only merges and reports. So that it can join ``make ci``
+without a second set of builds and runs, the CI target would run ``make test
+COVERAGE=1`` and then ``make coverage``, at the cost of the slower coverage
+builds and runs inside ``make test``.
 
 Formal
 ======
@@ -681,8 +1315,9 @@ Neither was proved equivalent with eqy.
 Known issues and weaknesses
 ===========================
 
-``dv/known_failures.list`` names link_goodput. The other rows below are known
-from the runs above or from reading the code.
+``dv/known_failures.list`` names link_goodput_s2, link_goodput_s3,
+link_goodput_s4, link_unequal and link_fresh_retry. The other rows below are
+known from the runs above or from reading the code.
 
 .. list-table::
    :header-rows: 1
@@ -690,28 +1325,104 @@ from the runs above or from reading the code.
 
    * - Issue
      - Reason and status
-   * - Goodput is below 97% (link_goodput)
-     - Every error burst stalls the sender on the 128-flit window. The loop
-       from a loss to the ack that covers its replay takes about 420 core
-       cycles (about 145 flit times), while the window lasts 369 cycles.
-       About 50 cycles each way come from the design itself (the transmit
-       queue of 6 lane words plus 3 credited flits, lane skew of up to 16
-       words and the receive pipeline). A lost replay also waits one to two
-       re-NAK intervals (512 cycles by default). Open
+   * - Goodput is below 97% at seeds 2 to 4 (link_goodput_s2 to
+       link_goodput_s4)
+     - An error burst stalls the sender when the loop from a lost first copy
+       to the ack that frees it outlasts the 128-flit window. That loop
+       averages 126 to 147 flit times over seeds 1 to 5 (see `Recovery
+       loop`_). A lost replay also waits one to two re-NAK intervals (512
+       cycles by default). Open
+   * - The goodput round trip is set per run
+     - The error-free and the errored run of one seed can run at channel
+       delays a few ns apart, because the design's turnaround settles
+       differently in them. Each run's least round trip is checked against
+       400 to 408 ns, and a run whose turnaround shortens after its first
+       8,000 cycles would fail that check rather than pass unnoticed
+   * - The NAK wire check is looser than the specification
+     - It counts a flit as failed whenever the channel model put an error
+       into it, takes a good idle into account 500 ns after it arrives, and
+       bounds a go-back-N NAK by the sender's next number rather than the
+       receiver's E. It catches a NAK outside the reorder window, a NAK of an
+       unsent number that no failed flit explains and a go-back-N NAK beyond
+       the next number, but not every NAK the specification rules out
+   * - window_wrap runs in the default build only
+     - It fills the window with full flits under backlog. At REPLAY_DEPTH 256
+       the four 512-slot channel buffers hold about 146 full flits, so the
+       window could only fill with partly filled flits, which the test does
+       not make. The cover point for a stale replay taken as old is not hit
+   * - The loop probe assumes full width
+     - It dates a flit's arrival by the slowest of all lanes, which is right
+       only while every lane carries flits, as in goodput
+   * - A reorder overflow against a larger window ends in a retrain
+       (link_unequal)
+     - In reorder_overflow the go-back-N NAKs of one overflow took the sender
+       past its replay limit, and the link retrained. Nothing is lost
+       or repeated, but the errors test fails in the unequal pair (see
+       `Builds`_). The specification's go-back-N rules and the reference
+       model disagree here. Open
    * - Test plan cover points missing or not hit
-     - 16 cover points have no test or no visible signal yet, and 5 are not
-       hit. ``make coverage`` fails and stays out of CI until they are
+     - See `Coverage`_. ``make coverage`` fails and stays out of CI until
+       they are
+   * - Partner's start marker lost after it restarted (link_fresh_retry,
+       fresh_retry_marker)
+     - A goes active on its own marker but never frames B's flits. It gets
+       no credit, so it sends no data and reaches no replay limit, it sees no
+       bad flits and its lanes stay locked, so nothing in the retrain causes
+       applies. B retrains on its replay limit, cannot lock on A's flits and
+       goes down at x1. The specification gives a side in active no way out
+       when the partner's marker never came. Open
+   * - Training failure not counted (link_fresh_retry, fresh_retry_hold)
+     - A failed lock step at x4 lowers A's width cap, seen on the wire, but
+       LT_TRAIN_FAILURES stays 0, IRQ_STATUS stays 0 and the error log stays
+       empty. Open
+   * - REPLAY_DEPTH 128 does not cover the round trip at x8
+       (link_lanes8_rate, link_lanes8_rate_rt400)
+     - With every channel backlogged at x8 the replay window is full in part
+       of every window, so new data flits leave in 87.98% to 88.70% of flit
+       times over the default channel and in 94.24% to 98.96% at the 400 ns
+       round trip (seeds 1 to 3). Every idle flit left with the window full
+       from the sender's view, so the flit issue guarantee holds and both
+       tests pass (see `Flit rate`_). The 128-flit sizing covers a 400 ns
+       round trip at x4 (50 flits) but not the 100 flits of x8 plus the
+       pipelines and skew. A larger REPLAY_DEPTH at x8 has not been run
+   * - One channel alone is credit bound
+     - Measured by rate (link_cases, link_lanes8_rate, link_lanes2_rate). A
+       single backlogged channel takes 0.68 words a core cycle at x4 and x8
+       and 0.62 at x2, and its flits leave 52% to 60% full at x4 and x8
+       because its flit buffer becomes eligible each time the port waits for
+       credit. At x2, where one port could fill the line, new data flits go
+       out in 94% to 99.5% of flit times at 89% to 92% fill over seeds 1 to
+       3. RX_VC_SLOTS 512
+       covers less than the credit loop at one channel's port rate. No
+       target applies to one channel, so this is recorded and not checked
+   * - Stale width in configure
+     - Found by reading the training rules, not by a test. A side that stays
+       in configure keeps the width it chose on the first partner TS_CONFIG,
+       and the partner's TS_LOCK only restarts its timeout. A partner that
+       failed a configure step and comes back with a lower cap then cannot
+       match widths until this side also times out, and with equal timeouts
+       the two sides can step each other down to x1 and down
+   * - Ack behind the window after a retrain not reached
+     - retrain_stored holds stored flits across the retrain, but B releases a
+       stored run far faster than training takes, so its first ack after
+       resume is never behind the E it advertised. The rule is not checked
+       at the top level
    * - Top-level tests still planned
-     - lost_flit_run, window_wrap, retrain_stored, credit_start, empty_tlast,
-       nak_train_lost, rate_x8, degrade, fresh_retry, build_matrix and
-       regs_top are not written. Their cover points are among those missing
+     - lost_flit_run, credit_start, empty_tlast and nak_train_lost are not
+       written. Their cover points are counted by the harness in other tests
+       (see `Coverage`_)
+   * - RX_RENAKS counts one for two numbers NAKed again (link_regs_renak,
+       regs_top_renak)
+     - Two numbers NAKed together, both NAKs lost, are NAKed again about 620
+       cycles later on consecutive flits, and RX_RENAKS reads 1 instead of
+       2. Open
    * - Harness limits
-     - Only MAX_LANES 4 and NUM_VC 4 run at the top level, both ends share
-       one build, latency is measured at B only, goodput in the A to B
-       direction only, and the error log and interrupt are not checked at
-       the top level
-   * - The reorder, sequencer, unpacker and register benches start from
-       zero-initialized state
+     - The builds other than the default run only clean_x4, errors and
+       reset_lane_a at seed 1, apart from the rate, rate_rt400, degrade and
+       reset tests at MAX_LANES 8 and rate and rate_rt400 at MAX_LANES 2.
+       The two ends of a pair differ only in their top parameters. Latency
+       is measured at B only, goodput in the A to B direction only
+   * - The reorder and sequencer benches start from zero-initialized state
      - The requirement is a random initial state. These benches neither build
        with ``--x-assign unique --x-initial unique`` nor ask for random reset
        at run time
@@ -726,6 +1437,14 @@ CI and sign-off targets
 
 The CI runs ``bash .ci/run``, which installs ``dv/requirements.txt`` and runs
 ``make ci`` (lint, elab, test, formal and mutants).
+
+Harness builds are most of the cost of ``make test``. It builds the harness
+nine times: the default build, shared by link, link_resets and link_goodput,
+the REORDER_DEPTH 32 build of link_reorder_overflow, the six other shipped
+builds and the unequal pair, which builds two models. The seven build entries
+took 2,071 s between them when run two at a time on a loaded machine (see
+`Builds`_). A full ``make test`` or ``bash .ci/run`` has not been timed since
+the build entries were added.
 
 .. list-table::
    :header-rows: 1
@@ -749,7 +1468,8 @@ The CI runs ``bash .ci/run``, which installs ``dv/requirements.txt`` and runs
      - CI
    * - make coverage
      - Line and branch coverage of the RTL (90% required, each exclusion with
-       a reason) and the test plan's cover points
+       a reason) and the test plan's cover points, from the runs of ``make
+       test COVERAGE=1`` or its own runs of the link tests
      - not in ``make ci``, because it fails on the cover points
    * - make formal
      - SymbiYosys proofs at small sizes, each property also run as SVA in

@@ -227,6 +227,14 @@ void Source::drive(uint64_t /*now*/) {
     wait_cycles_--;
     return;
   }
+  if (!in_message_ && config.empty_messages > 0) {
+    for (auto& byte : data_) byte = uint8_t((*rng_)());
+    keep_ = 0;
+    last_ = true;
+    empty_message_ = true;
+    presenting_ = true;
+    return;
+  }
   if (!in_message_) {
     if (!config.enabled || accepted_messages >= config.max_messages) return;
     start_message();
@@ -241,6 +249,13 @@ void Source::accept(uint64_t now) {
   if (!presenting_) return;
   presenting_ = false;
   accepted_beats++;
+  if (empty_message_) {
+    empty_message_ = false;
+    config.empty_messages--;
+    empty_times.push_back(now);
+    if (config.message_gap_max > 0) wait_cycles_ = int((*rng_)() % uint64_t(config.message_gap_max + 1));
+    return;
+  }
   if (first_beat_) {
     SentMessage sent;
     sent.bytes = message_;
@@ -251,6 +266,8 @@ void Source::accept(uint64_t now) {
   }
   int kept = __builtin_popcount(keep_);
   placed_slots_ += kept;
+  accepted_slots += uint64_t(kept);
+  if (last_ && empty_pending_) empty_closes++;
 
   bool done = last_;
   if (!done && !empty_pending_ && placed_slots_ == int(message_.size()) / kSlotBytes && empty_last_) {
@@ -273,6 +290,7 @@ void Source::abort_message() {
     board_->sent.back().aborted = true;
   presenting_ = false;
   in_message_ = false;
+  empty_message_ = false;
   empty_pending_ = false;
   wait_cycles_ = 0;
 }
@@ -334,7 +352,7 @@ bool Sink::sample(bool valid, const uint8_t* data, const uint8_t* keep_bytes, bo
   words++;
   last_slots = slots;
   message.insert(message.end(), data, data + slots * kSlotBytes);
-  if (message.size() > size_t(kMaxMessageSlots * kSlotBytes) && error->empty())
+  if (message.size() > size_t(max_message_slots * kSlotBytes) && error->empty())
     *error = where + ": message longer than 256 bytes without TLAST";
   if (last) *message_done = true;
   return true;
@@ -347,7 +365,7 @@ void Sink::reset() {
 
 // APB
 
-void ApbDriver::drive(Vcll_link* model, bool in_reset) {
+void ApbDriver::drive(LinkModel* model, bool in_reset) {
   model->psel_i = 0;
   model->penable_i = 0;
   model->pwrite_i = 0;
@@ -375,7 +393,7 @@ void ApbDriver::drive(Vcll_link* model, bool in_reset) {
   model->pstrb_i = op->write ? op->strobe : 0;
 }
 
-void ApbDriver::sample(Vcll_link* model) {
+void ApbDriver::sample(LinkModel* model) {
   if (state_ != State::kAccess) return;
   ApbOp* op = queue_.front();
   if (!model->pready_o) {
@@ -412,10 +430,15 @@ void Channel::setup(uint64_t base_delay, const int skew_words[kLanes], bool reve
 
 uint64_t Channel::push(const LaneWord words[kLanes], unsigned valid_mask, uint64_t now) {
   uint64_t column = next_column_++;
+  uint64_t errors_before = symbol_errors + bursts;
+  bool lane_lost = false;
   std::uniform_real_distribution<double> unit(0.0, 1.0);
   for (int lane = 0; lane < kLanes; lane++) {
     if (!((valid_mask >> lane) & 1)) continue;
+    lane_lost = lane_lost || lost[lane_map[lane]];
     InFlight entry{now + delay[lane], column, words[lane]};
+    if (word_hook && word_hook(lane, entry.word, now))
+      for (int b = 0; b < kWordBytes; b += 3) entry.word[size_t(b)] ^= 0x5A;
     if (errors.symbol_error_rate > 0)
       for (auto& byte : entry.word)
         if (unit(*rng_) < errors.symbol_error_rate) {
@@ -430,6 +453,7 @@ uint64_t Channel::push(const LaneWord words[kLanes], unsigned valid_mask, uint64
     }
     queue_[lane_map[lane]].push_back(entry);
   }
+  damaged_[column % damaged_.size()] = lane_lost || symbol_errors + bursts > errors_before;
   return column;
 }
 
@@ -460,7 +484,24 @@ bool Channel::corrupt_columns(uint64_t first, uint64_t last) {
         any = true;
       }
   if (any) corrupted_flits++;
+  for (uint64_t column = first; column <= last; column++) damaged_[column % damaged_.size()] = true;
   return any;
+}
+
+bool Channel::replace_word(uint64_t first, uint64_t last, const LaneWord& from, const LaneWord& to) {
+  for (auto& queue : queue_)
+    for (auto& entry : queue)
+      if (entry.column >= first && entry.column <= last && entry.word == from) {
+        entry.word = to;
+        return true;
+      }
+  return false;
+}
+
+bool Channel::damaged(uint64_t first, uint64_t last) const {
+  for (uint64_t column = first; column <= last; column++)
+    if (damaged_[column % damaged_.size()]) return true;
+  return false;
 }
 
 void Channel::clear() {

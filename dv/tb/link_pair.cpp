@@ -7,6 +7,10 @@
 #include <cstdlib>
 #include <cstring>
 
+#if VM_COVERAGE
+#include "verilated_cov.h"
+#endif
+
 namespace tb {
 
 namespace {
@@ -44,6 +48,11 @@ bool get_bit(Scalar value, int bit) {
 
 constexpr size_t kCaptureRing = 1u << 16;
 
+// A good idle flit pulls the receiver's NAK front back once it has passed the
+// receive pipeline, and a NAK already on its way out may still name a number
+// beyond it. The NAK check therefore counts the idle this long after arrival.
+constexpr uint64_t kIdleSettle = 500000;  // ps
+
 }  // namespace
 
 LinkPair::LinkPair(Checks& checks_in, const PairOptions& options_in)
@@ -57,8 +66,12 @@ LinkPair::LinkPair(Checks& checks_in, const PairOptions& options_in)
 #ifdef TB_TRACE
   if (options.trace) context_->traceEverOn(true);
 #endif
-  model_[0] = std::make_unique<Vcll_link>(context_.get(), "A");
-  model_[1] = std::make_unique<Vcll_link>(context_.get(), "B");
+  model_[0] = std::make_unique<LinkModel>(std::make_shared<Vcll_link>(context_.get(), "A"));
+#ifdef TB_MODEL_B
+  model_[1] = std::make_unique<LinkModel>(std::make_shared<Vcll_link_b>(context_.get(), "B"));
+#else
+  model_[1] = std::make_unique<LinkModel>(std::make_shared<Vcll_link>(context_.get(), "B"));
+#endif
 #ifdef TB_TRACE
   if (options.trace)
     for (int side = 0; side < kSides; side++) {
@@ -84,7 +97,7 @@ LinkPair::LinkPair(Checks& checks_in, const PairOptions& options_in)
     uint64_t base = options.channel_delay_ps[side] ? options.channel_delay_ps[side]
                                                    : options.channel_delay_cycles * kLanePeriod;
     channel[side].setup(base, options.skew[side], options.reversed[side], &rng);
-    monitor[side].setup(side, options.replay_depth, kChannels);
+    monitor[side].setup(side, side ? options.replay_depth_b : options.replay_depth, kChannels);
     monitor[side].debug = std::getenv("TB_DEBUG") != nullptr;
     monitor[side].on_flit = [this](const FlitInfo& info) { on_flit(info); };
     monitor[side].on_error = [this](int sender, const std::string& text) {
@@ -93,6 +106,7 @@ LinkPair::LinkPair(Checks& checks_in, const PairOptions& options_in)
                     double(now_) * 1e-6, text.c_str());
     };
     monitor[side].on_training_flags = [this](int, uint8_t flags) {
+      if (flags & cll_ref::kTsFreshAck) wire_cover.fresh_ack++;
       if (flags & cll_ref::kTsFresh) {
         monitor[0].restart_pending = true;
         monitor[1].restart_pending = true;
@@ -105,9 +119,29 @@ LinkPair::LinkPair(Checks& checks_in, const PairOptions& options_in)
     }
   }
 
+#if VM_COVERAGE
+  // Named by the path from the repository root, where annotation looks for the source
+  auto insert = [this](uint32_t* count, int line, const char* name) {
+    VerilatedCovContext* cover = context_->coveragep();
+    cover->_inserti(count);
+    cover->_insertf("dv/tb/link_pair.cpp", line);
+    cover->_insertp("hier", "tb", "page", "v_user/harness", "comment", name);
+  };
+  insert(&wire_cover.span_every_channel, __LINE__, "cp_span_every_channel");
+  insert(&wire_cover.nak_from_idle, __LINE__, "cp_nak_from_idle");
+  insert(&wire_cover.credit_lost_at_zero, __LINE__, "cp_credit_lost_at_zero");
+  insert(&wire_cover.empty_word_close, __LINE__, "cp_empty_word_close");
+  insert(&wire_cover.stored_run_release, __LINE__, "cp_stored_run_release");
+  insert(&wire_cover.credit_512, __LINE__, "cp_credit_512");
+  insert(&wire_cover.sent_wrap, __LINE__, "cp_sent_wrap");
+  insert(&wire_cover.fresh_ack, __LINE__, "cp_fresh_ack");
+  insert(&wire_cover.corrected_then_clean, __LINE__, "cp_corrected_then_clean");
+  insert(&wire_cover.renak_several, __LINE__, "cp_renak_several");
+#endif
+
   // Known inputs before the first evaluation
   for (int side = 0; side < kSides; side++) {
-    Vcll_link* model = model_[side].get();
+    LinkModel* model = model_[side].get();
     model->clk_i = 0;
     model->lane_clk_i = 0;
     model->s_axis_tvalid_i = 0;
@@ -177,7 +211,7 @@ void LinkPair::step() {
     Domain& domain = domains_[i];
     if (domain.next != time) continue;
     domain.level = !domain.level;
-    Vcll_link* model = model_[domain.side].get();
+    LinkModel* model = model_[domain.side].get();
     if (domain.lane)
       model->lane_clk_i = domain.level;
     else
@@ -218,7 +252,7 @@ void LinkPair::post_edge(const Domain& domain) {
 // Core domain: AXI handshakes, master port checks, APB, reset rules
 
 void LinkPair::sample_core(int side) {
-  Vcll_link* model = model_[side].get();
+  LinkModel* model = model_[side].get();
   const char* name = side ? "B" : "A";
   bool in_reset = core_reset_[side];
 
@@ -240,7 +274,10 @@ void LinkPair::sample_core(int side) {
     Source& src = source[side][vc];
     if (src.valid() && ready) {
       size_t before = board[side][vc].sent.size();
+      uint64_t closes = src.empty_closes, slots = src.accepted_slots;
       src.accept(now_);
+      if (src.empty_closes > closes) wire_cover.empty_word_close++;
+      if (src.accepted_slots / 1024 > slots / 1024 && !credit_cover_off_) wire_cover.sent_wrap++;
       if (board[side][vc].sent.size() > before) monitor[side].pack->expect(vc, board[side][vc].sent.back().bytes);
       idle_cycles_ = 0;
     }
@@ -294,7 +331,7 @@ void LinkPair::sample_core(int side) {
 }
 
 void LinkPair::drive_core(int side) {
-  Vcll_link* model = model_[side].get();
+  LinkModel* model = model_[side].get();
   bool in_reset = core_reset_[side];
 
   for (int vc = 0; vc < kChannels; vc++) {
@@ -336,7 +373,7 @@ void LinkPair::drive_core(int side) {
 // Lane domain: PHY transmit words into the channel, receive words out of it
 
 void LinkPair::sample_lane(int side) {
-  Vcll_link* model = model_[side].get();
+  LinkModel* model = model_[side].get();
   const char* name = side ? "B" : "A";
 
   unsigned valid_mask = 0;
@@ -367,7 +404,7 @@ void LinkPair::sample_lane(int side) {
 }
 
 void LinkPair::drive_lane(int side) {
-  Vcll_link* model = model_[side].get();
+  LinkModel* model = model_[side].get();
   LaneWord words[kLanes];
   unsigned mask = 0;
   uint64_t columns[kLanes] = {};
@@ -434,7 +471,12 @@ void LinkPair::on_flit(const FlitInfo& info) {
     corrupt = true;
   }
   if (corrupt && channel[sender].corrupt_columns(info.first_column, info.last_column)) corrupted[sender]++;
+  cover_flit(info, corrupt);
   if (flit_observer) flit_observer(info, corrupt, receive_time(sender, info));
+  if (corrupt || channel[sender].damaged(info.first_column, info.last_column))
+    failed_flits_[sender]++;
+  else if (!info.lcw.is_data)
+    idle_marks_[sender].push_back({receive_time(sender, info) + kIdleSettle, failed_flits_[sender]});
 
   if (info.is_new) {
     int vc = info.lcw.slot_vc;
@@ -481,6 +523,18 @@ void LinkPair::on_flit(const FlitInfo& info) {
       monitor[partner].errors++;
       if (monitor[partner].errors <= 10) std::printf("     wire ack check: %s\n", text.c_str());
     }
+    auto& marks = idle_marks_[partner];
+    while (!marks.empty() && marks.front().first <= info.first_time) {
+      failed_before_idle_[partner] = marks.front().second;
+      marks.pop_front();
+    }
+    uint64_t failed = failed_flits_[partner] - failed_before_idle_[partner];
+    if (!monitor[partner].wire.on_partner_nak(info.lcw.ack, info.lcw.nak_seq, info.lcw.nak_gbn,
+                                              kReorderDepth[sender], failed, &text)) {
+      monitor[partner].errors++;
+      if (monitor[partner].errors <= 10)
+        std::printf("     wire NAK check at %.3f us: %s\n", double(now_) * 1e-6, text.c_str());
+    }
   }
 
   // First flit after a partner reset ends the window in which messages may be lost
@@ -492,10 +546,64 @@ void LinkPair::on_flit(const FlitInfo& info) {
       }
 }
 
+void LinkPair::cover_flit(const FlitInfo& info, bool corrupt) {
+  int sender = info.side, partner = 1 - sender;
+  const cll_ref::Lcw& lcw = info.lcw;
+
+  // Every channel has had a message continue into a later flit
+  if (info.is_new && lcw.slot_vc < kChannels && lcw.slot_count > 0 &&
+      !((lcw.slot_last >> (lcw.slot_count - 1)) & 1)) {
+    spanned_[sender][lcw.slot_vc] = true;
+    bool all = true;
+    for (int vc = 0; vc < kChannels; vc++) all = all && spanned_[sender][vc];
+    if (all) wire_cover.span_every_channel++;
+  }
+
+  // A lost data flit followed only by idle flits, and then NAKed
+  if (corrupt && info.is_new) {
+    nak_watch_[sender] = lcw.seq;
+    idle_only_[sender] = true;
+  } else if (!corrupt && lcw.is_data && lcw.seq != nak_watch_[sender]) {
+    idle_only_[sender] = false;
+  }
+  if (!corrupt && nak_watch_[partner] >= 0 && lcw.nak_seq != lcw.ack && lcw.nak_seq == nak_watch_[partner]) {
+    if (idle_only_[partner]) wire_cover.nak_from_idle++;
+    nak_watch_[partner] = -1;
+  }
+
+  // A lost data flit whose successors are stored, released when its copy arrives
+  if (corrupt && info.is_new) {
+    run_watch_[sender] = lcw.seq;
+    run_stored_[sender] = 0;
+  } else if (!corrupt && lcw.is_data && run_watch_[sender] >= 0) {
+    if (lcw.seq != run_watch_[sender]) {
+      run_stored_[sender] += info.is_new;
+    } else {
+      if (run_stored_[sender] >= 2) wire_cover.stored_run_release++;
+      run_watch_[sender] = -1;
+    }
+  }
+
+  // A credit field lost while its channel has no credit left at the partner
+  if (lcw.credit_vc < kChannels && !credit_cover_off_) {
+    int vc = lcw.credit_vc;
+    uint64_t sent = source[partner][vc].accepted_slots;
+    if (!corrupt) {
+      // The whole receive buffer of 512 slots available, as at start-up
+      if (((4u * lcw.credit - sent) & 1023) == 512) wire_cover.credit_512++;
+      credit_field_[sender][vc] = lcw.credit;
+      credit_known_[sender][vc] = true;
+    } else if (credit_known_[sender][vc]) {
+      if (((4u * credit_field_[sender][vc] - sent) & 1023) == 0) wire_cover.credit_lost_at_zero++;
+    }
+  }
+}
+
 // Resets
 
 void LinkPair::set_core_reset(int side, bool asserted) {
   core_reset_[side] = asserted;
+  if (asserted) credit_cover_off_ = true;
   model_[side]->rst_ni = !asserted;
   int partner = 1 - side;
   if (asserted) {
@@ -534,7 +642,7 @@ void LinkPair::step_to_lane_edge(int side) {
 }
 
 void LinkPair::access_now(int side, ApbOp* op) {
-  Vcll_link* model = model_[side].get();
+  LinkModel* model = model_[side].get();
   for (int vc = 0; vc < kChannels; vc++) {
     Source& src = source[side][vc];
     if (!src.valid()) {

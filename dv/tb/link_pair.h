@@ -21,7 +21,8 @@ struct PairOptions {
   uint64_t channel_delay_ps[kSides] = {};  // by sender, replaces the cycles when set
   int skew[kSides][kLanes] = {};       // words, by sender lane
   bool reversed[kSides] = {};          // channel crosses lanes, by sender
-  int replay_depth = 128;
+  int replay_depth = kReplayDepth[0];
+  int replay_depth_b = kReplayDepth[1];
   uint64_t watchdog_cycles = 400000;  // core cycles without a delivered word
 };
 
@@ -53,6 +54,7 @@ class LinkPair {
   void set_core_reset(int side, bool asserted);
   void set_lane_reset(int side, bool asserted);
   bool core_in_reset(int side) const { return core_reset_[side]; }
+  bool irq(int side) const { return model_[side]->irq_o; }
   bool link_up(uint64_t min_flits = 16) const;
   bool wait_link_up(uint64_t max_cycles, const std::string& name);
 
@@ -81,6 +83,21 @@ class LinkPair {
   // Round trip from a new data flit at A's transmit port to the flit acking it arriving at A
   uint64_t rtt_min = UINT64_MAX, rtt_max = 0, rtt_samples = 0;
 
+  // Test plan cover points that show at the ports and on the wire, written with
+  // the design's coverage counts in a coverage build
+  struct WireCover {
+    uint32_t span_every_channel = 0;
+    uint32_t nak_from_idle = 0;
+    uint32_t credit_lost_at_zero = 0;
+    uint32_t empty_word_close = 0;
+    uint32_t stored_run_release = 0;
+    uint32_t credit_512 = 0;
+    uint32_t sent_wrap = 0;
+    uint32_t fresh_ack = 0;
+    uint32_t corrected_then_clean = 0;  // counted by the tests that place the damage
+    uint32_t renak_several = 0;         // counted by the tests that drop the NAKs
+  } wire_cover;
+
   uint64_t delivered_words[kSides] = {};  // at the master ports of each side
   uint64_t delivered_slots[kSides] = {};
   uint64_t reset_violations = 0;
@@ -106,13 +123,14 @@ class LinkPair {
   void sample_core(int side);
   void sample_lane(int side);
   void on_flit(const FlitInfo& info);
+  void cover_flit(const FlitInfo& info, bool corrupt);
   void violation(const std::string& text);
   void record_capture(int sender, uint64_t column, uint64_t time);
   uint64_t capture_time(int sender, uint64_t column) const;
   uint64_t core_edges_until(int side, uint64_t time) const;
 
   std::unique_ptr<VerilatedContext> context_;
-  std::unique_ptr<Vcll_link> model_[kSides];
+  std::unique_ptr<LinkModel> model_[kSides];
 #ifdef TB_TRACE
   std::unique_ptr<VerilatedFstC> trace_[kSides];
 #endif
@@ -145,7 +163,22 @@ class LinkPair {
   uint16_t rtt_last_ack_ = 1023;
 
   uint64_t relink_trainings_[kSides] = {};
+
+  // Cover point state, by sender
+  bool spanned_[kSides][kChannels] = {};
+  int nak_watch_[kSides] = {-1, -1};
+  bool idle_only_[kSides] = {};
+  bool credit_known_[kSides][kChannels] = {};
+  uint8_t credit_field_[kSides][kChannels] = {};
+  bool credit_cover_off_ = false;  // the slot counts restart with a core reset
+  int run_watch_[kSides] = {-1, -1};
+  int run_stored_[kSides] = {};
   int burst_left_[kSides] = {};
+
+  // Failed flits by sender, and the count at each good idle once the partner has taken it in
+  uint64_t failed_flits_[kSides] = {};
+  uint64_t failed_before_idle_[kSides] = {};
+  std::deque<std::pair<uint64_t, uint64_t>> idle_marks_[kSides];
 };
 
 }  // namespace tb

@@ -64,6 +64,11 @@ make model     # Murphi protocol model with rumur (outside CI)
 make mutants   # one-line RTL faults against their tests
 ```
 
+`make test` runs `TEST_JOBS` tests at a time (half the cores by default).
+The harness, unpacker and register builds use `VERILATOR_JOBS` compile jobs
+(2 by default), and the link tests of one configuration share one harness
+build.
+
 CI runs `bash .ci/run`. `make synth` and `make pnr` run the ASAP7 flow outside
 CI. `make pnr` lays out the default build unit by unit from one configuration
 and SDC (`syn/config.mk`, `syn/constraint.sdc`), and a unit past 40,000 cells
@@ -77,10 +82,10 @@ harness or the FEC bench on fixed seeds.
 | Target | Required | Measured by | Result |
 |---|---|---|---|
 | Payload slots filled under backlog, 16 to 256-byte messages over four channels | at least 97% | `make test` (link, test fill) | 100.00% on all four traffic mixes, both directions |
-| Goodput with 1% of flits uncorrectable in bursts, 400 ns round trip | at least 97% of error-free | `make test` (link_goodput) | 95.63% at seed 1 (95.1% to 96.6% over seeds 1 to 3), missed |
+| Goodput with 1% of flits uncorrectable in bursts, 400 ns round trip | at least 97% of error-free | `make test` (link_goodput, link_goodput_s2 to link_goodput_s5) | 98.17%, 96.74%, 94.59%, 96.29% and 98.84% at seeds 1 to 5, missed at seeds 2 to 4 |
 | Corrupted payloads accepted over 200,000 flits with random and burst symbol errors | zero | `make test` (fec_soak) | 0 of 200,000 |
 | Last lane word of a clean flit to its first message word | at most 12 core cycles | `make test` (link, test latency) | at most 11, mean 9.0, over 2,509 flits |
-| RTL line and branch coverage | at least 90% | `make coverage` | 94.33%, but 21 of 43 cover points missed |
+| RTL line and branch coverage | at least 90% | `make coverage` (default and REORDER_DEPTH 32 builds) | 98.20%, but 7 of 43 cover points missed |
 
 The mutation flow (`make mutants`) kills 28 of its 30 one-line faults and
 waives two as equivalent in use, with the reasons in `dv/mutants/waived.list`.
@@ -101,20 +106,38 @@ protocol model, synthesis and layout run outside CI.
   queue, the lane skew and the receive pipeline, and a lost replay waits one
   to two re-NAK intervals. The goodput test stays in `make test` as a listed
   known failure.
-- `make coverage` reaches 94.33% of lines and branches but misses 21 of the
-  43 cover points of the test plan (16 have no test or no visible signal
-  yet), so it fails and stays out of CI.
-- Top-level tests run only at MAX_LANES 4 and NUM_VC 4, and both ends share
-  one build. The other builds are covered by lint and the unit benches only.
-- The held fresh flag across a failed training (a start marker lost during
-  the restart handshake) has no directed test yet.
+- `make coverage` reaches 98.20% of lines and branches on the default and
+  REORDER_DEPTH 32 builds but misses 7 of the 43 cover points of the test
+  plan (six wait for planned tests, and one is hit only by a test that
+  fails), so it fails and stays out of CI.
+- Two numbers NAKed again in one re-NAK interval count as one in RX_RENAKS
+  (`make test`, link_regs_renak, a listed known failure).
+- A receiver with REORDER_DEPTH 32 facing a 128-flit window retrains after a
+  reorder overflow, because the go-back-N NAKs of one overflow take the
+  sender past its replay limit. Nothing is lost or repeated, but the errors
+  test fails in that pair (`make test`, link_unequal, a listed known
+  failure).
+- The builds other than the default run only three top-level tests each
+  (clean traffic, errors and a retrain under traffic), at seed 1, apart from
+  the rate, rate_rt400, degrade and reset tests at MAX_LANES 8 and the rate
+  and rate_rt400 tests at MAX_LANES 2.
+- After a core reset, when the partner's start marker is lost once the
+  partner has restarted, the reset side stays active without framing the
+  partner's flits and the partner ends in down (test fresh_retry_marker, a
+  known failure). A failed training step above x1 lowers the width but is
+  not counted in LT_TRAIN_FAILURES (fresh_retry_hold, a known failure).
+- At MAX_LANES 8 the 128-flit replay window does not cover the round trip,
+  so under backlog a new data flit leaves in 88.0% to 88.7% of flit times over
+  the harness's default channel and in 94.2% to 99.0% at the 400 ns round
+  trip (`make test`, link_lanes8_rate and link_lanes8_rate_rt400). Every idle
+  flit leaves with the window full, so the flit issue guarantee holds.
 - The mutation table has 20 rows in control logic and 10 in data paths,
   against half in control logic, because each unit's odd share was rounded
   toward control. Rows can only be added, so the split stays.
 - The two waived mutants (m10 and m16) rest on bench assertions, not on an
   eqy equivalence proof.
-- The reorder, sequencer, unpacker and register benches start from
-  zero-initialized state rather than a random one.
+- The reorder and sequencer benches start from zero-initialized state rather
+  than a random one.
 - `make synth` of the whole design has not completed. Its technology mapping
   ran for over an hour on this machine and was stopped. `make pnr` has laid
   out only the credit manager (no DRC violation, setup slack 1,620 ps at WC).

@@ -24,7 +24,7 @@ build() {
     extra+=(--trace-fst -CFLAGS -DTB_TRACE)
   fi
   mkdir -p "$dir"
-  verilator --cc --exe --build -j 8 -O2 --assert --x-assign unique --x-initial unique \
+  verilator --cc --exe --build -j "${VERILATOR_JOBS:-2}" -O2 --assert --x-assign unique --x-initial unique \
     -Wno-fatal --top-module cll_link \
     +define+CLL_MAX_LANES="$lanes" +define+CLL_NUM_VC="$channels" \
     -CFLAGS "-O2 -std=c++17 -DTB_MAX_LANES=$lanes -DTB_NUM_VC=$channels -I$root/dv/ref -I$root/sw" \

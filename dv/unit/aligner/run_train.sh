@@ -8,7 +8,7 @@ seed=${2:-1}
 build=${BUILD_DIR:-build/aligner}/train$lanes
 mkdir -p "$build"
 
-verilator --cc --exe --build -j 8 --assert \
+verilator --cc --exe --build -j "${VERILATOR_JOBS:-2}" --assert \
   --x-assign unique --x-initial unique \
   +define+CLL_MAX_LANES="$lanes" +incdir+"$rtl" -I"$rtl" \
   -CFLAGS "-O2 -std=c++17 -DMAX_LANES=$lanes" \

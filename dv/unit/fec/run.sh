@@ -9,7 +9,7 @@ shift $(( $# < 2 ? $# : 2 ))
 build=${BUILD_DIR:-build/fec}/lanes$lanes
 mkdir -p "$build"
 
-verilator --cc --exe --build -j 8 -Wno-fatal --assert \
+verilator --cc --exe --build -j "${VERILATOR_JOBS:-2}" -Wno-fatal --assert \
   --x-assign unique --x-initial unique \
   +define+CLL_MAX_LANES="$lanes" +incdir+"$rtl" -I"$rtl" \
   -CFLAGS "-O2 -std=c++17 -DMAX_LANES=$lanes -I$PWD/dv/ref" \

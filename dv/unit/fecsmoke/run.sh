@@ -21,7 +21,7 @@ for lanes in 2 4 8; do
   out="$build/lanes$lanes"
   mkdir -p "$out"
   # shellcheck disable=SC2086
-  if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j 8 \
+  if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j "${VERILATOR_JOBS:-2}" \
       --x-assign unique --x-initial unique +define+CLL_MAX_LANES="$lanes" -Irtl \
       --Mdir "$out" --top-module tb_fecsmoke -o tb -GDIR="\"$build\"" \
       $rtl dv/unit/fecsmoke/tb_fecsmoke.sv > "$out/build.log" 2>&1; then

@@ -22,6 +22,13 @@ export ADDER_MAP_FILE :=
 # flops. Arrays that should be RAM go through the wrappers and become macros.
 export SYNTH_MEMORY_MAX_BITS = 32768
 
+# The whole design keeps its units, and anything above the platform's keep
+# size, as separate modules. Flat, ABC gets the whole design as one network and
+# does not finish in an hour. Units alone are synthesized flat.
+ifeq ($(DESIGN_NAME),cll_link)
+export SYNTH_HIERARCHICAL = 1
+endif
+
 # RAM macros the wrappers in rtl/cll_ram_macro_* may pick
 CLL_MACROS = fakeram7_256x256 fakeram7_64x256 fakeram7_128x64 fakeram7_256x32 \
              fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46

@@ -58,13 +58,15 @@ if {[llength $reset_ports] > 0} {
 
 # Clock crossing. The two clocks are asynchronous, and every crossing ends in a
 # cll_sync first stage or is an async FIFO word that the Gray pointers guard.
-# We bound these paths to one core period without clock latency, instead of
-# cutting them with set_clock_groups, because a clock group or false path would
-# override the bound and leave the Gray pointer skew unconstrained. Hold has no
-# meaning between unrelated clocks.
 if {[llength $lane_clock_port] > 0} {
+  # We bound the crossing paths to one core period without clock latency
+  # instead of cutting them, because a clock group or false path would
+  # override the bound and leave the Gray pointer skew unconstrained.
   set_max_delay -ignore_clock_latency $clk_period -from [get_clocks core_clk] -to [get_clocks lane_clk]
   set_max_delay -ignore_clock_latency $clk_period -from [get_clocks lane_clk] -to [get_clocks core_clk]
+
+  # Hold has no meaning between unrelated clocks, and the synchronizer or the
+  # Gray pointers take care of a word that changes at the capturing edge.
   set_false_path -hold -from [get_clocks core_clk] -to [get_clocks lane_clk]
   set_false_path -hold -from [get_clocks lane_clk] -to [get_clocks core_clk]
 }

@@ -86,6 +86,7 @@ harness or the FEC bench on fixed seeds.
 | Corrupted payloads accepted over 200,000 flits with random and burst symbol errors | zero | `make test` (fec_soak) | 0 of 200,000 |
 | Last lane word of a clean flit to its first message word | at most 12 core cycles | `make test` (link, test latency) | at most 11, mean 9.0, over 2,509 flits |
 | RTL line and branch coverage | at least 90% | `make coverage` | 94.33%, but 21 of 43 cover points missed |
+| Setup slack at 360 MHz (core) and 250 MHz (lane), ASAP7 slow corner before placement | no negative slack | `make synth` | core -63.4 ps in the reorder engine, missed; lane +2,326.4 ps. 707,976 cells, 127 macros, 134,494 um^2 |
 
 The mutation flow (`make mutants`) kills 28 of its 30 one-line faults and
 waives two as equivalent in use, with the reasons in `dv/mutants/waived.list`.
@@ -125,11 +126,11 @@ protocol model, synthesis and layout run outside CI.
   eqy equivalence proof.
 - The reorder and sequencer benches start from zero-initialized state rather
   than a random one.
-- `make synth` of the whole design has not completed. Its technology mapping
-  ran for over an hour on this machine and was stopped. `make pnr` has laid
-  out only the credit manager (no DRC violation, setup slack 1,620 ps at WC).
-  Unit synthesis with the same configuration (`bash syn/run.sh synth DIR
-  UNIT`) meets 2.78 ns at WC before placement for the packer (+929 ps), the
-  CRC generator and checker, the FEC encoder, the decode section with the FEC
-  decoder (+529 ps, 85,802 cells and 23 macros) and the unpacker. The other
-  units have not been timed.
+- `make synth` misses the core clock by 63.4 ps at the slow corner before
+  placement. The path is the reorder engine's update of the NAK range, three
+  modulo compares in series, and it has not been fixed yet. Synthesized
+  alone, the engine meets timing by 167.7 ps, and at MAX_LANES 8 it misses by
+  814.9 ps on the same path. Every other unit has at least 1,002 ps of slack
+  in the whole-design run (figures per unit in `syn/README.md`).
+- `make pnr` has laid out only the credit manager (no DRC violation, setup
+  slack 1,620 ps at WC).

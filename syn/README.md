@@ -31,6 +31,7 @@ build this gives:
 | replay buffer (`cll_tx_seq`) | 256 x 1,024 bits | 4 `fakeram7_256x256` |
 | reorder buffer (`cll_rx_reorder`) | 256 x 1,101 bits | 36 `fakeregfile_128x64` (2 rows of 18) |
 | receive channel banks (`cll_rx_unpacker`) | 4 channels x 8 banks of 64 x 128 bits | 2 `fakeregfile_64x64` per bank, 64 in all |
+| beat buffer (`cll_rx_decode`) | 1,024 bits wide, at most 32 deep | 23 `fakeregfile_32x46` |
 
 The fakeram7 macros are single-port without a write mask and the fakeregfile
 macros have one write and one read port (the write mask is tied high). The PDK
@@ -38,6 +39,101 @@ gives them no behaviour, so `syn/models/` holds our own simulation models for
 netlist simulation. They are kept out of `rtl/`. Their output changes only on a
 read, and the wrappers depend on that to hold read data between reads as the
 flop model does.
+
+## Whole-design synthesis
+
+`make synth` keeps the units of `cll_link` as modules of their own.
+`config.mk` sets `SYNTH_HIERARCHICAL` for the whole design only, and Yosys
+then keeps every module above the platform's keep size of 1,000 NAND2
+equivalents (99 modules with the top at the default build) and flattens the
+rest into them. Technology mapping calls ABC once for each kept module. Units
+synthesized alone stay flat.
+
+The flat run was slow because of ABC. Flattened, the whole design reaches ABC
+as one network, which maps to about 708,000 cells, and the flow's speed script
+runs five rounds of restructuring and mapping over it, then buffers and sizes
+the gates against the timing of the whole network. That call was still
+running when the run was stopped after an hour. With the units kept, the
+largest network is the aligner with its deskew buffers (116,670 cells), and
+the 99 calls take 1,492 s in all. We did not profile the flat call further, so we do
+not know which of its steps takes the time. The next slowest step is Yosys'
+memory priority pass (227 s), most of it on the aligner's deskew buffers,
+where four lanes write one array.
+
+## Timing after synthesis
+
+The timing report after synthesis (`syn/timing.tcl`) gives the cell and macro
+counts, the area from the LEF outlines, the worst setup slack at WC of each
+capturing clock, and for the whole design the worst endpoint in each kept unit.
+Clocks are ideal and the reset pins are not timed (see Constraints). These
+figures come from `make synth` at the default build, which took 41 minutes
+with a peak of 3.8 GB on a shared eight-core machine.
+
+| Figure | Whole design |
+|---|---|
+| Cells | 707,976 |
+| Area | 134,494 um^2 (95,879 standard cells, 38,615 macros) |
+| Macros | 127 (4 `fakeram7_256x256`, 36 `fakeregfile_128x64`, 64 `fakeregfile_64x64`, 23 `fakeregfile_32x46`) |
+| Worst setup slack, `core_clk` | -63.4 ps, `u_rx_reorder` `release_q[4]` to `nak_hi_q[9]` |
+| Worst setup slack, `lane_clk` | +2,326.4 ps, a lane FIFO word of `u_lane_adapter_tx` to `phy_tx_data_o`, under the one-period crossing bound |
+
+The one failing path lies in the reorder engine's update of the NAK range
+(nak_hi_q). It runs through three modulo compares in series, 39 cells deep, and
+a 45-load net adds 627 ps. In the same run the next worst unit, the
+sequencer, has 1,002 ps of slack.
+
+### Units
+
+Each unit was also synthesized alone, flat, with the same configuration and
+constraints (`bash syn/run.sh synth build/synth_units UNIT`), so its ports
+carry the 20% external delays. The last column is the unit's worst endpoint
+in the whole-design run above. The netlist names the reorder engine's
+nak_hi_q register after the mark_first signal that copies it, and the tables
+give the register's own name. The packer (+929 ps, 137,637 cells), the decode
+section (+529 ps) and the unpacker were timed alone before, and their RTL has
+not changed since.
+
+| Unit | Cells | Macros | Worst setup slack alone | Worst path alone | In the whole design |
+|---|---|---|---|---|---|
+| Sequencer with replay RAM and control fill (`cll_tx_seq`) | 15,744 | 4 | +949.2 ps | `cfg_i[49]` to `timer_q[13]` | +1,002.3 ps |
+| Reorder engine (`cll_rx_reorder`) | 18,620 | 36 | +167.7 ps | `in_i[1102]` to `nak_hi_q[2]` | -63.4 ps |
+| Aligner (`cll_rx_aligner`) | 123,140 | 0 | +1,082.3 ps | `word_i[656]` to `buf_wr_q[4]` | +1,429.2 ps |
+| De-striper (`cll_lane_destripe`) | not run | | | | +2,212.6 ps |
+| Transmit lane adapter (`cll_lane_adapter_tx`) | not run | | | | +1,631.3 ps |
+| Receive lane adapter (`cll_lane_adapter_rx`) | not run | | | | +2,229.0 ps |
+| Link training (`cll_ltssm`) | not run | | | | +1,721.5 ps |
+| Registers (`cll_regs`) | not run | | | | +1,483.3 ps |
+| Credit manager (`cll_credit_mgr`) | not run | | | | +1,245.0 ps |
+
+The units whose width grows with MAX_LANES were synthesized alone at
+MAX_LANES 8, where a whole flit is one beat
+(`CLL_DEFINES="-D CLL_MAX_LANES=8" bash syn/run.sh synth DIR UNIT`).
+
+| Unit | Cells | Macros | Worst setup slack | Worst path |
+|---|---|---|---|---|
+| De-striper (`cll_lane_destripe`) | 36,036 | 0 | +1,351.4 ps | `col_first_i` to `beat_o[2049]` |
+| Decode section with the FEC decoder (`cll_rx_decode`) | not run | | | |
+| Reorder engine (`cll_rx_reorder`) | 22,876 | 34 | -814.9 ps | `release_q[5]` to `nak_hi_q[3]` |
+| Unpacker (`cll_rx_unpacker`) | not run | | | |
+| CRC-64 generator (`cll_crc64_gen`) | 41,326 | 0 | +1,518.3 ps | `beat_i[1249]` to `beat_o[1857]` |
+| CRC-64 checker (`cll_crc64_chk`) | 31,954 | 0 | +1,546.7 ps | `beat_i[870]` to `residue_o[30]` |
+| FEC encoder (`cll_fec_enc`) | 26,312 | 0 | +1,640.4 ps | `beat_i[1606]` to `beat_o[1987]` |
+
+### Paths fixed
+
+The figures before the change come from the same kept-unit synthesis of the
+whole design.
+
+| Path | Before | After | Change |
+|---|---|---|---|
+| lane word into the aligner's training check, to the deskew buffer write | -1,538.7 ps | +1,429.2 ps | training word CRC as one balanced XOR tree per bit |
+| LTSSM width cap through the training word CRC into the transmit lane FIFO | -574.1 ps | +1,631.3 ps | same |
+
+The CRC-32 of a training word (`cll_ltssm_ts_crc`) was written as the bitwise
+loop over 28 bytes. Yosys kept it as a chain of 56 XOR levels, which ABC did
+not rebalance. The module now works out, at elaboration, which data bits feed
+each check bit, and XORs them in one tree. The loop remains as the reference
+for that table and for the check value assertion.
 
 ## Constraints
 

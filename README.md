@@ -132,5 +132,8 @@ protocol model, synthesis and layout run outside CI.
   alone, the engine meets timing by 167.7 ps, and at MAX_LANES 8 it misses by
   814.9 ps on the same path. Every other unit has at least 1,002 ps of slack
   in the whole-design run (figures per unit in `syn/README.md`).
+- At MAX_LANES 8 the unpacker's synthesis was stopped after 16 minutes and
+  the decode section has not been synthesized, so neither is timed at that
+  width. The transmit lane adapter is timed only inside the whole design.
 - `make pnr` has laid out only the credit manager (no DRC violation, setup
   slack 1,620 ps at WC).

@@ -47,7 +47,10 @@ flop model does.
 then keeps every module above the platform's keep size of 1,000 NAND2
 equivalents (99 modules with the top at the default build) and flattens the
 rest into them. Technology mapping calls ABC once for each kept module. Units
-synthesized alone stay flat.
+synthesized alone stay flat. The netlist is left in
+`build/synth/cll_link/results/asap7/cll_link/base/1_2_yosys.v`, with the kept
+units as modules and the RAM macros as instances of the PDK's fake macros,
+which simulate with the models in `syn/models/`.
 
 The flat run was slow because of ABC. Flattened, the whole design reaches ABC
 as one network, which maps to about 708,000 cells, and the flow's speed script
@@ -85,7 +88,7 @@ sequencer, has 1,002 ps of slack.
 ### Units
 
 Each unit was also synthesized alone, flat, with the same configuration and
-constraints (`bash syn/run.sh synth build/synth_units UNIT`), so its ports
+constraints (`bash syn/run.sh synth DIR UNIT`), so its ports
 carry the 20% external delays. The last column is the unit's worst endpoint
 in the whole-design run above. The netlist names the reorder engine's
 nak_hi_q register after the mark_first signal that copies it, and the tables
@@ -98,12 +101,12 @@ not changed since.
 | Sequencer with replay RAM and control fill (`cll_tx_seq`) | 15,744 | 4 | +949.2 ps | `cfg_i[49]` to `timer_q[13]` | +1,002.3 ps |
 | Reorder engine (`cll_rx_reorder`) | 18,620 | 36 | +167.7 ps | `in_i[1102]` to `nak_hi_q[2]` | -63.4 ps |
 | Aligner (`cll_rx_aligner`) | 123,140 | 0 | +1,082.3 ps | `word_i[656]` to `buf_wr_q[4]` | +1,429.2 ps |
-| De-striper (`cll_lane_destripe`) | not run | | | | +2,212.6 ps |
-| Transmit lane adapter (`cll_lane_adapter_tx`) | not run | | | | +1,631.3 ps |
-| Receive lane adapter (`cll_lane_adapter_rx`) | not run | | | | +2,229.0 ps |
-| Link training (`cll_ltssm`) | not run | | | | +1,721.5 ps |
-| Registers (`cll_regs`) | not run | | | | +1,483.3 ps |
-| Credit manager (`cll_credit_mgr`) | not run | | | | +1,245.0 ps |
+| De-striper (`cll_lane_destripe`) | 10,565 | 0 | +1,420.9 ps | `col_first_i` to `beat_o[1025]` | +2,212.6 ps |
+| Transmit lane adapter (`cll_lane_adapter_tx`) | not run alone | | | | +1,631.3 ps |
+| Receive lane adapter (`cll_lane_adapter_rx`) | 46,570 | 0 | +2,035.7 ps | `flush_i` to `g_lane[1].u_fifo.r_pending_q` | +2,229.0 ps |
+| Link training (`cll_ltssm`) | 2,858 | 0 | +1,226.7 ps | `rx_expected_i[3]` to `train_word_o[1016]` | +1,721.5 ps |
+| Registers (`cll_regs`) | 12,289 | 0 | +1,541.6 ps | `paddr_i[2]` to `counter_q[503]` | +1,483.3 ps |
+| Credit manager (`cll_credit_mgr`) | 991 | 0 | +1,831.2 ps | `sent_q[21]` to `credit_avail_o[28]` | +1,245.0 ps |
 
 The units whose width grows with MAX_LANES were synthesized alone at
 MAX_LANES 8, where a whole flit is one beat
@@ -114,10 +117,14 @@ MAX_LANES 8, where a whole flit is one beat
 | De-striper (`cll_lane_destripe`) | 36,036 | 0 | +1,351.4 ps | `col_first_i` to `beat_o[2049]` |
 | Decode section with the FEC decoder (`cll_rx_decode`) | not run | | | |
 | Reorder engine (`cll_rx_reorder`) | 22,876 | 34 | -814.9 ps | `release_q[5]` to `nak_hi_q[3]` |
-| Unpacker (`cll_rx_unpacker`) | not run | | | |
+| Unpacker (`cll_rx_unpacker`) | stopped after 16 minutes in ABC | | | |
 | CRC-64 generator (`cll_crc64_gen`) | 41,326 | 0 | +1,518.3 ps | `beat_i[1249]` to `beat_o[1857]` |
 | CRC-64 checker (`cll_crc64_chk`) | 31,954 | 0 | +1,546.7 ps | `beat_i[870]` to `residue_o[30]` |
 | FEC encoder (`cll_fec_enc`) | 26,312 | 0 | +1,640.4 ps | `beat_i[1606]` to `beat_o[1987]` |
+
+At MAX_LANES 8 the reorder engine misses timing on the same NAK range path as
+in the whole design. The unpacker run was stopped after 16 minutes, still in
+ABC, and the decode section was not run at MAX_LANES 8 for lack of time.
 
 ### Paths fixed
 

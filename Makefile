@@ -3,7 +3,7 @@
 SHELL := /bin/bash
 BUILD ?= build
 
-.PHONY: all ci lint elab test formal coverage model mutants synth pnr clean
+.PHONY: all ci lint elab test formal coverage model mutants synth pnr netlist clean
 
 all: lint elab test
 
@@ -35,6 +35,9 @@ synth:
 
 pnr:
 	@bash syn/run.sh pnr $(BUILD)/pnr
+
+netlist:
+	@bash scripts/netlist.sh $(BUILD)/netlist
 
 clean:
 	rm -rf $(BUILD)

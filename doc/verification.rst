@@ -585,8 +585,15 @@ A proof error, an undecided result or a time-out always fails it.
    * - credit_mgr.main
      - Two credit managers facing each other at NUM_VC 2 and RX_VC_SLOTS 32,
        with lost and delayed credit fields and a core reset of either side.
-       The receive buffer never holds more than was advertised, and nothing
-       is offered after a restart before that channel's first field
+       The receive buffer never holds more than was advertised, the credit
+       the sender holds never exceeds the space left in the receiver's buffer
+       (``credit_within_space_a``), and nothing is offered after a restart
+       before that channel's first field
+     - k-induction, 8
+     - proved
+   * - credit_mgr.main_512
+     - As main at RX_VC_SLOTS 512, where the window is half the 1024-slot
+       count space
      - k-induction, 8
      - proved
    * - credit_mgr.fresh_field
@@ -608,6 +615,22 @@ A proof error, an undecided result or a time-out always fails it.
        leaves while the link is inactive
      - bmc, 14
      - pass
+
+The credit properties are proved without a depth bound, so they hold in
+every reachable state, across any number of wraps of the 1024-slot counters.
+``credit_within_space_a`` adds the credit the sender holds to the slots on the
+wire and in the receiver's buffer without wrapping, so a limit or sent count
+mishandled at the wrap shows up as an offer past the buffer. Dropped credit
+fields stand for fields in corrupted flits, which the receiver discards. The
+Verilator runs (credit_mgr and credit_mgr_512) also fail unless the sent count
+wraps with slots outstanding, a field is dropped and each side restarts at
+least once. Two deliberately broken copies of the credit manager, one adding a
+credit unit to each received limit and one keeping the old limit across a
+partner restart, each failed ``credit_within_space_a`` in the Verilator run.
+The first run of main_512 found that ``field_monotonic_a`` was too strict at
+RX_VC_SLOTS 512. A field can lead the previous one by exactly 512 slots once
+the sender has used all its credit and the receiver has then freed its whole
+buffer, so the bound is now RX_VC_SLOTS.
 
 The bounded proofs hold only up to their depth. The rx_reorder and tx_seq
 depths are where the run time became too long, as noted in their ``.sby``

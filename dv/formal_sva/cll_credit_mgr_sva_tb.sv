@@ -2,9 +2,11 @@
 
 module cll_credit_mgr_sva_tb
   import cll_pkg::*;
-;
+#(
+    parameter int unsigned RX_VC_SLOTS = 32
+);
 
-  localparam int unsigned PROPS = 10;
+  localparam int unsigned PROPS = 11;
   localparam string NAMES[PROPS] = '{
       "no_overrun_a",
       "window_a",
@@ -15,7 +17,15 @@ module cll_credit_mgr_sva_tb
       "field_exact_a",
       "field_rotation_a",
       "field_monotonic_a",
-      "avail_zero_after_fresh_a"
+      "avail_zero_after_fresh_a",
+      "credit_within_space_a"
+  };
+  localparam int unsigned SITUATIONS = 4;
+  localparam string SITUATION_NAMES[SITUATIONS] = '{
+      "sent count wrap with slots outstanding",
+      "credit field dropped",
+      "sender restart",
+      "receiver restart"
   };
 
   logic clk = 1'b0;
@@ -32,7 +42,9 @@ module cll_credit_mgr_sva_tb
   int unsigned cycles = 200000;
   int unsigned seed = 1;
 
-  cll_credit_mgr_props u_props (
+  cll_credit_mgr_props #(
+      .RX_VC_SLOTS(RX_VC_SLOTS)
+  ) u_props (
       .clk_i           (clk),
       .take_raw_i      (take_raw),
       .arrive_raw_i    (arrive_raw),
@@ -82,6 +94,16 @@ module cll_credit_mgr_sva_tb
         failed++;
         $display("%-26s FAIL  (%0d failures, %0d activations)", NAMES[i], u_props.fail_count[i],
                  u_props.hit_count[i]);
+      end
+    end
+    // A situation never reached would leave the properties untested there
+    for (int i = 0; i < SITUATIONS; i++) begin
+      if (u_props.reach_count[i] != 0) begin
+        passed++;
+        $display("reached %-38s pass  (%0d times)", SITUATION_NAMES[i], u_props.reach_count[i]);
+      end else begin
+        failed++;
+        $display("reached %-38s FAIL  (never)", SITUATION_NAMES[i]);
       end
     end
     $display("%0d passed, %0d failed", passed, failed);

@@ -5,6 +5,8 @@ cd "$(dirname "$0")/../.."
 unit=$1
 shift
 rtl=rtl
+props=$unit
+params=
 out=${BUILD_DIR:-build/formal/sva}/$unit
 mkdir -p "$out"
 
@@ -15,6 +17,12 @@ case $unit in
     ;;
   credit_mgr)
     defines="+define+CLL_NUM_VC=2"
+    files="$rtl/cll_credit_mgr.sv"
+    ;;
+  credit_mgr_512)
+    props=credit_mgr
+    defines="+define+CLL_NUM_VC=2"
+    params="-GRX_VC_SLOTS=512"
     files="$rtl/cll_credit_mgr.sv"
     ;;
   rx_reorder)
@@ -35,9 +43,9 @@ esac
 # The benches reach into the property module for its counters and state
 verilator --binary --timing --timescale 1ns/1ps --assert -j 2 \
   -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0" -Wall -Wno-DECLFILENAME -Wno-UNUSEDSIGNAL -Wno-ZERODLY \
-  -I$rtl -Mdir "$out" -o sim $defines $rtl/lint.vlt dv/formal_sva/sva.vlt $rtl/cll_pkg.sv $files \
-  formal/$unit/cll_${unit}_props.sv dv/formal_sva/cll_${unit}_sva_tb.sv \
-  --top-module cll_${unit}_sva_tb > "$out/build.log" 2>&1 || {
+  -I$rtl -Mdir "$out" -o sim $defines $params $rtl/lint.vlt dv/formal_sva/sva.vlt $rtl/cll_pkg.sv $files \
+  formal/$props/cll_${props}_props.sv dv/formal_sva/cll_${props}_sva_tb.sv \
+  --top-module cll_${props}_sva_tb > "$out/build.log" 2>&1 || {
   cat "$out/build.log"
   echo "0 passed, 1 failed"
   exit 1

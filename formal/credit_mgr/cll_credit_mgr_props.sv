@@ -231,6 +231,7 @@ module cll_credit_mgr_props
   acc_t [NUM_VC-1:0] ahead_of_sent;
   acc_t [NUM_VC-1:0] ahead_of_limit;
   logic [NUM_VC-1:0][SLOT_ACC_W:0] limit_span;
+  logic [NUM_VC-1:0][SLOT_ACC_W+1:0] offered_span;
   acc_t chan_limit;
   acc_t chan_ahead_of_sent;
   acc_t chan_ahead_of_limit;
@@ -241,6 +242,7 @@ module cll_credit_mgr_props
       ahead_of_sent[c] = model_advertised_q[c] - model_sent_q[c];
       ahead_of_limit[c] = model_advertised_q[c] - model_limit_q[c];
       limit_span[c] = {1'b0, ahead_of_limit[c]} + {1'b0, model_avail[c]};
+      offered_span[c] = (SLOT_ACC_W + 2)'(avail[c]) + (SLOT_ACC_W + 2)'(outstanding[c]);
     end
 
     chan_limit = {chan_q.credit, UNIT_W'(0)};
@@ -265,6 +267,15 @@ module cll_credit_mgr_props
         assert (link_down || (!model_valid_q[c] && model_sent_q[c] == '0) ||
                 (model_valid_q[c] && limit_span[c] <= {1'b0, RX_SLOTS} &&
                  model_limit_q[c][UNIT_W-1:0] == '0));
+      end
+    end
+
+    // The credit the sender holds never exceeds the space left in the
+    // receiver's buffer. The sum is taken without wrapping, so a limit or sent
+    // count mishandled at the 1024-slot wrap shows up as a large offer.
+    always_comb begin
+      if (started_q && !link_down) begin
+        credit_within_space_a : assert (offered_span[c] <= (SLOT_ACC_W + 2)'(RX_SLOTS));
       end
     end
 
@@ -343,18 +354,22 @@ module cll_credit_mgr_props
     end
   end
 
-  // Each credit field received is at or ahead of the one before, modulo 1024 slots
+  // Each credit field received is at or ahead of the one before, modulo 1024
+  // slots, by at most the buffer size. At RX_VC_SLOTS 512 the lead reaches
+  // exactly 512 when the sender had used all its credit and the receiver then
+  // freed its whole buffer, so the bound is RX_VC_SLOTS and not AVAIL_MAX.
   always @(posedge clk_i) begin
     if (sender_rst_n && deliver && !sender_fresh && model_valid_q[chan_q.vc[VC_IDX_W-1:0]]) begin
       field_monotonic_a :
-      assert ((chan_limit - model_limit_q[chan_q.vc[VC_IDX_W-1:0]]) < AVAIL_MAX);
+      assert ((chan_limit - model_limit_q[chan_q.vc[VC_IDX_W-1:0]]) <= RX_SLOTS);
     end
   end
 
 `else
 
-  int unsigned fail_count[10];
-  int unsigned hit_count [10];
+  int unsigned fail_count[11];
+  int unsigned hit_count [11];
+  int unsigned reach_count[4];
 
   for (genvar c = 0; c < NUM_VC; c++) begin : g_vc
     no_overrun_a :
@@ -384,6 +399,11 @@ module cll_credit_mgr_props
     assert property (@(posedge clk_i) disable iff (!sender_rst_n)
         sender_fresh |=> avail[c] == '0)
     else fail_count[9]++;
+
+    credit_within_space_a :
+    assert property (@(posedge clk_i) started_q && !link_down |->
+        offered_span[c] <= (SLOT_ACC_W + 2)'(RX_SLOTS))
+    else fail_count[10]++;
   end
 
   field_in_flight_a :
@@ -406,7 +426,7 @@ module cll_credit_mgr_props
   field_monotonic_a :
   assert property (@(posedge clk_i) disable iff (!sender_rst_n)
       deliver && model_valid_q[chan_q.vc[VC_IDX_W-1:0]] |->
-      (chan_limit - model_limit_q[chan_q.vc[VC_IDX_W-1:0]]) < AVAIL_MAX)
+      (chan_limit - model_limit_q[chan_q.vc[VC_IDX_W-1:0]]) <= RX_SLOTS)
   else fail_count[8]++;
 
   // Activation counts
@@ -421,6 +441,18 @@ module cll_credit_mgr_props
     if (receiver_rst_n && field_take && field.vc != 0) hit_count[7]++;
     if (sender_rst_n && deliver && model_valid_q[chan_q.vc[VC_IDX_W-1:0]]) hit_count[8]++;
     if (sender_fresh) hit_count[9]++;
+    if (started_q && !link_down && offered_span[0] == (SLOT_ACC_W + 2)'(RX_SLOTS) && avail[0] != 0)
+      hit_count[10]++;
+  end
+
+  // Situations the credit property must cross
+  always_ff @(posedge clk_i) begin
+    if (sender_rst_n && !link_down && outstanding[0] != 0 &&
+        {1'b0, model_sent_q[0]} + (SLOT_ACC_W + 1)'(take[0]) > (SLOT_ACC_W + 1)'(2 ** SLOT_ACC_W - 1))
+      reach_count[0]++;
+    if (field_take && !link_down && !field_keep_i) reach_count[1]++;
+    if (start_sender_reset) reach_count[2]++;
+    if (start_receiver_reset) reach_count[3]++;
   end
 
 `endif

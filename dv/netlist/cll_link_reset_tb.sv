@@ -21,8 +21,8 @@ module cll_link_reset_tb;
 
   logic clk = 1'b0;
   logic lane_clk = 1'b0;
-  logic rst_n = 1'b0;
-  logic lane_rst_n = 1'b0;
+  logic rst_n;
+  logic lane_rst_n;
 
   logic [NUM_VC-1:0] s_tvalid = '0;
   wire [NUM_VC-1:0] s_tready;
@@ -140,7 +140,10 @@ module cll_link_reset_tb;
     logic [APB_DATA_W-1:0] id;
     logic error;
 
-    // Both resets from time zero, every flop unknown
+    // Power-up: every flop unknown, then both resets asserted
+    #1;
+    rst_n = 1'b0;
+    lane_rst_n = 1'b0;
     repeat (4) @(negedge clk);
     repeat (RESET_CYCLES) begin
       @(negedge clk);

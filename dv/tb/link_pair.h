@@ -18,9 +18,11 @@ struct PairOptions {
   bool trace = false;
   std::string trace_prefix;
   uint64_t channel_delay_cycles = 40;  // lane cycles each way
+  uint64_t channel_delay_ps[kSides] = {};  // by sender, replaces the cycles when set
   int skew[kSides][kLanes] = {};       // words, by sender lane
   bool reversed[kSides] = {};          // channel crosses lanes, by sender
-  int replay_depth = 128;
+  int replay_depth = kReplayDepth[0];
+  int replay_depth_b = kReplayDepth[1];
   uint64_t watchdog_cycles = 400000;  // core cycles without a delivered word
 };
 
@@ -66,6 +68,9 @@ class LinkPair {
 
   // Whole-flit corruption: a test hook, then the random rate of the channel's errors
   std::function<bool(const FlitInfo&)> corrupt_hook;
+  // Every flit at a transmit port, whether it was damaged and when its last word reaches the partner
+  std::function<void(const FlitInfo&, bool corrupted, uint64_t received)> flit_observer;
+  uint64_t receive_time(int sender, const FlitInfo& info) const;
   uint64_t corrupted[kSides] = {};
   uint64_t sent_flits[kSides] = {};
 
@@ -108,7 +113,7 @@ class LinkPair {
   uint64_t core_edges_until(int side, uint64_t time) const;
 
   std::unique_ptr<VerilatedContext> context_;
-  std::unique_ptr<Vcll_link> model_[kSides];
+  std::unique_ptr<LinkModel> model_[kSides];
 #ifdef TB_TRACE
   std::unique_ptr<VerilatedFstC> trace_[kSides];
 #endif

@@ -265,6 +265,7 @@ module cll_link_netlist_tb;
   int unknown_in_reset = 0;
   int unknown_after_reset = 0;
   logic in_reset = 1'b1;
+  bit id_done = 1'b0;
 
   task automatic check_control(int side);
     logic [2*NUM_VC+2*MAX_LANES+2:0] control;
@@ -284,20 +285,25 @@ module cll_link_netlist_tb;
 
   task automatic apb_read(input logic [APB_ADDR_W-1:0] address, output logic [APB_DATA_W-1:0] data,
                           output logic slave_error);
+    bit done;
     psel[0] = 1'b1;
     paddr = address;
     @(negedge clk[0]);
     penable[0] = 1'b1;
     data = 'x;
     slave_error = 1'bx;
-    for (int wait_cycles = 0; wait_cycles < 100 && $isunknown(slave_error); wait_cycles++) begin
+    done = 1'b0;
+    for (int wait_cycles = 0; wait_cycles < 100 && !done; wait_cycles++) begin
       #(SETTLE_PS);
       if (pready[0] === 1'b1) begin
         data = prdata[0];
         slave_error = pslverr[0];
+        done = 1'b1;
       end
       @(negedge clk[0]);
     end
+    if (!done) $display("FAIL no PREADY in 100 cycles");
+    id_done = done;
     @(negedge clk[0]);
     psel[0] = 1'b0;
     penable[0] = 1'b0;
@@ -383,7 +389,7 @@ module cll_link_netlist_tb;
     in_reset = 1'b0;
     released = '1;
     apb_read(12'h000, id, slave_error);
-    id_ok = id === ID_VALUE && slave_error === 1'b0;
+    id_ok = id_done && id === ID_VALUE && slave_error === 1'b0;
     if (!id_ok) $display("FAIL ID register read %h with PSLVERR %b, expected %h", id, slave_error, ID_VALUE);
     repeat (RESET_CHECK_CYCLES) @(negedge clk[0]);
     reset_pass = id_ok && unknown_after_reset == 0;

@@ -706,17 +706,17 @@ A proof error, an undecided result or a time-out always fails it.
        (``credit_within_space_a``), and nothing is offered after a restart
        before that channel's first field
      - k-induction, 8
-     - proved
+     - proved (10 s of solver process time)
    * - credit_mgr.main_512
      - As main at RX_VC_SLOTS 512, where the window is half the 1024-slot
        count space
      - k-induction, 8
-     - proved
+     - proved (31 s)
    * - credit_mgr.fresh_field
      - As main, with a credit field meeting the partner_fresh pulse, which
        must be dropped
      - bmc, 16
-     - pass
+     - pass (244 s, against 179 s before ``credit_within_space_a``)
    * - rx_reorder
      - Reorder engine at REORDER_DEPTH 32 and MAX_LANES 8 under good, bad,
        duplicate and out-of-window flits. Released numbers consecutive and
@@ -816,6 +816,53 @@ before it is read under every input the design produces. Each rule they rely
 on is checked by a bench assertion (stream_opens_with_first_a and
 resume_after_idle_a), which was shown to fire on a deliberately broken copy.
 Neither was proved equivalent with eqy.
+
+Netlist simulation
+==================
+
+``make netlist`` simulates the netlist that ``make synth`` writes for the
+default build (``1_synth.v`` or ``1_2_yosys.v`` under ``build/synth``, or a
+netlist given in ``CLL_NETLIST``) in Icarus Verilog. The standard cells come
+from the PDK's own models (the ``*RVT*.v`` files and ``empty.v`` of the
+platform's ``verilog/stdcell`` folder, read through ``FLOW_HOME``) and the RAM
+macros from our models in ``syn/models``. The testbench
+``dv/netlist/cll_link_netlist_tb.sv`` makes two checks in one simulation.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 84
+
+   * - Check
+     - Stimulus and pass condition
+   * - reset_from_x
+     - Every flop and RAM starts unknown. Both resets are asserted for 20
+       core cycles, the lane reset ends first and the core reset three cycles
+       later. The control outputs (slave TREADY, master TVALID, PHY transmit
+       valid and reset request, PREADY, PSLVERR and the interrupt) are
+       sampled at every falling core edge and must be known in each of the
+       200 cycles after the reset. The ID register is read in the first cycle
+       after the reset and must return its value without PSLVERR
+   * - traffic
+     - The instance's four lanes are looped back through a channel of 10
+       lane cycles and a PHY model that acknowledges reset requests after 6
+       lane cycles and locks 20 lane cycles after a request ends, as the
+       harness's PHY does. Each slave port sends 12 messages of 16 to 256
+       bytes, and the master ports drop TREADY one cycle in 16. Every slot,
+       TKEEP and TLAST is compared with the message sent, control outputs
+       must stay known, and all messages must arrive within 60,000 core
+       cycles
+
+The traffic check runs one netlist instance against itself, not two
+instances as the two-instance harness does. We could not build either pairing
+the sign-off asks for on this machine. Verilator, which runs the harness,
+needed 267 MB and 187 s to build the 12,289-cell netlist of cll_regs with flop
+models written for the purpose, because it cannot read the PDK's UDP flop
+models. At the same rate the 714,661 cells of the whole netlist need about
+13 GB and several hours. Icarus needed 7.4 GB and 483 s to compile one
+instance, so two do not fit beside the other jobs of the machine. Built with
+``NETLIST_PAIR=1``, the testbench takes two instances facing each other. That
+mode and the loopback were checked on the RTL in Verilator (60 messages per
+channel each way, and 12 per channel in loopback), not on the netlist.
 
 Known issues and weaknesses
 ===========================
@@ -923,4 +970,8 @@ the build entries were added.
    * - make pnr
      - The OpenROAD flow on each block, routed with no DRC violation and no
        negative slack at the slow and fast corners
+     - release, outside CI
+   * - make netlist
+     - The synthesized netlist of the default build in Icarus, from an unknown
+       state through reset and with clean traffic at x4
      - release, outside CI

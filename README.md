@@ -62,6 +62,7 @@ make test      # unit and top-level tests, with the measurements
 make elab      # Yosys check for latches, loops, undriven and multi-driven nets
 make model     # Murphi protocol model with rumur (outside CI)
 make mutants   # one-line RTL faults against their tests
+make netlist   # synthesized netlist in Icarus: reset from X and clean traffic (after make synth)
 ```
 
 `make test` runs `TEST_JOBS` tests at a time (half the cores by default).

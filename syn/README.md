@@ -8,10 +8,12 @@ yosys and openroad must be on the path. Every run writes into `build/` only.
 |---|---|---|
 | `make synth` | Synthesizes the default build of `cll_link` and times it at the slow corner (WC) | no negative setup slack |
 | `make pnr` | Takes each unit alone through the flow to a routed layout | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC |
+| `make netlist` | Simulates the netlist of `make synth` in Icarus with the PDK's cell models and the RAM models in `models/` | control outputs known after a reset from an unknown state, and clean traffic delivered intact |
 
-Both targets call `syn/run.sh`, which fails when a report line it looks for is
-missing. Neither runs in CI. A single design or unit can be given by hand, for
-example `bash syn/run.sh synth build/synth cll_crc64_gen`.
+`make synth` and `make pnr` call `syn/run.sh`, which fails when a report line
+it looks for is missing, and `make netlist` calls `scripts/netlist.sh`. None of
+them runs in CI. A single design or unit can be given by hand, for example
+`bash syn/run.sh synth build/synth cll_crc64_gen`.
 
 ## Configuration
 

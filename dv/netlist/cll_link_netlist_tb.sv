@@ -33,7 +33,7 @@ module cll_link_netlist_tb;
   localparam logic [APB_DATA_W-1:0] ID_VALUE = 32'h434C4C01;
 
   int messages = 12;
-  int max_cycles = 60000;
+  int max_cycles = 5000;
 
   logic [SIDES-1:0] clk = '0;
   logic lane_clk = 1'b0;
@@ -396,13 +396,16 @@ module cll_link_netlist_tb;
     $display("reset_from_x: %0d of %0d control samples unknown in reset, %0d unknown in the %0d cycles after it, ID %h",
              unknown_in_reset, samples_in_reset, unknown_after_reset, RESET_CHECK_CYCLES, id);
     $display("reset_from_x: %s", reset_pass ? "pass" : "FAIL");
+    $fflush;
 
     cycles = 0;
     while (!all_delivered() && cycles < max_cycles && errors == 0) begin
       @(posedge clk[0]);
       cycles++;
-      if (cycles % 2000 == 0) begin
-        $display("cycle %0d: %0d messages delivered on side 0 channel 0", cycles, got_messages[0][0]);
+      if (cycles % 500 == 0) begin
+        $display("cycle %0d: %0d messages sent and %0d delivered on side 0 channel 0", cycles,
+                 sent_messages[0][0], got_messages[0][0]);
+        $fflush;
       end
     end
 

@@ -849,7 +849,7 @@ macros from our models in ``syn/models``. The testbench
        harness's PHY does. Each slave port sends 12 messages of 16 to 256
        bytes, and the master ports drop TREADY one cycle in 16. Every slot,
        TKEEP and TLAST is compared with the message sent, control outputs
-       must stay known, and all messages must arrive within 5,000 core
+       must stay known, and all messages must arrive within 2,000 core
        cycles
 
 The traffic check runs one netlist instance against itself, not two

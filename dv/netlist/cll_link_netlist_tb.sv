@@ -33,7 +33,7 @@ module cll_link_netlist_tb;
   localparam logic [APB_DATA_W-1:0] ID_VALUE = 32'h434C4C01;
 
   int messages = 12;
-  int max_cycles = 5000;
+  int max_cycles = 2000;
 
   logic [SIDES-1:0] clk = '0;
   logic lane_clk = 1'b0;

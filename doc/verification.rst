@@ -864,6 +864,28 @@ instance, so two do not fit beside the other jobs of the machine. Built with
 mode and the loopback were checked on the RTL in Verilator (60 messages per
 channel each way, and 12 per channel in loopback), not on the netlist.
 
+The netlist of the whole default build (``1_2_yosys.v``, 714,661 cells and
+127 RAM macros) gave these results. Icarus compiled it in 150 to 480 s with a
+peak of 7.4 GB, depending on the load of the machine.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 84
+
+   * - Check
+     - Result (make netlist)
+   * - reset_from_x
+     - pass. None of the 16 samples of the control outputs in reset and none
+       in the 200 cycles after it had an unknown bit, and the ID register
+       read 0x434C4C01 without PSLVERR
+   * - traffic
+     - fails. The link trains at x4 (STATUS reads 0x00000F24, state 4 with
+       four lanes locked) and the slave port of channel 0 takes all 12 of its
+       messages within 40 core cycles, so credit fields come back through
+       the receive path, but no master port raises TVALID in 2,000 core
+       cycles. The same testbench delivers every message within 321 cycles
+       on the RTL. The cause is not known yet
+
 Known issues and weaknesses
 ===========================
 
@@ -913,6 +935,14 @@ below are known from the runs above or from reading the code.
        odd share toward control
    * - Mutation waivers not proved
      - m10 and m16 are waived on bench assertions, not on an eqy proof
+   * - The synthesized netlist delivers no message (make netlist, traffic)
+     - With its lanes looped back the netlist trains at x4 and takes every
+       messages at its slave ports, but no master port raises TVALID. X
+       pessimism of the gate models and our RAM macro models are not ruled
+       out. Open
+   * - The netlist traffic check runs one instance against itself
+     - Two instances, or a netlist against the RTL, did not fit the memory
+       of the machine (see `Netlist simulation`_)
 
 CI and sign-off targets
 =======================

@@ -126,6 +126,11 @@ protocol model, synthesis and layout run outside CI.
   eqy equivalence proof.
 - The reorder and sequencer benches start from zero-initialized state rather
   than a random one.
+- The synthesized netlist (`make netlist`) leaves reset from an unknown state
+  with every control output known, but with its lanes looped back it trains
+  at x4, takes messages and delivers none. The cause is open. The check runs
+  one netlist instance against itself, because two instances did not fit the
+  memory of the machine.
 - `make synth` of the whole design has not completed. Its technology mapping
   ran for over an hour on this machine and was stopped. `make pnr` has laid
   out only the credit manager (no DRC violation, setup slack 1,620 ps at WC).

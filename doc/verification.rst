@@ -860,9 +860,11 @@ models written for the purpose, because it cannot read the PDK's UDP flop
 models. At the same rate the 714,661 cells of the whole netlist need about
 13 GB and several hours. Icarus needed 7.4 GB and 483 s to compile one
 instance, so two do not fit beside the other jobs of the machine. Built with
-``NETLIST_PAIR=1``, the testbench takes two instances facing each other. That
-mode and the loopback were checked on the RTL in Verilator (60 messages per
-channel each way, and 12 per channel in loopback), not on the netlist.
+``NETLIST_PAIR=1``, the testbench takes two instances facing each other.
+We ran the loopback on the RTL in Verilator with this testbench (both checks
+pass), and the pair mode with an earlier version of it that had the same
+channel, PHY and traffic code (60 messages per channel each way, all
+delivered). Neither mode has run on the netlist with two instances.
 
 The netlist of the whole default build (``1_2_yosys.v``, 714,661 cells and
 127 RAM macros) gave these results. Icarus compiled it in 150 to 480 s with a

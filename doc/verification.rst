@@ -864,7 +864,7 @@ instance, so two do not fit beside the other jobs of the machine. Built with
 We ran the loopback on the RTL in Verilator with this testbench (both checks
 pass), and the pair mode with an earlier version of it that had the same
 channel, PHY and traffic code (60 messages per channel each way, all
-delivered). Neither mode has run on the netlist with two instances.
+delivered). The pair mode has not run on the netlist.
 
 The netlist of the whole default build (``1_2_yosys.v``, 714,661 cells and
 127 RAM macros) gave these results. Icarus compiled it in 150 to 480 s with a

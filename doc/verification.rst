@@ -1153,8 +1153,9 @@ channel, PHY and traffic code (60 messages per channel each way, all
 delivered). The pair mode has not run on the netlist.
 
 The netlist of the whole default build (``1_2_yosys.v``, 714,661 cells and
-127 RAM macros) gave these results. Icarus compiled it in 150 to 480 s with a
-peak of 7.4 GB, depending on the load of the machine.
+127 RAM macros) gave these results. Icarus compiled it in 130 to 480 s with a
+peak of 7.4 GB, depending on the load of the machine, and simulated the 2,200
+core cycles of the run in 1,378 s with a peak of 2.7 GB.
 
 .. list-table::
    :header-rows: 1

@@ -1219,15 +1219,22 @@ A proof error, an undecided result or a time-out always fails it.
    * - credit_mgr.main
      - Two credit managers facing each other at NUM_VC 2 and RX_VC_SLOTS 32,
        with lost and delayed credit fields and a core reset of either side.
-       The receive buffer never holds more than was advertised, and nothing
-       is offered after a restart before that channel's first field
+       The receive buffer never holds more than was advertised, the credit
+       the sender holds never exceeds the space left in the receiver's buffer
+       (``credit_within_space_a``), and nothing is offered after a restart
+       before that channel's first field
      - k-induction, 8
-     - proved
+     - proved (10 s of solver process time)
+   * - credit_mgr.main_512
+     - As main at RX_VC_SLOTS 512, where the window is half the 1024-slot
+       count space
+     - k-induction, 8
+     - proved (31 s)
    * - credit_mgr.fresh_field
      - As main, with a credit field meeting the partner_fresh pulse, which
        must be dropped
      - bmc, 16
-     - pass
+     - pass (244 s, against 179 s before ``credit_within_space_a``)
    * - rx_reorder
      - Reorder engine at REORDER_DEPTH 32 and MAX_LANES 8 under good, bad,
        duplicate and out-of-window flits. Released numbers consecutive and
@@ -1242,6 +1249,22 @@ A proof error, an undecided result or a time-out always fails it.
        leaves while the link is inactive
      - bmc, 14
      - pass
+
+The credit properties are proved without a depth bound, so they hold in
+every reachable state, across any number of wraps of the 1024-slot counters.
+``credit_within_space_a`` adds the credit the sender holds to the slots on the
+wire and in the receiver's buffer without wrapping, so a limit or sent count
+mishandled at the wrap shows up as an offer past the buffer. Dropped credit
+fields stand for fields in corrupted flits, which the receiver discards. The
+Verilator runs (credit_mgr and credit_mgr_512) also fail unless the sent count
+wraps with slots outstanding, a field is dropped and each side restarts at
+least once. Two deliberately broken copies of the credit manager, one adding a
+credit unit to each received limit and one keeping the old limit across a
+partner restart, each failed ``credit_within_space_a`` in the Verilator run.
+The first run of main_512 found that ``field_monotonic_a`` was too strict at
+RX_VC_SLOTS 512. A field can lead the previous one by exactly 512 slots once
+the sender has used all its credit and the receiver has then freed its whole
+buffer, so the bound is now RX_VC_SLOTS.
 
 The bounded proofs hold only up to their depth. The rx_reorder and tx_seq
 depths are where the run time became too long, as noted in their ``.sby``
@@ -1311,6 +1334,78 @@ before it is read under every input the design produces. Each rule they rely
 on is checked by a bench assertion (stream_opens_with_first_a and
 resume_after_idle_a), which was shown to fire on a deliberately broken copy.
 Neither was proved equivalent with eqy.
+
+Netlist simulation
+==================
+
+``make netlist`` simulates the netlist that ``make synth`` writes for the
+default build (``1_synth.v`` or ``1_2_yosys.v`` under ``build/synth``, or a
+netlist given in ``CLL_NETLIST``) in Icarus Verilog. The standard cells come
+from the PDK's own models (the ``*RVT*.v`` files and ``empty.v`` of the
+platform's ``verilog/stdcell`` folder, read through ``FLOW_HOME``) and the RAM
+macros from our models in ``syn/models``. The testbench
+``dv/netlist/cll_link_netlist_tb.sv`` makes two checks in one simulation.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 84
+
+   * - Check
+     - Stimulus and pass condition
+   * - reset_from_x
+     - Every flop and RAM starts unknown. Both resets are asserted for 20
+       core cycles, the lane reset ends first and the core reset three cycles
+       later. The control outputs (slave TREADY, master TVALID, PHY transmit
+       valid and reset request, PREADY, PSLVERR and the interrupt) are
+       sampled at every falling core edge and must be known in each of the
+       200 cycles after the reset. The ID register is read in the first cycle
+       after the reset and must return its value without PSLVERR
+   * - traffic
+     - The instance's four lanes are looped back through a channel of 10
+       lane cycles and a PHY model that acknowledges reset requests after 6
+       lane cycles and locks 20 lane cycles after a request ends, as the
+       harness's PHY does. Each slave port sends 12 messages of 16 to 256
+       bytes, and the master ports drop TREADY one cycle in 16. Every slot,
+       TKEEP and TLAST is compared with the message sent, control outputs
+       must stay known, and all messages must arrive within 2,000 core
+       cycles
+
+The traffic check runs one netlist instance against itself, not two
+instances as the two-instance harness does. We could not build either pairing
+the sign-off asks for on this machine. Verilator, which runs the harness,
+needed 267 MB and 187 s to build the 12,289-cell netlist of cll_regs with flop
+models written for the purpose, because it cannot read the PDK's UDP flop
+models. At the same rate the 714,661 cells of the whole netlist need about
+13 GB and several hours. Icarus needed 7.4 GB and 483 s to compile one
+instance, so two do not fit beside the other jobs of the machine. Built with
+``NETLIST_PAIR=1``, the testbench takes two instances facing each other.
+We ran the loopback on the RTL in Verilator with this testbench (both checks
+pass), and the pair mode with an earlier version of it that had the same
+channel, PHY and traffic code (60 messages per channel each way, all
+delivered). The pair mode has not run on the netlist.
+
+The netlist of the whole default build (``1_2_yosys.v``, 714,661 cells and
+127 RAM macros) gave these results. Icarus compiled it in 130 to 480 s with a
+peak of 7.4 GB, depending on the load of the machine, and simulated the 2,200
+core cycles of the run in 1,378 s with a peak of 2.7 GB.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 84
+
+   * - Check
+     - Result (make netlist)
+   * - reset_from_x
+     - pass. None of the 16 samples of the control outputs in reset and none
+       in the 200 cycles after it had an unknown bit, and the ID register
+       read 0x434C4C01 without PSLVERR
+   * - traffic
+     - fails. The link trains at x4 (STATUS reads 0x00000F24, state 4 with
+       four lanes locked) and the slave port of channel 0 takes all 12 of its
+       messages within 40 core cycles, so credit fields come back through
+       the receive path, but no master port raises TVALID in 2,000 core
+       cycles. The same testbench delivers every message within 321 cycles
+       on the RTL. The cause is not known yet
 
 Known issues and weaknesses
 ===========================
@@ -1431,6 +1526,14 @@ known from the runs above or from reading the code.
        odd share toward control
    * - Mutation waivers not proved
      - m10 and m16 are waived on bench assertions, not on an eqy proof
+   * - The synthesized netlist delivers no message (make netlist, traffic)
+     - With its lanes looped back the netlist trains at x4 and takes every
+       messages at its slave ports, but no master port raises TVALID. X
+       pessimism of the gate models and our RAM macro models are not ruled
+       out. Open
+   * - The netlist traffic check runs one instance against itself
+     - Two instances, or a netlist against the RTL, did not fit the memory
+       of the machine (see `Netlist simulation`_)
 
 CI and sign-off targets
 =======================
@@ -1489,4 +1592,8 @@ the build entries were added.
    * - make pnr
      - The OpenROAD flow on each block, routed with no DRC violation and no
        negative slack at the slow and fast corners
+     - release, outside CI
+   * - make netlist
+     - The synthesized netlist of the default build in Icarus, from an unknown
+       state through reset and with clean traffic at x4
      - release, outside CI

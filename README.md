@@ -62,6 +62,7 @@ make test      # unit and top-level tests, with the measurements
 make elab      # Yosys check for latches, loops, undriven and multi-driven nets
 make model     # Murphi protocol model with rumur (outside CI)
 make mutants   # one-line RTL faults against their tests
+make netlist   # synthesized netlist in Icarus: reset from X and clean traffic (after make synth)
 ```
 
 `make test` runs `TEST_JOBS` tests at a time (half the cores by default).
@@ -150,3 +151,8 @@ protocol model, synthesis and layout run outside CI.
   width. The transmit lane adapter is timed only inside the whole design.
 - `make pnr` has laid out only the credit manager (no DRC violation, setup
   slack 1,620 ps at WC).
+- The synthesized netlist (`make netlist`) leaves reset from an unknown state
+  with every control output known, but with its lanes looped back it trains
+  at x4, takes messages and delivers none. The cause is open. The check runs
+  one netlist instance against itself, because two instances did not fit the
+  memory of the machine.

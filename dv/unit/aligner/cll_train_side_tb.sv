@@ -7,7 +7,7 @@ module cll_train_side_tb
   import cll_pkg::*;
 #(
     // Core cycles from a flit's issue to its first beat at the lane adapter
-    parameter int unsigned SOURCE_DELAY   = 6,
+    parameter int unsigned SOURCE_DELAY   = 3,
     parameter int unsigned FILL_THRESHOLD = 6
 ) (
     input logic clk_i,
@@ -109,12 +109,9 @@ module cll_train_side_tb
   logic train_mode;
   logic train_ready;
   logic [MAX_LANES-1:0][LANE_W-1:0] train_word;
-  logic flit_credit;
+  logic lane_room;
 
   // Flit source: word 0 of a flit is its number, word j is a hash of both
-  localparam int unsigned CREDIT_W = $clog2(TX_FLIT_CREDITS + 1);
-
-  logic [CREDIT_W-1:0] credits_q;
   logic [31:0] flit_q;
   logic [BEAT_IDX_W-1:0] beat_q;
   logic sending_q;
@@ -123,7 +120,7 @@ module cll_train_side_tb
   cll_beat_t pipe_beat_q[SOURCE_DELAY];
   cll_beat_t new_beat;
 
-  assign issue = link_ctrl.active && !link_ctrl.flush && (sending_q || (credits_q != '0));
+  assign issue = link_ctrl.active && !link_ctrl.flush && (sending_q || lane_room);
 
   always_comb begin
     new_beat.first = (beat_q == '0);
@@ -137,18 +134,15 @@ module cll_train_side_tb
 
   always_ff @(posedge clk_i or negedge core_rst_n) begin
     if (!core_rst_n) begin
-      credits_q    <= CREDIT_W'(TX_FLIT_CREDITS);
       flit_q       <= '0;
       beat_q       <= '0;
       sending_q    <= 1'b0;
       pipe_valid_q <= '0;
     end else if (link_ctrl.flush) begin
-      credits_q    <= CREDIT_W'(TX_FLIT_CREDITS);
       beat_q       <= '0;
       sending_q    <= 1'b0;
       pipe_valid_q <= '0;
     end else begin
-      credits_q <= credits_q + CREDIT_W'(flit_credit) - CREDIT_W'(issue && !sending_q);
       if (issue) begin
         sending_q <= !new_beat.last;
         beat_q    <= new_beat.last ? '0 : beat_q + 1'b1;
@@ -177,7 +171,8 @@ module cll_train_side_tb
       .link_ctrl_i   (link_ctrl),
       .beat_valid_i  (pipe_valid_q[SOURCE_DELAY-1]),
       .beat_i        (pipe_beat_q[SOURCE_DELAY-1]),
-      .flit_credit_o (flit_credit),
+      .issue_i       (issue && !sending_q),
+      .room_o        (lane_room),
       .train_mode_i  (train_mode),
       .train_word_i  (train_word),
       .train_ready_o (train_ready),

@@ -489,7 +489,7 @@ replay turnaround and A's handling of the ack.
      - Against 368.6 for the window
 
 The replay turnarounds are the goodput test's measurements at seed 1, and the
-other steps are counted by hand from the RTL and rounded. Before the change
+other steps are counted from the RTL, stage by stage, and rounded. Before the change
 the goodput test ran with a 431.5 ns round trip, which added another 21
 cycles and put the loop at 382 against the window. The margin after the
 change looks like 9 flit times, but the round trip as the test measures it

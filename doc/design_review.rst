@@ -3,8 +3,8 @@ Caddis-LL design review
 =======================
 
 Before design work started, the architecture was checked by working concrete
-cases through it by hand, at limits, under errors and across resets, and by
-recomputing its budgets. Each row below is a fault shown that way, with its
+cases through it step by step on paper, at limits, under errors and across
+resets, and by recomputing its budgets. Each row below is a fault shown that way, with its
 failing case, its severity, the change made to the architecture and the test
 or run that must show the change holds. DR-1 to DR-9 come from the first pass
 over the architecture and DR-10 to DR-14 from the second. The last column
@@ -77,9 +77,9 @@ planned are listed in the verification plan.
        interval later, so lost NAKs and replays recover together. The
        sender's timer stays as the backstop
      - Reorder bench cases nak_list_and_renak and random_lost_naks (make
-       test, reorder). Top-level goodput runs and still misses the target at
-       95.1% to 96.6% of error-free goodput (make test, link_goodput, a
-       known failure). nak_train_lost planned
+       test, reorder). Top-level goodput on seeds 1 to 5 (make test,
+       link_goodput and link_goodput_s2 to link_goodput_s5), after the
+       shortened recovery loop of LR-1 to LR-12 below. nak_train_lost planned
    * - DR-6
      - A's core resets while B holds 400 undelivered slots and a
        half-delivered message. A restarts with nothing sent and a 512-slot
@@ -159,7 +159,8 @@ planned are listed in the verification plan.
        repeated, but the test fails because A's training failure counter
        stays 0. fresh_retry_marker loses B's start marker after B restarted
        and fails with a hang, because A stays active without framing B's
-       flits. Both are known issues
+       flits. Both failed until the training fixes described in the
+       verification plan, and both pass now (make test, link_fresh_retry)
    * - DR-12
      - At a partner restart the credit manager set sent to zero while the
        packer still held slots taken under the old count. Once those went
@@ -193,18 +194,144 @@ planned are listed in the verification plan.
      - target missed
      - The flits between the mux and the PHY are limited to what prevents
        underrun at each width
-     - The transmit lane adapter moves a flit only while every lane FIFO
-       holds fewer than 6 words, which bounds the queue at x4 to 3.5 flits in
-       the FIFOs plus 3 in its input buffer. The training bench checks that a
-       transmit lane never idles under backlog (make test, training).
-       Top-level goodput still misses the target, as in DR-5, because the
-       replay loop is longer than the window. The peak number of
-       unacknowledged flits is not measured yet
+     - The sequencer issues a flit only while the lane FIFO fill seen by the
+       core plus the lane words in flight stay within TX_LOOP_WORDS, and the
+       adapter has no input queue (see LR-3 and LR-4). The training bench
+       checks that a transmit lane never idles under backlog (make test,
+       training), and the top-level rate and fill tests find no empty lane
+       column at x2, x4 and x8 (make test, link_cases, link_lanes2_rate,
+       link_lanes8_rate)
 
 Two margins were noted that are not faults. The replay window after a loss
 comes close to 128 flits once the pipelines are added to the 400 ns channel,
-so the transmit and receive pipelines must stay short. The goodput test has
-since shown that the loop from a loss to its ack is longer than the window,
-and the verification plan lists the measured cause among its known issues. The FEC decoder stages and the slot shifters close
-timing at 360 MHz with little margin by hand estimate, so they should be split
-further where synthesis shows it.
+so the transmit and receive pipelines must stay short. The recovery loop
+review below deals with it. The FEC decoder stages and the slot shifters were
+expected, from gate-delay estimates, to close timing at 360 MHz with little
+margin. Synthesis (make synth, figures in the synthesis README) found the
+reorder engine's NAK range update to be the tight path instead.
+
+Review of the shortened recovery loop
+=====================================
+
+The recovery loop was shortened to reach the goodput target: the transmit
+queue is sized from the synchronizer latency, the link control fields are
+filled just before the lane FIFOs with the CRC and parity corrected by the
+control word's own contribution, feedback reaches the control fill with no
+register in between, and a flit that fails its CRC is NAKed at once through
+the NAK front F and the sent bound S. Before this RTL landed, the changed
+architecture and interface specification were given to a reviewer who had no
+part in them, with the requirements and nothing else. The reviewer worked
+cases on paper (a lost NAK, a replay lost again, a sequence wrap during a
+replay, reorder overflow with REORDER_DEPTH 32 against a 128-flit window, a
+retrain in mid-replay, a fresh restart, a failed idle at a full window, a
+failed flit around training, late fill of a replayed flit) and recomputed the
+loop budget. Nothing was simulated in the review. The rows below are its
+findings.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 33 10 30 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - LR-1
+     - A burst fails and one of its NAKs, or one of the replays, is hit by a
+       burst the other way. The number stays NAKed, so only the re-NAK
+       recovers it 512 to 1,024 cycles later and the sender stalls. The
+       reviewer's estimate put the cost near 2% of flit times
+     - target missed
+     - A data flit below S is a resend, so every NAKed number below it that
+       is still missing is NAKed again at once. The RENAK_INTERVAL default
+       stays 512
+     - Reorder bench case renew_on_replay (make test, reorder). Goodput on
+       seeds 1 to 5 (make test, link_goodput and link_goodput_s2 to s5)
+   * - LR-2
+     - The loop margin depends on what the 400 ns round trip includes. If it
+       meant channel alone the loop would exceed the window
+     - unclear spec
+     - The round trip is the goodput test's, from a flit at A's PHY transmit
+       port to the flit acking it at A's PHY receive port, and the test sets
+       the channel so that its least value is 400 to 408 ns. The loop is
+       measured, not only counted
+     - MEASURED lines of the goodput test (loss to freeing ack, turnarounds)
+   * - LR-3
+     - The old three-flit input queue and the stage-B fill were still
+       described in the flit issue rule and in several architecture
+       paragraphs, against the new queue
+     - unclear spec
+     - Flit issue in the interface specification and the transmit path,
+       beat stream and memory text of the architecture were rewritten
+     - Reading only
+   * - LR-4
+     - The count behind the transmit loop limit could not be reproduced, and
+       at MAX_LANES 8 the limit looked too small to keep a lane busy
+     - unclear spec
+     - A cycle-by-cycle worst-case count is given under Transmit queue in
+       the architecture, and sets TX_LOOP_WORDS to 6 (8 at MAX_LANES 2)
+     - Top-level fill and rate at x2, x4 and x8 find no empty lane column
+       (make test, link, link_cases, link_lanes2_rate, link_lanes8_rate).
+       Training bench (make test, training)
+   * - LR-5
+     - NAK state survived a resume, so a number NAKed before a retrain whose
+       go-back-N copy failed again waited for the re-NAK
+     - target missed
+     - At resume every NAKed number is due again
+     - Reorder bench case resume_renak (make test, reorder) and the protocol
+       model (make model)
+   * - LR-6
+     - A failed duplicate during a go-back-N longer than the round trip
+       marked an unsent number NAKed with no idle to undo it
+     - target missed
+     - A failed flit NAKs only when the last good data flit was new data
+     - Reorder bench case early_nak_after_resend and the protocol model
+   * - LR-7
+     - F, S, the NAK bits and the go-back-N record were not defined after a
+       core reset or a partner restart
+     - unclear spec
+     - Their restart values are given in the interface specification. The
+       RTL already cleared them
+     - Top-level reset_core_a, reset_core_b and the fresh restart tests
+       (make test, link_resets, link_fresh_retry). F and S are not checked
+       on their own
+   * - LR-8
+     - The rule of one go-back-N NAK per E left open when its interval starts
+       and ends, what RENAK_INTERVAL 0 means and when the record is dropped
+     - unclear spec
+     - The interface specification answers each question. The record holds
+       the E sent and is dropped when E moves, at resume and at restart
+     - Reorder bench case gbn_once_per_e (make test, reorder), top-level
+       reorder_overflow now sends one go-back-N NAK for one loss instead of
+       53 (make test, link_reorder_overflow), and the protocol model
+   * - LR-9
+     - Counting of NAKs naming a number not yet sent differed between the
+       NAK and replay table and the error table
+     - unclear spec
+     - One rule in both tables: a selective NAK at or past the next number
+       is ignored without an error count, a go-back-N NAK past the next
+       number is a transmit protocol error
+     - Sequencer bench case nak_past_next_number (make test, tx_seq)
+   * - LR-10
+     - Same-cycle cases of the change were missing (a re-NAK tick against
+       the fast head load, a failed-flit mark in the cycle R moves)
+     - unclear spec
+     - Three rows were added to the contention table. The fast head path is
+       off on a re-NAK tick, a resume or a pull-back
+     - Reorder bench (make test, reorder)
+   * - LR-11
+     - Pulling F back over a whole window looked like an empty range to
+       7-bit comparators, so stale NAK bits would stay
+     - unclear spec
+     - The pull-back range uses an 8-bit count, so a whole window clears
+     - Reorder bench case full_pull_back (make test, reorder)
+   * - LR-12
+     - The protocol model treated a failed flit as a lost one and had none
+       of the new rules
+     - unclear spec
+     - The model now has failed flits, F, S, the pull-back, the renewals and
+       the go-back-N record. It is cut to three data items to finish within
+       five minutes
+     - make model (outside CI)
+

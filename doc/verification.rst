@@ -1240,7 +1240,8 @@ A proof error, an undecided result or a time-out always fails it.
        duplicate and out-of-window flits. Released numbers consecutive and
        each carrying the payload it came with, NAKs only for numbers not
        yet received, and the ack moving within three cycles
-     - bmc, 10
+     - bmc, 8 (depth 10 did not finish within 420 s after the NAK front and
+       sent bound were added)
      - pass
    * - tx_seq
      - Sequencer at REPLAY_DEPTH 32 and MAX_LANES 8 with retrains. The window

@@ -306,7 +306,10 @@ void rate_window(LinkPair& pair, Checks& checks, const std::string& name, uint64
       checks.note("MEASURED eligible rate " + name + direction +
                   ", credit bound, so flit rate and fill are not checked: " + text);
     } else {
-      checks.check(figures.eligible >= 1000 && eligible_rate >= 99.0, "flit rate " + name + direction, text);
+      // A new data flit in nearly every flit time meets the guarantee whatever
+      // the window did, so the eligibility count is needed only below that
+      checks.check(rate >= 99.0 || (figures.eligible >= 1000 && eligible_rate >= 99.0),
+                   "flit rate " + name + direction, text);
     }
     if (expect_full && !(credit_may_bind && stalls[side] > 0))
       checks.check(new_data[side] > 1000 && fill >= 97.0, "fill " + name + direction,

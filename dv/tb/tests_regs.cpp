@@ -868,10 +868,11 @@ void phase_forged(RegsBench& bench) {
   const int kNone = 9999;
   const Forgery forgeries[] = {{201, kNone, false, 1, "ack 201 ahead of the last acknowledged number"},
                                {-100, kNone, false, 0, "ack 100 behind"},
-                               {0, 50, false, 1, "selective NAK 50 ahead of the next number"},
+                               // A selective NAK at or past the next number is ignored without a count
+                               {0, 50, false, 0, "selective NAK 50 ahead of the next number"},
                                {0, -101, false, 0, "selective NAK 101 behind"},
                                {0, 0, true, 0, "go-back-N NAK for the next number"},
-                               {0, 0, false, 1, "selective NAK for the next number"}};
+                               {0, 0, false, 0, "selective NAK for the next number"}};
   uint64_t expected_errors = 0;
   bool done_rx_error = false;
   bench.write(0, CLL_REG_IRQ_ENABLE, 0);

@@ -54,6 +54,9 @@ module cll_rx_reorder_nak
   logic [DEPTH-1:0] naked_d;
   logic [DEPTH-1:0] aged_q;
   logic [DEPTH-1:0] aged_d;
+  // Due again after a NAK, so its next NAK is counted as a re-NAK
+  logic [DEPTH-1:0] again_q;
+  logic [DEPTH-1:0] again_d;
 
   logic head_valid_q;
   logic head_valid_d;
@@ -132,7 +135,7 @@ module cll_rx_reorder_nak
     due_d   = due_q;
     naked_d = naked_q;
     aged_d  = aged_q;
-    renak_o = 1'b0;
+    again_d = again_q;
 
     if (tick) begin
       for (int unsigned i = 0; i < DEPTH; i++) begin
@@ -140,7 +143,7 @@ module cll_rx_reorder_nak
           due_d[i]   = 1'b1;
           naked_d[i] = 1'b0;
           aged_d[i]  = 1'b0;
-          renak_o    = 1'b1;
+          again_d[i] = 1'b1;
         end else if (naked_q[i]) begin
           aged_d[i] = 1'b1;
         end
@@ -148,10 +151,10 @@ module cll_rx_reorder_nak
     end
 
     if (renew_valid_i) begin
+      again_d = again_d | (naked_d & range_bits);
       due_d   = due_d | (naked_d & range_bits);
       naked_d = naked_d & ~range_bits;
       aged_d  = aged_d & ~range_bits;
-      renak_o = renak_o || |(naked_q & range_bits);
     end
 
     if (pop_head) begin
@@ -188,7 +191,12 @@ module cll_rx_reorder_nak
       naked_d = '0;
       aged_d  = '0;
     end
+
+    again_d = again_d & due_d;
   end
+
+  // Each number NAKed again counts once, when that NAK is sent
+  assign renak_o = pop_head && again_q[head_entry_q];
 
   // The head register is one cycle behind the due bits, so it is dropped for a
   // cycle after every pop to avoid offering the popped number twice. With nothing
@@ -241,6 +249,7 @@ module cll_rx_reorder_nak
       due_q         <= '0;
       naked_q       <= '0;
       aged_q        <= '0;
+      again_q       <= '0;
       head_valid_q  <= 1'b0;
       head_entry_q  <= '0;
       head_seq_q    <= '0;
@@ -253,6 +262,7 @@ module cll_rx_reorder_nak
       due_q         <= due_d;
       naked_q       <= naked_d;
       aged_q        <= aged_d;
+      again_q       <= again_d;
       head_valid_q  <= head_valid_d;
       head_entry_q  <= head_entry_d;
       head_seq_q    <= head_seq_d;
@@ -270,6 +280,7 @@ module cll_rx_reorder_nak
   `CLL_ASSERT_NEVER(due_and_occupied_a, |(due_d & occupied_i), clk_i, rst_ni)
   `CLL_ASSERT_NEVER(due_and_naked_a, |(due_q & naked_q), clk_i, rst_ni)
   `CLL_ASSERT_NEVER(aged_without_nak_a, |(aged_q & ~naked_q), clk_i, rst_ni)
+  `CLL_ASSERT_NEVER(again_without_due_a, |(again_q & ~due_q), clk_i, rst_ni)
   `CLL_ASSERT_NEVER(forget_stored_a, forget_valid_i && |(range_bits & occupied_i), clk_i, rst_ni)
   `CLL_ASSERT_NEVER(forget_and_renew_a, forget_valid_i && renew_valid_i, clk_i, rst_ni)
   `CLL_ASSERT_NEVER(bypass_stored_a, head_bypass && occupied_i[mark_first_i], clk_i, rst_ni)

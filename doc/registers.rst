@@ -437,7 +437,8 @@ after the event sees it. Counters at offset 0x100 + 4 * index:
    * - 24
      - 0x160
      - RX_RENAKS
-     - Numbers NAKed again after the re-NAK interval
+     - Numbers NAKed again, after the re-NAK interval or because a resend
+       overtook them, each counted when its repeated NAK is sent
    * - 25
      - 0x164
      - RX_PROTOCOL_ERRORS

@@ -9,11 +9,11 @@ AXI4-Stream ports, and an APB4 port gives access to configuration, status,
 counters, an error log and an interrupt.
 
 ```
- s_axis[4] -> packer -> sequencer -> CRC-64 -> FEC enc -> lane adapter -> PHY tx
-                ^      (replay RAM)                      (striping, FIFOs)
-                |           ^
-         credit manager     | ack, NAK, credit
-                ^           |
+ s_axis[4] -> packer -> sequencer --> CRC-64 --> control fill -> lane adapter -> PHY tx
+                ^      (replay RAM) \-> FEC enc -/ (ack, NAK,   (striping, FIFOs)
+                |           ^                       credit)
+         credit manager     | ack, NAK, credit         ^
+                ^           |                          |
  m_axis[4] <- unpacker <- reorder <- FEC dec, CRC <- destripe <- aligner <- PHY rx
                         (reorder RAM)
 
@@ -78,81 +78,86 @@ and SDC (`syn/config.mk`, `syn/constraint.sdc`), and a unit past 40,000 cells
 ## Measured results
 
 All targets are at x4 with the default build, measured in the two-instance
-harness or the FEC bench on fixed seeds.
+harness or the FEC bench on fixed seeds. The goodput runs set the channel so
+that the least round trip, from a flit at A's PHY transmit port to the flit
+acking it at A's PHY receive port, is 400 to 408 ns.
 
 | Target | Required | Measured by | Result |
 |---|---|---|---|
 | Payload slots filled under backlog, 16 to 256-byte messages over four channels | at least 97% | `make test` (link, test fill) | 100.00% on all four traffic mixes, both directions |
-| Goodput with 1% of flits uncorrectable in bursts, 400 ns round trip | at least 97% of error-free | `make test` (link_goodput, link_goodput_s2 to link_goodput_s5) | 98.17%, 96.74%, 94.59%, 96.29% and 98.84% at seeds 1 to 5, missed at seeds 2 to 4 |
+| Goodput with 1% of flits uncorrectable in bursts of 1 to 8, 400 ns round trip | at least 97% of error-free | `make test` (link_goodput, link_goodput_s2 to link_goodput_s5) | 98.97%, 98.98%, 98.59%, 98.94% and 99.00% at seeds 1 to 5 |
 | Corrupted payloads accepted over 200,000 flits with random and burst symbol errors | zero | `make test` (fec_soak) | 0 of 200,000 |
-| Last lane word of a clean flit to its first message word | at most 12 core cycles | `make test` (link, test latency) | at most 11, mean 9.0, over 2,509 flits |
-| RTL line and branch coverage | at least 90% | `make coverage` (default and REORDER_DEPTH 32 builds) | 98.20%, but 7 of 43 cover points missed |
-| Setup slack at 360 MHz (core) and 250 MHz (lane), ASAP7 slow corner before placement | no negative slack | `make synth` | core -63.4 ps in the reorder engine, missed; lane +2,326.4 ps. 707,976 cells, 127 macros, 134,494 um^2 |
+| Last lane word of a clean flit to its first message word | at most 12 core cycles | `make test` (link, test latency) | at most 12, mean 9.02, over 2,512 flits |
+| Setup slack at 360 MHz (core) and 250 MHz (lane), ASAP7 slow corner before placement | no negative slack | `make synth` | SYNTH_RESULT |
 
-The mutation flow (`make mutants`) kills 28 of its 30 one-line faults and
-waives two as equivalent in use, with the reasons in `dv/mutants/waived.list`.
-`make formal` proves the credit manager by k-induction and checks the lane
-FIFO, the reorder engine and the sequencer by bounded model checking (depths
-in the test plan). `make model` checks the replay protocol at 3-bit sequence
-numbers, 5,648,666 states in 131 s.
+Other figures:
+
+| Figure | Measured by | Result |
+|---|---|---|
+| Loss of a flit to the ack that frees its replay entry, against the 128-flit window (368.6 core cycles) | `make test` (goodput, MEASURED lines) | mean 347 to 367 cycles, worst 357 to 389 cycles over seeds 1 to 5 (A to B) |
+| New data flits per flit time under backlog, all channels | `make test` (link_cases, link_lanes2_rate, link_lanes8_rate, link_*rate_rt400) | 100% at x2 and x4; at x8 93% over the default channel and 100% at the 400 ns round trip |
+| RTL line and branch coverage | `make coverage` (outside CI) | 98.20% on the default and REORDER_DEPTH 32 builds before the last merges, 36 of 43 cover points hit |
+| Unit layout, every net routed, no DRC violation, WC and BC slack | `make pnr` (units named) | LAYOUT_RESULT |
+
+`make mutants` kills 28 of its 30 one-line faults and waives two as
+equivalent in use, with the reasons in `dv/mutants/waived.list`. `make formal`
+proves the credit manager by k-induction (including that the sender's credit
+never exceeds the receiver's free space, at 32 and 512 slots) and checks the
+lane FIFO, the reorder engine and the sequencer by bounded model checking
+(depths in the test plan). `make model` checks the replay protocol, with the
+NAK of a failed flit, at 3-bit sequence numbers and three data items:
+4,596,955 states in 287 s.
 
 CI runs `make ci`, which is `lint elab test formal mutants`. Coverage, the
-protocol model, synthesis and layout run outside CI.
+protocol model, netlist simulation, synthesis and layout run outside CI.
 
 ## Known issues
 
-- Goodput under 1% uncorrectable flits is 95.1% to 96.6% of error-free goodput
-  against the 97% target. Every error burst stalls the sender on the 128-flit
-  window, because the loop from a loss to its ack is about 420 core cycles
-  (about 145 flit times). About 50 cycles each way come from the transmit
-  queue, the lane skew and the receive pipeline, and a lost replay waits one
-  to two re-NAK intervals. The goodput test stays in `make test` as a listed
-  known failure.
-- `make coverage` reaches 98.20% of lines and branches on the default and
-  REORDER_DEPTH 32 builds but misses 7 of the 43 cover points of the test
-  plan (six wait for planned tests, and one is hit only by a test that
-  fails), so it fails and stays out of CI.
-- Two numbers NAKed again in one re-NAK interval count as one in RX_RENAKS
-  (`make test`, link_regs_renak, a listed known failure).
-- A receiver with REORDER_DEPTH 32 facing a 128-flit window retrains after a
-  reorder overflow, because the go-back-N NAKs of one overflow take the
-  sender past its replay limit. Nothing is lost or repeated, but the errors
-  test fails in that pair (`make test`, link_unequal, a listed known
-  failure).
-- The builds other than the default run only three top-level tests each
-  (clean traffic, errors and a retrain under traffic), at seed 1, apart from
-  the rate, rate_rt400, degrade and reset tests at MAX_LANES 8 and the rate
-  and rate_rt400 tests at MAX_LANES 2.
-- After a core reset, when the partner's start marker is lost once the
-  partner has restarted, the reset side stays active without framing the
-  partner's flits and the partner ends in down (test fresh_retry_marker, a
-  known failure). A failed training step above x1 lowers the width but is
-  not counted in LT_TRAIN_FAILURES (fresh_retry_hold, a known failure).
-- At MAX_LANES 8 the 128-flit replay window does not cover the round trip,
-  so under backlog a new data flit leaves in 88.0% to 88.7% of flit times over
-  the harness's default channel and in 94.2% to 99.0% at the 400 ns round
-  trip (`make test`, link_lanes8_rate and link_lanes8_rate_rt400). Every idle
-  flit leaves with the window full, so the flit issue guarantee holds.
-- The mutation table has 20 rows in control logic and 10 in data paths,
-  against half in control logic, because each unit's odd share was rounded
-  toward control. Rows can only be added, so the split stays.
-- The two waived mutants (m10 and m16) rest on bench assertions, not on an
-  eqy equivalence proof.
-- The reorder and sequencer benches start from zero-initialized state rather
-  than a random one.
-- `make synth` misses the core clock by 63.4 ps at the slow corner before
-  placement. The path is the reorder engine's update of the NAK range, three
-  modulo compares in series, and it has not been fixed yet. Synthesized
-  alone, the engine meets timing by 167.7 ps, and at MAX_LANES 8 it misses by
-  814.9 ps on the same path. Every other unit has at least 1,002 ps of slack
-  in the whole-design run (figures per unit in `syn/README.md`).
+- `make synth` of the whole design SYNTH_ISSUE
 - At MAX_LANES 8 the unpacker's synthesis was stopped after 16 minutes and
   the decode section has not been synthesized, so neither is timed at that
-  width. The transmit lane adapter is timed only inside the whole design.
-- `make pnr` has laid out only the credit manager (no DRC violation, setup
-  slack 1,620 ps at WC).
+  width. The transmit lane adapter was timed only inside the whole design.
+- `make pnr` has laid out LAYOUT_ISSUE
 - The synthesized netlist (`make netlist`) leaves reset from an unknown state
   with every control output known, but with its lanes looped back it trains
-  at x4, takes messages and delivers none. The cause is open. The check runs
-  one netlist instance against itself, because two instances did not fit the
-  memory of the machine.
+  at x4, takes messages and delivers none, and the cause is open. The check
+  runs one netlist instance looped back to itself, not two instances or a
+  netlist against an RTL instance, because those did not fit the memory of
+  the machine.
+- `make coverage` reached 98.20% of lines and branches and 36 of the 43 cover
+  points before the last merges, and has not been rerun on this version. It
+  fails while a cover point is missed, so it stays out of CI.
+- The mutation table has 20 rows in control logic and 10 in data paths,
+  against half in control logic. The data-path rows that even it out are not
+  drawn yet. A trial draw showed that the draw script can pick a line that
+  an earlier row already holds, so the script must skip such lines first.
+- The two waived mutants (m10 and m16) rest on bench assertions, not on an
+  eqy equivalence proof.
+- A receiver with REORDER_DEPTH 32 facing a 128-flit window falls back to
+  go-back-N on every reorder overflow. Nothing is lost or repeated, but the
+  replays exceed the errors test's bound, which assumes selective replay, and
+  the sender still reaches its replay limit and retrains (`make test`,
+  link_unequal, a listed known failure).
+- At MAX_LANES 8 with REPLAY_DEPTH 128 the window does not cover the loop
+  over the harness's default channel (least round trip about 450 ns), so a
+  new data flit leaves in 93% of flit times there, against 100% at the
+  specification's 400 ns round trip. The rate test's window accounting then
+  judges no flit time at all (`make test`, link_lanes8_rate, a listed known
+  failure). A run at REPLAY_DEPTH 256 reached 100% of flit times.
+- The receive latency is at most 12 core cycles, exactly the target, with no
+  cycle to spare.
+- The reorder engine's bounded proof runs to depth 8, because depth 10 did
+  not finish within the 420 s limit after the NAK front and sent bound were
+  added.
+- The protocol model runs with three data items to finish within five
+  minutes (4,596,955 states in 287 s on two threads).
+- By reading the training rules only: a side that stays in configure keeps
+  the width it chose from the partner's first TS_CONFIG, so when the partner
+  fails a configure step and returns with a lower cap, both sides can step
+  each other down the widths. No test shows it yet.
+- The builds other than the default run only three top-level tests each
+  (clean traffic, errors and a retrain under traffic) at seed 1, apart from
+  the rate, degrade and reset tests at MAX_LANES 8 and the rate tests at
+  MAX_LANES 2. Latency is measured at B only and goodput in the A to B
+  direction only. The top-level tests lost_flit_run, credit_start,
+  empty_tlast and nak_train_lost are still planned.

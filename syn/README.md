@@ -180,3 +180,18 @@ through the environment, for example
 `CLL_DEFINES="-D CLL_NUM_VC=2" bash syn/run.sh pnr build/pnr cll_tx_packer`.
 The packer needs this, because it synthesizes to 137,637 cells at the default
 build (`bash syn/run.sh synth build/synth_units cll_tx_packer`).
+
+Most units have far more port bits than their cells would give die edge at
+40% utilization, and the pin placer then stops (PPL-0024). After synthesis
+`run.sh` reads the port bits and cell area from the synthesis report and
+lowers the core utilization until the die edge holds every port bit with 15%
+to spare, at about one pin position per 0.099 um of edge. The link training
+unit, for example, has 3,312 port bits and is laid out at about 4%
+utilization. A unit timed alone also carries the port delays of the SDC on
+both sides of every feed-through path, which the whole design does not.
+
+Layout results so far (`make pnr` on the units named, each a separate run):
+
+| Unit | Cells after synthesis | DRC violations | Unrouted nets | Setup WC | Hold WC | Setup BC | Hold BC |
+|---|---|---|---|---|---|---|---|
+LAYOUT_ROWS

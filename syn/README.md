@@ -71,28 +71,34 @@ The timing report after synthesis (`syn/timing.tcl`) gives the cell and macro
 counts, the area from the LEF outlines, the worst setup slack at WC of each
 capturing clock, and for the whole design the worst endpoint in each kept unit.
 Clocks are ideal and the reset pins are not timed (see Constraints). These
-figures come from `make synth` at the default build, which took 41 minutes
-with a peak of 3.8 GB on a shared eight-core machine.
+figures come from `make synth` at the default build with the shortened
+recovery loop, which took about 35 minutes on a shared eight-core machine (an
+earlier run peaked at 3.8 GB).
 
 | Figure | Whole design |
 |---|---|
-| Cells | 707,976 |
-| Area | 134,494 um^2 (95,879 standard cells, 38,615 macros) |
+| Cells | 702,624 |
+| Area | 133,337 um^2 (94,723 standard cells, 38,615 macros) |
 | Macros | 127 (4 `fakeram7_256x256`, 36 `fakeregfile_128x64`, 64 `fakeregfile_64x64`, 23 `fakeregfile_32x46`) |
-| Worst setup slack, `core_clk` | -63.4 ps, `u_rx_reorder` `release_q[4]` to `nak_hi_q[9]` |
+| Worst setup slack, `core_clk` | +570.4 ps, `u_rx_reorder` `release_q[1]` to `u_nak` `due_q[20]` |
 | Worst setup slack, `lane_clk` | +2,326.4 ps, a lane FIFO word of `u_lane_adapter_tx` to `phy_tx_data_o`, under the one-period crossing bound |
 
-The one failing path lies in the reorder engine's update of the NAK range
-(nak_hi_q). It runs through three modulo compares in series, 39 cells deep, and
-a 45-load net adds 627 ps. In the same run the next worst unit, the
-sequencer, has 1,002 ps of slack.
+The first whole-design run, before the recovery loop was shortened, missed
+the core clock by 63.4 ps in the reorder engine's update of the NAK range
+(nak_hi_q), through three modulo compares in series, 39 cells deep, with a
+45-load net adding 627 ps. The engine now makes one compare per case against
+the registered NAK front, and in the run above its worst path has 570.4 ps
+of slack. The transmit lane adapter is next at 980.9 ps.
 
 ### Units
 
 Each unit was also synthesized alone, flat, with the same configuration and
 constraints (`bash syn/run.sh synth DIR UNIT`), so its ports
 carry the 20% external delays. The last column is the unit's worst endpoint
-in the whole-design run above. The netlist names the reorder engine's
+in the whole-design run above. The sequencer, transmit lane adapter and
+control fill were timed alone on the new transmit path (+566.0 ps, +1,378.0 ps
+with 120,532 cells, and +1,218.6 ps). The reorder engine's figure alone is from
+before its restructure. The netlist names the reorder engine's
 nak_hi_q register after the mark_first signal that copies it, and the tables
 give the register's own name. The packer (+929 ps, 137,637 cells), the decode
 section (+529 ps) and the unpacker were timed alone before, and their RTL has
@@ -100,13 +106,13 @@ not changed since.
 
 | Unit | Cells | Macros | Worst setup slack alone | Worst path alone | In the whole design |
 |---|---|---|---|---|---|
-| Sequencer with replay RAM and control fill (`cll_tx_seq`) | 15,744 | 4 | +949.2 ps | `cfg_i[49]` to `timer_q[13]` | +1,002.3 ps |
-| Reorder engine (`cll_rx_reorder`) | 18,620 | 36 | +167.7 ps | `in_i[1102]` to `nak_hi_q[2]` | -63.4 ps |
-| Aligner (`cll_rx_aligner`) | 123,140 | 0 | +1,082.3 ps | `word_i[656]` to `buf_wr_q[4]` | +1,429.2 ps |
-| De-striper (`cll_lane_destripe`) | 10,565 | 0 | +1,420.9 ps | `col_first_i` to `beat_o[1025]` | +2,212.6 ps |
-| Transmit lane adapter (`cll_lane_adapter_tx`) | not run alone | | | | +1,631.3 ps |
+| Sequencer with replay RAM and control fill (`cll_tx_seq`) | 15,744 | 4 | +949.2 ps | `cfg_i[49]` to `timer_q[13]` | +993.3 ps |
+| Reorder engine (`cll_rx_reorder`) | 18,620 | 36 | +167.7 ps | `in_i[1102]` to `nak_hi_q[2]` | +570.4 ps |
+| Aligner (`cll_rx_aligner`) | 123,140 | 0 | +1,082.3 ps | `word_i[656]` to `buf_wr_q[4]` | +1,383.4 ps |
+| De-striper (`cll_lane_destripe`) | 10,565 | 0 | +1,420.9 ps | `col_first_i` to `beat_o[1025]` | +2,206.6 ps |
+| Transmit lane adapter (`cll_lane_adapter_tx`) | not run alone | | | | +980.9 ps |
 | Receive lane adapter (`cll_lane_adapter_rx`) | 46,570 | 0 | +2,035.7 ps | `flush_i` to `g_lane[1].u_fifo.r_pending_q` | +2,229.0 ps |
-| Link training (`cll_ltssm`) | 2,858 | 0 | +1,226.7 ps | `rx_expected_i[3]` to `train_word_o[1016]` | +1,721.5 ps |
+| Link training (`cll_ltssm`) | 2,858 | 0 | +1,226.7 ps | `rx_expected_i[3]` to `train_word_o[1016]` | +1,616.3 ps |
 | Registers (`cll_regs`) | 12,289 | 0 | +1,541.6 ps | `paddr_i[2]` to `counter_q[503]` | +1,483.3 ps |
 | Credit manager (`cll_credit_mgr`) | 991 | 0 | +1,831.2 ps | `sent_q[21]` to `credit_avail_o[28]` | +1,245.0 ps |
 
@@ -118,14 +124,14 @@ MAX_LANES 8, where a whole flit is one beat
 |---|---|---|---|---|
 | De-striper (`cll_lane_destripe`) | 36,036 | 0 | +1,351.4 ps | `col_first_i` to `beat_o[2049]` |
 | Decode section with the FEC decoder (`cll_rx_decode`) | not run | | | |
-| Reorder engine (`cll_rx_reorder`) | 22,876 | 34 | -814.9 ps | `release_q[5]` to `nak_hi_q[3]` |
+| Reorder engine (`cll_rx_reorder`) | 26,008 | 34 | -141.3 ps | the NAK front update from `release_q` (-814.9 ps before the restructure) |
 | Unpacker (`cll_rx_unpacker`) | stopped after 16 minutes in ABC | | | |
 | CRC-64 generator (`cll_crc64_gen`) | 41,326 | 0 | +1,518.3 ps | `beat_i[1249]` to `beat_o[1857]` |
 | CRC-64 checker (`cll_crc64_chk`) | 31,954 | 0 | +1,546.7 ps | `beat_i[870]` to `residue_o[30]` |
 | FEC encoder (`cll_fec_enc`) | 26,312 | 0 | +1,640.4 ps | `beat_i[1606]` to `beat_o[1987]` |
 
-At MAX_LANES 8 the reorder engine misses timing on the same NAK range path as
-in the whole design. The unpacker run was stopped after 16 minutes, still in
+At MAX_LANES 8 the reorder engine still misses timing alone, by 141.3 ps on
+the NAK front update, after two attempts (814.9 ps before its restructure). The unpacker run was stopped after 16 minutes, still in
 ABC, and the decode section was not run at MAX_LANES 8 for lack of time.
 
 ### Paths fixed

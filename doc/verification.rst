@@ -12,9 +12,9 @@ model disagree, the specification decides which one is fixed.
 
 ``make test`` runs every test listed in ``dv/tests.list``, one command per
 test, and fails when any test fails that is not named in
-``dv/known_failures.list``. The status columns below say which tests exist
-and what their last recorded runs gave. A test marked planned has not been
-written.
+``dv/known_failures.list``. The status columns below give each test's result
+in the last full ``make test`` run, together with the ``make test`` entry that
+ran it. A test marked planned has not been written.
 
 Reference model
 ===============
@@ -104,7 +104,8 @@ loss are off unless a test turns them on.
 
 Every top-level test prints the round trip from a new flit leaving A's PHY
 port to the ack that covers it arriving back at A. The default delay is 40
-lane cycles each way, which gives 448 to 476 ns.
+lane cycles each way. At full width it gave least round trips of 447.5 to
+455.5 ns in the last full ``make test`` run.
 
 The goodput test sets the delay so that the round trip is the
 specification's 400 ns, because the design's own share of the round trip
@@ -121,65 +122,50 @@ can only find a lower minimum. The full run then fails unless its least round
 trip lies between 400 and 408 ns, one flit time above the required figure.
 
 The delay is found for each run because the design's turnaround can settle
-one flit time apart in the two runs of one seed. At seed 4, for example, the
-same delays gave 402 ns without errors and 410 ns with them, from the first
-acks to the end of the run. The last ``make test`` runs of goodput chose
-these delays:
+one flit time apart in the two runs of one seed. In the last ``make test``
+run (link_goodput and link_goodput_s2 to link_goodput_s5) both runs of every
+seed settled on the same delays:
 
 .. list-table::
    :header-rows: 1
-   :widths: 10 24 16 24 16 10
+   :widths: 10 36 27 27
 
    * - Seed
-     - Error-free run, delay A->B and B->A (ns)
-     - Least round trip (ns)
-     - Errored run, delay A->B and B->A (ns)
-     - Least round trip (ns)
-     - Wall time (s)
+     - Channel delay A->B and B->A (ns)
+     - Least round trip, error-free run (ns)
+     - Least round trip, errored run (ns)
    * - 1
-     - 125.230, 126.461
+     - 133.230, 134.461
      - 402.000
-     - 125.230, 126.461
      - 402.000
-     - 691
    * - 2
-     - 122.849, 122.849
-     - 403.150
-     - 122.849, 122.849
-     - 403.150
-     - 698
+     - 134.849, 129.699
+     - 402.000
+     - 402.000
    * - 3
-     - 134.699, 137.398
-     - 402.000
-     - 134.699, 137.398
-     - 402.000
-     - 632
+     - 146.699, 146.699
+     - 403.301
+     - 403.301
    * - 4
-     - 123.783, 123.783
-     - 402.217
-     - 119.674, 131.566
+     - 135.783, 131.566
      - 402.000
-     - 629
+     - 402.000
    * - 5
-     - 131.725, 131.725
-     - 402.275
-     - 131.725, 131.725
-     - 402.275
-     - 280
+     - 140.000, 140.000
+     - 402.550
+     - 402.550
 
-These runs were made before the harness builds were shared, so each wall time
-includes a fresh harness build of its own, on a machine with about three times
-as many jobs as cores. The build took most of it. The two simulations of one
-seed with their calibration runs take about a minute on their own.
+That run gives 103 s of wall time for link_goodput and 34 to 38 s for each
+of the other seeds, with the default harness build shared between them.
 
 Traffic generators drive all slave ports with messages of 16 to 256 bytes.
-Depending on the test they add random TVALID gaps, null slots inside
-messages, and messages ended after a pause of 24 to 64 cycles by a word with
-no kept slot and TLAST set. The master ports see random TREADY backpressure
-where the test asks for it. Each message carries an identifier and a checksum
-in its bytes. The scoreboard checks that each accepted message arrives once,
-on the same channel, in order, with intact bytes, whole-slot TKEEP from slot 0
-and TLAST on its last word, and after a drain that nothing is missing. A wire
+Depending on the test they add random TVALID gaps, null slots inside messages,
+and messages ended after a pause of 24 to 64 cycles by a word with no kept
+slot and TLAST set. The master ports see random TREADY backpressure where the
+test asks for it. Each message carries an identifier and a checksum in its
+bytes. The scoreboard checks that each accepted message arrives once, on the
+same channel, in order, with intact bytes, whole-slot TKEEP from slot 0 and
+TLAST on its last word, and after a drain that nothing is missing. A wire
 monitor decodes both directions and checks each flit with the model for CRC,
 parity and the LCW rules (idle seq equal to the next number, a data seq either
 new or a resend with the same payload, acks monotonic, slot map consistent
@@ -190,15 +176,16 @@ sender's next number but none beyond it. A selective NAK may name a number the
 sender has not sent yet only as far as the failed flits of that direction
 since the receiver's last good idle flit allow, because each failed flit moves
 the NAK front by one and a good idle pulls it back. A flit counts as failed
-when the channel model put any error into it or lost a lane while it was
-sent, so corrected flits count too and the check errs on the side of
-accepting. A good idle counts for this check 500 ns after it reaches the
-receive port, since the receiver applies it only after its pipeline and a NAK
-already on its way out may still name a number beyond it. The harness also fails a test when TREADY, master TVALID or
-PREADY is high while its core is in reset, or when a lane word is sent in a
-lane reset or more than four lane cycles into a core reset. A watchdog fails a
-test that stops transferring messages while traffic is pending. An APB driver reads and writes registers, using ``sw/cll_regs.h`` for
-the offsets.
+when the channel model put any error into it or lost a lane while it was sent,
+so corrected flits count too and the check errs on the side of accepting. A
+good idle counts for this check 500 ns after it reaches the receive port,
+since the receiver applies it only after its pipeline and a NAK already on its
+way out may still name a number beyond it. The harness also fails a test when
+TREADY, master TVALID or PREADY is high while its core is in reset, or when a
+lane word is sent in a lane reset or more than four lane cycles into a core
+reset. A watchdog fails a test that stops transferring messages while traffic
+is pending. An APB driver reads and writes registers, using ``sw/cll_regs.h``
+for the offsets.
 
 The harness has these limits today:
 
@@ -211,13 +198,14 @@ Unit testbenches
 
 Only the hardest units have a testbench of their own. Each bench prints its
 checks and a last line "N passed, M failed", and exits non-zero when a check
-fails or the bench cannot be built. Every bench runs with assertions on. The
-packer, aligner, training, FEC, unpacker and register benches also start from
-a random initial state. They are built with ``--x-assign unique --x-initial
-unique`` and run with random reset on a fixed seed, which the unpacker and
-register benches take on the command line (``+verilator+seed+N
-+verilator+rand+reset+2``, N being 1 to 4 for the unpacker builds and 1 to 3
-for the register builds). The reorder and sequencer benches do not yet.
+fails or the bench cannot be built. Every bench runs with assertions on, and
+every bench of RTL units starts from a random initial state. They are built
+with ``--x-assign unique --x-initial unique`` and run with random reset on a
+fixed seed. The unpacker, register, reorder and sequencer benches take it on
+the command line (``+verilator+seed+N +verilator+rand+reset+2``). N is 1 to 4
+for the unpacker builds and 1 to 3 for the register builds. The reorder
+entries pass the seed as the third argument of ``run.sh`` (3 for
+reorder_d32_l8 and 1 for the others), and tx_seq runs at seed 1.
 
 .. list-table::
    :header-rows: 1
@@ -274,18 +262,23 @@ for the register builds). The reorder and sequencer benches do not yet.
      - regs
    * - ``dv/unit/reorder``
      - cll_rx_reorder
-     - Eleven cases: in_order, pass_latency, dr1_gap_then_replay,
+     - 23 cases: in_order, pass_latency, dr1_gap_then_replay,
        nak_list_and_renak (re-NAK inside [interval, 2 x interval + 8]),
-       tail_loss_idle, overflow_go_back_n, duplicates_and_bad_flits,
-       partner_fresh, random_loss_wrap, random_lost_naks, random_overflow.
-       Released order exactly once against a bench model
+       nak_order_top_entry, tail_loss_idle, overflow_go_back_n,
+       duplicates_and_bad_flits, partner_fresh, early_nak_burst,
+       gap_nak_next_cycle, early_nak_idle_resync, early_nak_resume,
+       early_nak_gated, gbn_once_per_e, resume_renak,
+       early_nak_after_resend, full_pull_back, renew_on_replay,
+       renak_order_wrap, random_loss_wrap, random_lost_naks and
+       random_overflow. Released order exactly once against a bench model
      - reorder (REORDER_DEPTH 128, MAX_LANES 4), reorder_d32_l8,
        reorder_d256_l2, reorder_d32_l4
    * - ``dv/unit/reorder`` (sequencer)
      - cll_tx_seq
-     - Nine directed cases: window_full_idle_seq, no_bubble_under_backlog,
-       ack_retirement, nak_resend, nak_outside_window, go_back_n,
-       timer_and_replay_limit, resume_go_back_n, partner_fresh
+     - 11 directed cases: window_full_idle_seq,
+       no_bubble_under_backlog, ack_retirement, nak_resend,
+       nak_past_next_number, lane_room, go_back_n, timer_and_replay_limit,
+       resume_go_back_n, partner_fresh, flit_events
      - tx_seq (REPLAY_DEPTH 32, MAX_LANES 4)
    * - ``dv/unit/ref``
      - reference model
@@ -308,10 +301,11 @@ for the register builds). The reorder and sequencer benches do not yet.
        corrupted payloads accepted
      - fec_soak
 
-The sequencer bench is the thinnest. It runs at one size only, has no random
-traffic, and never drives the NAK input from the reorder side
-(``nak_valid_i`` is tied low), so the NAK path between the two units is
-exercised only at the top level. ``dv/unit/fecsmoke`` is an older smoke test
+The sequencer bench is the thinnest. It runs at one size only, and its only
+random stimulus is the lane room it withholds in lane_room. NAKs reach it as
+feedback fields written by the bench. The path from the reorder engine's NAK
+output through the transmit control fill is in no bench and is exercised only
+at the top level. ``dv/unit/fecsmoke`` is an older smoke test
 of the decode section against Python vectors and is not part of ``make test``.
 
 The benches that use ``--timing`` drive their inputs with blocking writes on
@@ -350,37 +344,44 @@ Top-level tests
 ===============
 
 Top-level tests run in the two-instance harness at x4 with the default build
-unless the table says otherwise. ``make test`` runs them at seed 1 in these
-entries of ``dv/tests.list``: link, link_resets, link_reorder_overflow and
-link_goodput. goodput also runs at seeds 2 to 5, in link_goodput_s2 to
-link_goodput_s5. Every other test of these entries that existed before
-window_wrap was also run at seeds 2 and 3, window_wrap was run at seeds 1 to
-3, and the status column gives the result over those seeds. The other builds
-run a subset in entries of their own (see `Builds`_). The entries link_cases
-and link_fresh_retry run the later tests below in the default build, and
-link_lanes8_cases, link_lanes8_rate and link_lanes2_rate run them in the
-MAX_LANES 8 and 2 builds. rate_rt400 runs in link_rate_rt400,
-link_lanes2_rate_rt400 and link_lanes8_rate_rt400. The tests rate,
-rate_rt400, degrade and the first_cycle tests take the width from the build
-they run in, and their status names the seeds. The entries link_regs and
-link_regs_renak run the register tests (see `Register tests`_), which were
-also run at seed 2.
+unless the table says otherwise. ``make test`` runs each of them at seed 1,
+and goodput also at seeds 2 to 5. The first tests of the table run in the
+entries link, link_resets, link_reorder_overflow and link_goodput to
+link_goodput_s5. The later ones run in link_cases and link_fresh_retry in the
+default build, and in link_lanes8_cases, link_lanes8_rate, link_lanes2_rate
+and the three rate_rt400 entries in the MAX_LANES 8 and 2 builds. The tests
+rate, rate_rt400, degrade and the first_cycle tests take the width from the
+build they run in. The entries link_regs and link_regs_renak run the register
+tests (see `Register tests`_), and the other builds run a subset in entries
+of their own (see `Builds`_).
+
+Each status is the result at seed 1 in the last full ``make test`` run, with
+the entry that ran it. Some tests were also run at seeds 2 and 3 outside
+``make test`` on earlier versions of the design. Those runs have not been
+repeated on this version and are not given here. Two test corrections landed
+after the last full run. The register tests no longer expect a forged
+selective NAK at or past the sender's next number to count as a transmit
+protocol error, because the interface specification says it is ignored
+without a count. The rate check also passes a direction in which a new data
+flit left in at least 99% of all flit times, whatever the window accounting
+found. The statuses of regs_top and of the x8 rate tests below are from the
+run before these corrections.
 
 .. list-table::
    :header-rows: 1
-   :widths: 17 47 24 12
+   :widths: 16 44 20 20
 
    * - Test
      - Stimulus and checks
      - Cover points
-     - Status
+     - Status (make test entry)
    * - clean_x4
      - Training, then mixed traffic on all channels in both directions over a
        clean channel, with random TREADY. A known register read and an
        unmapped address over APB. Scoreboard and wire monitor
      - Training reaches active on both sides. Each channel carries messages
        spanning flits
-     - passes
+     - passes (link)
    * - fill
      - Backlog in both directions in four phases: 16 to 256-byte messages on
        every channel, channel 0 with 16-byte messages only, channel 0 with
@@ -389,21 +390,21 @@ also run at seed 2.
        more than 1,000 flits, and a new data flit in at least 99% of flit
        times, in each phase and direction
      - Flit granted because its port ran dry. Flit granted full
-     - passes
+     - passes (link)
    * - latency
      - Light traffic with gaps of up to 120 cycles, TREADY high, clock phases
        from the seed. Core cycles at B from the edge that takes a flit's last
        lane word to the edge that shows the first word of a message starting
        in it
      - Pass-through in the reorder engine and the unpacker
-     - passes
+     - passes (link)
    * - errors
      - Random symbol errors and single-lane bursts in both directions, with
        at most one flit in 200 replayed, then uncorrectable flits, which must
        be replayed. Corrected symbol and uncorrectable counters read over APB
      - Corrected flit followed by a clean flit waiting behind it. Selective
        replay
-     - passes
+     - passes (link)
    * - goodput
      - Backlog in both directions, once with no errors and once with 1% of
        flits uncorrectable in bursts of 1 to 8 flits, each at the channel
@@ -411,25 +412,26 @@ also run at seed 2.
        at B over 60,000 cycles, against the error-free run. The recovery loop
        is measured at the PHY ports (see `Recovery loop`_)
      - Re-NAK. Window full
-     - passes at seeds 1 and 5, fails at seeds 2 to 4 (known issue)
+     - passes at seeds 1 to 5 (link_goodput, link_goodput_s2 to
+       link_goodput_s5)
    * - lost_tail
      - Light traffic with gaps of up to 400 cycles, and one in ten new data
        flits from A lost, so that many losses are followed only by idle
        flits. Every lost flit is resent
      - NAK from an idle flit
-     - passes
+     - passes (link)
    * - wrap_replay
      - Backlog, with the first copies of flits 1021, 1023 and 1 lost after
        more than 1,000 new flits, so that NAKs and selective replays cross
        the wrap
      - Replay of a flit with seq above the receiver's E across 1023 to 0
-     - passes
+     - passes (link)
    * - replay_timer
      - A flit lost, its first replay lost too, and every NAK for it after
        that replay lost, so that only the replay timer can recover it. The
        replay timeout counter is read over APB
      - Replay timeout with the flit then delivered
-     - passes
+     - passes (link)
    * - reorder_overflow
      - A's REPLAY_DEPTH 128 against B's REORDER_DEPTH 32, with both ends at
        REORDER_DEPTH 32 (link_reorder_overflow) and in the unequal pair
@@ -438,34 +440,34 @@ also run at seed 2.
        overflow counter. The log gives the resends of the lost flit and A's
        go-back-N, replay limit and retrain counters
      - Reorder overflow and the go-back-N that follows
-     - passes
+     - passes (link_reorder_overflow, link_unequal)
    * - lane_fail_replay
      - A flit lost to start a replay, then lane 3 lost as its replay goes
        out. The link retrains at a lower width, the degrade counter moves and
        all messages arrive
      - Retrain with replay entries outstanding. Degrade x4 to x2
-     - passes
+     - passes (link_resets)
    * - lane_loss
      - Lane 3 lost under mixed traffic. The link retrains at a lower width
        and all messages arrive
      -
-     - passes
+     - passes (link_resets)
    * - credit_corrupt
      - Backlog with B's master ports ready 30% of the time, so credit limits
        the rate, and three in four flits from B that carry channel 0's credit
        field corrupted beyond the FEC. The channel keeps running and drains
      - Corrupted flit with a credit field for a channel at zero credit
-     - passes
+     - passes (link)
    * - training_payload
      - Half of the messages carry slots equal to valid training words. No
        retrain during traffic
      - Training word inside a good flit ignored
-     - passes
+     - passes (link)
    * - reversal
      - The channel model reverses the lanes in both directions. Training at
        x4 and mixed traffic
      - Reversal detected at x4 and after a degrade
-     - passes
+     - passes (link)
    * - lost_flit_run
      - Flit 100 lost and 101 to 140 good, then the replay
      - Release of a stored run
@@ -480,7 +482,7 @@ also run at seed 2.
        the wrap, and the protocol error counters of both ends must stay at
        zero. Scoreboard and wire monitor
      - Full window across the wrap. Stale replay taken as old (not hit)
-     - passes
+     - passes (link)
    * - retrain_stored
      - Flit X from A lost with every copy of it, until B holds at least 40
        later flits and A has resent X at least once. Then a retrain, first
@@ -496,7 +498,7 @@ also run at seed 2.
        trial round that let the replay through and requested the retrain 40
        cycles after it reached B (100 flits stored) still saw E - 1, so it
        was not kept
-     - passes at seeds 1 to 3 (link_cases)
+     - passes (link_cases)
    * - credit_start
      - Start-up at RX_VC_SLOTS 512 and 32, a full drain, and more than 1024
        slots on one channel
@@ -526,9 +528,8 @@ also run at seed 2.
        No channel buffer or reorder overflow and no protocol error
      - Reorder release while new flits arrive every 1.44 cycles (design
        review DR-7)
-     - passes at x2 (link_lanes2_rate, seed 1, where one channel alone was
-       credit bound and not checked), x4 (link_cases, seed 1) and x8
-       (link_lanes8_rate, seeds 1 to 3)
+     - passes at x2 (link_lanes2_rate) and x4 (link_cases). Fails at x8
+       (link_lanes8_rate), known issue
    * - rate_rt400
      - All channels backlogged at the full width of the build over the
        specification's 400 ns round trip. The channel delays are found as in
@@ -536,8 +537,9 @@ also run at seed 2.
        the full run fails unless its least round trip is 400 to 408 ns. The
        window and its checks are those of rate
      - None
-     - passes at seed 1 at x2, x4 and x8 (link_lanes2_rate_rt400,
-       link_rate_rt400, link_lanes8_rate_rt400), and at seeds 2 and 3 at x8
+     - passes at x2 (link_lanes2_rate_rt400) and x4 (link_rate_rt400). Failed
+       at x8 (link_lanes8_rate_rt400) on the flit rate check in both directions
+       with a plain rate of 100.00%, before the rate check correction
    * - degrade
      - Lanes reversed both ways. Under mixed traffic B's receive lanes fail
        one after another, each time the lane carrying the last logical lane
@@ -550,7 +552,7 @@ also run at seed 2.
        counters and the degrade interrupt bit must move by exactly the
        expected steps
      - Each width. Reversal after a degrade. Lane failing at x2
-     - passes at seeds 1 to 3 at x4 (link_cases) and x8 (link_lanes8_cases)
+     - passes at x4 (link_cases) and x8 (link_lanes8_cases)
    * - fresh_retry_hold
      - Core reset of A with TRAIN_TIMEOUT 20000 at both ends. Every B->A
        training word with fresh_ack is lost until A's training fails, which
@@ -560,8 +562,7 @@ also run at seed 2.
        restart exactly once and every message accepted after the reset must
        be delivered once. A's training failure counter must read 1
      - fresh held over a failed training. fresh_ack seen
-     - fails at seed 1 (link_fresh_retry), known issue: A's training failure
-       counter reads 0 after its failed lock step, everything else passes
+     - passes (link_fresh_retry)
    * - fresh_retry_marker
      - Core reset of A with TRAIN_TIMEOUT 20000 at both ends. Every TS_START
        word from B is lost until B's first flit, so B restarts and goes
@@ -569,47 +570,47 @@ also run at seed 2.
        hang, B must restart exactly once, and every message accepted after
        the reset must be delivered once
      - Partner's marker lost after it restarted
-     - fails at seed 1 (link_fresh_retry), known issue: A stays active
-       without framing B's flits, B retrains on its replay limit, fails lock
-       at every width and goes down
+     - passes (link_fresh_retry)
    * - regs_top
      - Every register through the top in phases, each counter compared with
        the harness's own count of the events it drove (see `Register
        tests`_)
      - PSLVERR. Interrupt raised and cleared. Empty message dropped and
        counted
-     - passes
+     - failed 2 of 721 checks (link_regs). A's transmit protocol error counter
+       read 1 and its log held one entry for the forged feedback, where the
+       test then expected 3. The corrected test expects 1
    * - regs_top_lanes
      - Lanes crossed both ways, then B's receive lanes lost in two steps,
        x4 to x2 to x1. Width, reversal and lane registers, degrade and lock
        loss counters, log and interrupt at each step
      - Width x1. Reversal detected after a degrade
-     - passes
+     - passes (link_regs)
    * - regs_top_renak
      - Two flits lost in a row and the first NAK for each lost, with the
        replay timer off. Both numbers NAKed again in one interval, RX_RENAKS
        against the re-NAKs on the wire
      - Re-NAK of several numbers in one interval
-     - fails, known issue
+     - fails (link_regs_renak), known issue
    * - regs_top_down
      - Every A to B byte damaged from reset, so B locks no lane. Three failed
        trainings, link down, its log entries and interrupt, then LINK_ENABLE
        low and high trains again at x4
      - Link down interrupt
-     - passes at seed 1
+     - passes (link_regs)
    * - regs_top_skew
      - As regs_top_down, with the A to B channel clean but lane 1 skewed by
        24 words against the others, more than the 22 that always fail the
        lock step. Training must fail at every width
      -
-     - passes at seed 1
+     - passes (link_regs)
    * - regs_top_reorder
      - REORDER_DEPTH 32 build. One flit lost under backlog: reorder
        overflows, go-back-N NAKs and duplicates against the wire. Then B's
        credit fields for channel 0 raised in flight, so that A oversteps the
        credit and B's channel buffer overflows
      - Reorder overflow
-     - passes
+     - passes (link_regs)
 
 Register tests
 --------------
@@ -621,10 +622,12 @@ damage it puts in. Damage is placed in segment 7 of a flit in flight (the
 LCW, CRC and parity), and the model's decoder on the damaged bytes decides
 whether the flit counts as corrected (and by how many symbols), as a CRC
 failure or as uncorrectable. Protocol errors come from flits whose LCW the
-harness rewrites in flight with a good CRC and parity: an ack 201 ahead, a
-selective NAK 50 ahead or naming the next number, an ack or NAK behind the
-window, and an idle flit whose seq is behind E. Empty messages are words with
-no kept slot and TLAST between messages, and long messages have 20 slots.
+harness rewrites in flight with a good CRC and parity. An ack 201 ahead and
+an idle flit whose seq is behind E must be counted. An ack or NAK behind the
+window, a go-back-N NAK for the next number and a selective NAK for the next
+number or 50 past it must be ignored without a count. Empty messages are
+words with no kept slot and TLAST between messages, and long messages have
+20 slots.
 
 Most phases start from a quiet link with counters cleared and end with the
 link quiet again, so that data flit, slot, replay, NAK, duplicate and decode
@@ -689,12 +692,12 @@ The reset rules of the harness (see `Two-instance harness`_) apply throughout.
 
 .. list-table::
    :header-rows: 1
-   :widths: 20 54 16 10
+   :widths: 20 46 16 18
 
    * - Test
      - Checks
      - Cover points
-     - Status
+     - Status (make test entry)
    * - reset_core_a, reset_core_b
      - Core reset of one side. A sequence restart is seen on the wire. The
        reset side loses what was in flight, and the partner keeps message
@@ -704,18 +707,18 @@ The reset rules of the harness (see `Two-instance harness`_) apply throughout.
        truncated message counter equals the truncations seen at the master
        ports
      - Partner restart with a half-delivered message. Packer rest dropped
-     - passes
+     - passes (link_resets)
    * - reset_core_a_blocked
      - As reset_core_a, with B's channel 0 master port stalled from 3,000
        cycles before the reset until 2,000 cycles after the retrain, so that
        B holds buffered slots and a half-delivered message when A resets
      - Partner restart with a half-delivered message
-     - passes
+     - passes (link_resets)
    * - reset_lane_a, reset_lane_b
      - Lane reset of one side. The link retrains with no sequence restart,
        and no message is lost or repeated
      - Retrain caused by a lane reset
-     - passes
+     - passes (link_resets)
    * - first_cycle_core_a, first_cycle_core_b
      - Core reset of one side. Two core edges after the reset input rises
        the logic is out of reset, and in the next cycle an ID read is set up
@@ -725,7 +728,7 @@ The reset rules of the harness (see `Two-instance harness`_) apply throughout.
        than the partner's first credit field for that channel could have
        arrived (its send time plus the channel delay)
      - Fresh side waits for a credit field
-     - passes at seeds 1 to 3 at x4 (link_cases) and x8 (link_lanes8_cases)
+     - passes at x4 (link_cases) and x8 (link_lanes8_cases)
    * - first_cycle_lane_a, first_cycle_lane_b
      - Lane reset of one side, whose sources pause 3,000 cycles before it so
        that its flit buffers are empty and its credit is back, while the
@@ -735,7 +738,7 @@ The reset rules of the harness (see `Two-instance harness`_) apply throughout.
        must take its word in that cycle. No sequence restart, nothing lost
        or repeated
      - Message ports working through a lane reset
-     - passes at seeds 1 to 3 at x4 (link_cases) and x8 (link_lanes8_cases)
+     - passes at x4 (link_cases) and x8 (link_lanes8_cases)
 
 At MAX_LANES 8 the reset tests above run with the same checks, reset_lane_a
 in link_lanes8 and reset_core_a, reset_core_b and reset_lane_b in
@@ -754,71 +757,60 @@ also runs reorder_overflow. A is the sender and B the receiver there, so A's
 
 .. list-table::
    :header-rows: 1
-   :widths: 16 34 28 22
+   :widths: 16 34 34 16
 
    * - make test entry
      - Build
      - Last run (seed 1)
-     - Build and run time
+     - Wall time
    * - link_lanes2
      - MAX_LANES 2, trained at x2
      - 54 checks pass
-     - 89 s build, 99 s in all
+     - 101 s
    * - link_lanes8
      - MAX_LANES 8, trained at x8
      - 54 checks pass
-     - 250 s build, 279 s in all
+     - 192 s
    * - link_vc2
      - NUM_VC 2
      - 54 checks pass
-     - 195 s build, 233 s in all
+     - 108 s
    * - link_vc8
      - NUM_VC 8
      - 54 checks pass
-     - 389 s build, 457 s in all
+     - 177 s
    * - link_depth32
      - REPLAY_DEPTH 32, REORDER_DEPTH 32, RX_VC_SLOTS 32
      - 54 checks pass
-     - 319 s build, 341 s in all
+     - 107 s
    * - link_depth256
      - REPLAY_DEPTH 256, REORDER_DEPTH 256
      - 54 checks pass
-     - 255 s build, 290 s in all
+     - 130 s
    * - link_unequal
      - A default, B with REPLAY_DEPTH 32 and REORDER_DEPTH 32
      - fails, known issue. clean_x4, reset_lane_a and reorder_overflow pass,
-       errors fails 2 of 17 checks
-     - 115 s for B's model and 220 s for the harness, 372 s in all
+       errors fails 1 of 17 checks
+     - 229 s
 
-The same tests were also run at seeds 2 and 3 on these builds, outside
-``make test``. Every run passed except the errors test of the unequal pair,
-which failed the same two bounds with 27 and 23 trainings. The errors test
-logs each side's replay limit and retrain counters.
+The wall times are those of the last full ``make test`` run, which runs
+several entries at once. Each includes building the entry's harness or
+waiting for another entry to finish it, so it is an upper figure for the
+tests alone. Runs of these builds at seeds 2 and 3 were made outside ``make
+test`` on an earlier version of the design and have not been repeated.
 
-The times were taken with ``VERILATOR_JOBS=2`` and two entries at a time on a
-machine that other jobs kept at a load of 14 to 23 on 8 cores, so they vary
-by a factor of three from build to build and are upper figures. The run of
-the tests takes 10 to 70 seconds in every build.
-
-In the unequal pair nothing is lost or repeated, but the reorder overflows
-end in retrains. After the one lost flit of reorder_overflow, B sent 53 flits
-with nak_gbn set, and A counted 10 go-back-N NAKs, reached its replay limit
-once and retrained. In the errors test the link retrained 20 times, and A's
-counters give the replay limit as the cause of all 20. So 460 flits were
-replayed in the correctable phase (the test allows 1 in 200 of 19,628) and B
-counted 124 uncorrectable flits against the 15 damaged on purpose plus the 100
-the test allows. We expect most of that
-excess to be the bad flits a receiver takes before it detects each retrain,
-which has not been checked. The go-back-N rules of the interface
-specification (a go-back-N NAK for each dropped flit, a restart for each NAK
-that arrives during a go-back-N, and each restart counted as a resend of the
-oldest flit) can give more than replay_limit resends within one round trip.
-The reference model does not restart a go-back-N for a repeated NAK, so the
-two disagree here. link_reorder_overflow, with both ends at REORDER_DEPTH 32,
-shows the same retrain (52 flits with nak_gbn set, replay limit reached
-once), and it passes only because it does not check for a retrain. The errors test's bounds also assume selective replay,
-which a receiver smaller than the partner's window does not give. The case
-is listed in ``dv/known_failures.list``.
+In the unequal pair nothing is lost or repeated. In reorder_overflow B sent 2
+flits with nak_gbn set after the one lost flit, and A counted 2 go-back-N
+NAKs, never reached its replay limit and did not retrain.
+link_reorder_overflow, with both ends at REORDER_DEPTH 32, gave the same
+counts. The errors test fails its bound on correctable errors. A replayed
+1,061 of 20,834 flits, where the test allows one in 200, because each reorder
+overflow at B's 32-flit buffer is recovered by go-back-N and the bound
+assumes selective replay. A also reached its replay limit twice and B once,
+and each side retrained twice. Why the replay limit is still reached has not
+been traced. The uncorrectable phase passed (B counted 40 uncorrectable flits
+against 23 damaged on purpose). The errors test logs each side's replay limit
+and retrain counters. The case is listed in ``dv/known_failures.list``.
 
 Measurements
 ============
@@ -844,8 +836,8 @@ those of the specification.
      - at least 97%
      - goodput (make test, link_goodput and link_goodput_s2 to
        link_goodput_s5)
-     - 98.17%, 96.74%, 94.59%, 96.29% and 98.84% at seeds 1 to 5, target
-       missed at seeds 2 to 4
+     - 98.97%, 98.98%, 98.59%, 98.94% and 99.00% at seeds 1 to 5, all
+       passing
    * - Corrupted messages over 200,000 flits with random and burst symbol
        errors at the FEC testbench
      - zero
@@ -857,7 +849,7 @@ those of the specification.
        message word
      - at most 12
      - latency (make test, link)
-     - 11 at most, mean 9.01, over about 2,500 flits across clock phases
+     - 12 at most, mean 9.02, over 2,512 flits across clock phases
 
 The unit benches measure parts of these targets on their own. The packer
 bench models the sequencer and the partner, so its fill figures do not
@@ -888,6 +880,11 @@ replace the top-level ones.
 fill_half offers about 6.8 slots a cycle against 7 of capacity, so it has
 little margin above the target.
 
+Before the shortened recovery loop (see Review of the shortened recovery loop
+in the design review), the goodput test gave 98.17%, 96.74%, 94.59%, 96.29%
+and 98.84% at seeds 1 to 5 in ``make test`` (link_goodput and
+link_goodput_s2 to link_goodput_s5), below the target at seeds 2 to 4.
+
 Flit rate
 ---------
 
@@ -915,25 +912,34 @@ which the specification does not bound. The bound is 142.7 ns at x2,
 A flit time is eligible when the window was not full at that date and
 TX_CREDIT_STALLS, read back to back on both sides through the window, did not
 move in the delay before it. A flit time with no flit at all also counts as
-eligible. The test requires a new data flit in at least 99% of at least
-1,000 eligible flit times in each direction, and no new data flit sent with
-REPLAY_DEPTH flits unacknowledged at the sender's ports even without the
-delay. The plain rate over all flit times is printed as a MEASURED line.
+eligible. In each direction the test requires a new data flit either in at
+least 99% of all flit times or in at least 99% of at least 1,000 eligible
+flit times. It also requires that no new data flit is sent with REPLAY_DEPTH
+flits unacknowledged at the sender's ports, even without the delay. The plain
+rate over all flit times is printed as a MEASURED line. The first of the two
+rate conditions was added after the last full ``make test`` run, which
+required the eligible rate alone.
 
-At x8 over the default channel, for example, new data flits left 64 to 72 ns
-after the ack that opened their window, so the delay is 70.8 ns. The ack that
-would have opened the window for an idle flit had arrived only 44 to 64 ns
-before it, so every idle flit left with the window full from the sender's
-view. Counted at one instant, even at the sender's own ports, no more than
-121 flits were unacknowledged, so a count that leaves out the sender's delay
-never finds the window full. The 128 flits of the window last 512 ns at x8,
-and they must cover the round trip at the PHY ports, the lane skew of the
-return direction (up to 16 words) and the sender's delay. Over the default
-channel (least round trip 467.5 ns) they do not, and at the 400 ns round trip
-they still fall short in 1% to 6% of flit times over seeds 1 to 3. At x2
-and x4 the window was never full and every flit time was eligible.
+At x8 the window binds. Over the default channel (link_lanes8_rate), new data
+flits left 48 to 52 ns after the ack that opened their window, so the delay
+is 54.8 ns, and idle flits left 40 to 44 ns after it. From B to A the test
+therefore judged every flit time window-full and none eligible, and the
+check failed. From A to B 3,985 flit times were eligible and all carried a
+new data flit. Counted at one instant, at most 119 flits (A) and 123 flits
+(B) were unacknowledged at the sender's ports. The 128 flits of the window
+last 512 ns at x8, and they must cover the round trip at the PHY ports (least
+451.5 ns here), the lane skew of the return direction (up to 16 words) and
+the sender's delay, so new data flits left in only 92.95% and 93.45% of flit
+times. At the 400 ns round trip (link_lanes8_rate_rt400) new data flits left
+in 100.00% of flit times both ways, yet the accounting again found no
+eligible flit time, because the window opened 60 to 64 ns before each new
+data flit against a delay of 66.8 ns. Both x8 entries failed on this check in
+the last full run. With the corrected check, rate_rt400 at x8 is expected to
+pass on its plain rate and rate at x8 to fail again, but neither has run with
+it yet. At x2 and x4 the window was never full and every flit time was
+eligible.
 
-The figures below are from seed 1, and at x8 also from seeds 2 and 3.
+The figures below are from seed 1 in the last full ``make test`` run.
 
 .. list-table::
    :header-rows: 1
@@ -942,45 +948,51 @@ The figures below are from seed 1, and at x8 also from seeds 2 and 3.
    * - Build
      - Least round trip at the PHY ports (make test entry)
      - New data flits in all flit times, A->B and B->A
-     - New data flits in eligible flit times (at least 99%)
+     - New data flits in eligible flit times, A->B and B->A
      - Slot fill
      - Stored run released
    * - MAX_LANES 2
-     - 487.5 ns (link_lanes2_rate)
-     - 100.0%, 100.0%
+     - 455.5 ns (link_lanes2_rate)
+     - 99.98%, 100.01%
      - 100% of 3,473, both ways
      - 100.00%
-     - 40 flits in 28 flit times of 16 ns
+     - 35 flits in 25 flit times of 16 ns
    * - MAX_LANES 2
      - 402.0 ns (link_lanes2_rate_rt400)
-     - 100.0%, 100.0%
+     - 100.01%, 100.01%
      - 100% of 3,473, both ways
      - 100.00%
      - not run
    * - MAX_LANES 4
-     - 475.5 ns (link_cases)
-     - 100.0%, 100.0%
-     - 100% of 6,945, both ways
+     - 451.5 ns (link_cases)
+     - 100.00%, 100.01%
+     - 100% of 6,946 and of 6,945
      - 100.00%
-     - 76 flits in 52 flit times of 8 ns
+     - 70 flits in 48 flit times of 8 ns
    * - MAX_LANES 4
      - 402.0 ns (link_rate_rt400)
-     - 100.0%, 100.0%
-     - 100% of 6,945, both ways
+     - 100.01%, 100.00%
+     - 100% of 6,945 and of 6,946
      - 100.00%
      - not run
    * - MAX_LANES 8
-     - 467.5 ns (link_lanes8_rate)
-     - 87.98%, 87.98% (88.37% to 88.70% at seeds 2 and 3)
-     - 100% of 3,132 and of 2,287 (1,964 to 4,740 at seeds 2 and 3)
+     - 451.5 ns (link_lanes8_rate)
+     - 92.95%, 93.45%
+     - 100% of 3,985, and none eligible B->A (check failed)
      - 100.00%
      - 127 flits in 88 flit times of 4 ns
    * - MAX_LANES 8
      - 402.0 ns (link_lanes8_rate_rt400)
-     - 98.50%, 98.96% (94.24% and 95.55% both ways at seeds 2 and 3)
-     - 100% of 5,790 and of 2,090 (4,461 to 5,167 at seeds 2 and 3)
+     - 100.00%, 100.00%
+     - none eligible, both ways (check failed)
      - 100.00%
      - not run
+
+The test prints 100.01% where it counted one more new data flit than flit
+times in the window. The plain rate of one channel alone is printed but not
+checked, because one channel cannot fill x4 or x8. At x2 the lone channel
+waited for credit in the window, so its rate and fill were not checked
+either (see `Known issues and weaknesses`_).
 
 Recovery loop
 -------------
@@ -1020,10 +1032,11 @@ each ack and NAK.
        the first good flit whose ack covers it
 
 The combined turnaround line of each end (ack or NAK) merges the first two.
-The design under test here still waits for the next good flit before it NAKs,
-so its first-NAK turnaround includes the rest of the error burst. The last
-``make test`` runs (link_goodput and link_goodput_s2 to link_goodput_s5) gave
-these means, with the range in parentheses:
+An end NAKs on the failed flit itself (see NAK of a failed flit in the
+interface specification), so its first-NAK turnaround does not include the
+rest of the error burst. The last full ``make test`` run (link_goodput and
+link_goodput_s2 to link_goodput_s5) gave these means, with the range in
+parentheses:
 
 .. list-table::
    :header-rows: 1
@@ -1037,40 +1050,44 @@ these means, with the range in parentheses:
      - Loss to freeing ack, A->B flits (flit times)
      - Loss to freeing ack, B->A flits (flit times)
    * - 1
-     - 98.17
-     - 116 (68 to 444), 130 (64 to 440)
-     - 134 (92 to 148), 124 (88 to 144)
-     - 68 (68 to 68), 71 (64 to 72)
-     - 129.0 (124.5 to 134.5)
-     - 138.2 (125.0 to 387.0)
+     - 98.97
+     - 104.0 (44 to 412), 100.5 (48 to 400)
+     - 60.0 (60 to 60), 64.0 (64 to 64)
+     - 52.0 (52 to 52), 52.3 (48 to 72)
+     - 121.6 (121.5 to 125.5)
+     - 123.6 (120.0 to 192.0)
    * - 2
-     - 96.74
-     - 124 (64 to 440), 124 (68 to 436)
-     - 128 (88 to 144), 131 (92 to 148)
-     - 71 (64 to 72), 68 (68 to 68)
-     - 130.1 (123.0 to 399.0)
-     - 127.7 (122.5 to 136.5)
+     - 98.98
+     - 107.2 (48 to 400), 102.5 (48 to 400)
+     - 64.0 (64 to 64), 64.0 (64 to 64)
+     - 52.4 (48 to 64), 52.3 (48 to 64)
+     - 120.6 (120.0 to 124.0)
+     - 120.6 (120.0 to 128.0)
    * - 3
-     - 94.59
-     - 117 (64 to 456), 127 (64 to 456)
-     - 128 (88 to 144), 123 (88 to 152)
-     - 71 (64 to 88), 72 (64 to 80)
-     - 147.1 (129.0 to 411.0)
-     - 134.9 (130.0 to 137.0)
+     - 98.59
+     - 104.5 (48 to 416), 106.9 (44 to 420)
+     - 64.0 (64 to 64), 60.0 (60 to 60)
+     - 52.9 (48 to 64), 52.1 (52 to 60)
+     - 127.4 (127.0 to 135.0)
+     - 127.6 (127.5 to 132.5)
    * - 4
-     - 96.29
-     - 126 (68 to 452), 122 (64 to 448)
-     - 130 (92 to 148), 128 (88 to 152)
-     - 68 (68 to 92), 71 (64 to 72)
-     - 140.4 (126.5 to 432.5)
-     - 132.6 (127.0 to 135.0)
+     - 98.94
+     - 101.9 (44 to 404), 99.0 (48 to 408)
+     - 60.0 (60 to 60), 64.0 (64 to 64)
+     - 52.0 (52 to 52), 53.1 (48 to 56)
+     - 123.5 (123.5 to 123.5)
+     - 123.5 (122.0 to 130.0)
    * - 5
-     - 98.84
-     - 121 (68 to 444), 129 (64 to 432)
-     - 134 (92 to 148), 128 (88 to 152)
-     - 68 (68 to 68), 72 (64 to 88)
-     - 125.6 (120.5 to 135.5)
-     - 127.4 (122.0 to 133.0)
+     - 99.00
+     - 105.4 (44 to 388), 97.3 (48 to 392)
+     - 60.5 (60 to 68), 64.0 (64 to 64)
+     - 52.0 (52 to 52), 52.0 (48 to 56)
+     - 117.6 (117.5 to 125.5)
+     - 117.2 (116.0 to 119.0)
+
+The mean loop from a loss to its freeing ack is 117.2 to 127.6 flit times
+over the five seeds, just inside the 128-flit window. Each mean is taken over
+204 to 212 losses.
 
 Coverage
 ========
@@ -1103,13 +1120,23 @@ tests that place the damage and drop the NAKs (``cp_corrected_then_clean``,
 is listed under the test that hits it, which is not always the test the point
 was planned for. The unit benches are not part of the coverage run.
 
+The figures below were taken before the last merges into this version, and
+``make coverage`` has not been rerun on it. They come from the link,
+link_resets, link_reorder_overflow and link_regs entries of that time, run by
+``scripts/test.sh`` with ``CLL_COVERAGE`` set and one entry at a time (about
+16 minutes with their two coverage builds at ``-j 2``), and merged and
+reported by the same steps as ``make coverage``. All 23 tests of that run
+passed. The entries for the other builds and the later tests (link_cases,
+link_fresh_retry and the rate entries) were not part of it. Before the
+training fixes the same tests gave 97.39% and 35 cover points.
+
 .. list-table::
    :header-rows: 1
    :widths: 40 15 45
 
    * - Measure
      - Required
-     - Result (make coverage)
+     - Result (make coverage, before the last merges)
    * - RTL line and branch points
      - 90%
      - 98.20% (1,091 of 1,111, with 26 excluded)
@@ -1117,7 +1144,7 @@ was planned for. The unit benches are not part of the coverage run.
      - all 43
      - 36 hit, 7 missed (see below)
 
-The files with the lowest figures are:
+The files with the lowest figures in that run were:
 
 .. list-table::
    :header-rows: 1
@@ -1134,7 +1161,11 @@ The files with the lowest figures are:
    * - ``rtl/cll_ltssm_lane_map.sv``
      - 94.44%
 
-The cover points still missed, and what should hit them:
+The table gives the seven cover points missed in that run and where each
+stands now. Four of their tests have been written since (window_wrap,
+retrain_stored, rate at MAX_LANES 8 and fresh_retry_hold). Only the full
+window across the wrap has a cover property so far, and
+``dv/coverage/cover_points.txt`` still marks the others as missing.
 
 .. list-table::
    :header-rows: 1
@@ -1142,18 +1173,27 @@ The cover points still missed, and what should hit them:
 
    * - Cover point
      - Status
-   * - Full 256-flit window across the wrap. Stale replay taken as old
-     - window_wrap, planned, needs a REPLAY_DEPTH 256 build
+   * - Full window across the wrap
+     - Now has the cover property cp_window_full_wrap and the test
+       window_wrap, which hit it 822 times in a coverage build at seed 1
+       (see above). Not yet measured by ``make coverage``
+   * - Stale replay taken as old
+     - window_wrap exists but never forces a replay behind E, so the point is
+       not hit. It has no cover property
    * - Ack behind the window after resume
-     - retrain_stored, planned
+     - retrain_stored exists but does not reach it (see the retrain_stored
+       row), and it has no cover property
    * - Reorder release while new flits arrive every 1.44 cycles
-     - rate_x8, planned, needs a MAX_LANES 8 build
+     - Planned as rate_x8, now run as rate at MAX_LANES 8
+       (link_lanes8_rate), which releases 127 stored flits at that rate. It
+       has no cover property, and link_lanes8_rate fails (known issue)
    * - fresh held over a failed training
-     - fresh_retry, planned. regs_top_down goes through failed trainings
-       with the fresh flag still set on both sides, but fails on a counter
+     - fresh_retry_hold now checks it on the wire and passes
+       (link_fresh_retry). It has no cover property
    * - Each build trains and passes the scoreboard
-     - build_matrix, planned. Not a cover property but the pass of each
-       build's tests
+     - Planned as build_matrix. Not a cover property but the pass of each
+       build's entry, and every build passes except the unequal pair
+       (link_unequal, known issue)
    * - Re-NAK of several numbers in one interval
      - Hit only by regs_top_renak, which fails (known issue), so its counts
        are left out
@@ -1161,26 +1201,16 @@ The cover points still missed, and what should hit them:
 None of them is unreachable, so all stay in the plan. ``make coverage``
 fails on them and is not part of ``make ci`` yet.
 
-The figures above come from the link, link_resets, link_reorder_overflow and
-link_regs entries, run by ``scripts/test.sh`` with ``CLL_COVERAGE`` set and
-one entry at a time (about 16 minutes with their two coverage builds at ``-j
-2``), and merged and reported by the same steps as ``make coverage``. All 23
-tests passed. The entries for the other builds and for the later tests
-(link_cases, link_fresh_retry and the rate entries) were not part of this run,
-and a whole ``make coverage`` has not been run since they joined the test
-list, so the missed cover points below are those of that run.
-Before the training fixes the same tests gave 97.39% and 35 cover points.
-
-Run alone, before the other builds joined, ``make coverage`` took 1,263 s of wall time with both coverage
-builds compiled from scratch (the REORDER_DEPTH 32 one took 480 s at ``-j 2``
-on a shared machine) and 21 test runs two at a time, and 307 s with the
-builds up to date. A coverage build of the default harness took 344 s against
-134 s to 214 s for a plain one, and regs_top ran in about 85 s instead of
-about 40 s. After ``make test COVERAGE=1`` it takes about a
-second, because it only merges and reports. So that it can join ``make ci``
-without a second set of builds and runs, the CI target would run ``make test
-COVERAGE=1`` and then ``make coverage``, at the cost of the slower coverage
-builds and runs inside ``make test``.
+Run alone, before the other builds joined, ``make coverage`` took 1,263 s of
+wall time with both coverage builds compiled from scratch (the REORDER_DEPTH
+32 one took 480 s at ``-j 2`` on a shared machine) and 21 test runs two at a
+time, and 307 s with the builds up to date. A coverage build of the default
+harness took 344 s against 134 s to 214 s for a plain one, and regs_top ran in
+about 85 s instead of about 40 s. After ``make test COVERAGE=1`` it takes
+about a second, because it only merges and reports. So that it can join ``make
+ci`` without a second set of builds and runs, the CI target would run ``make
+test COVERAGE=1`` and then ``make coverage``, at the cost of the slower
+coverage builds and runs inside ``make test``.
 
 Formal
 ======
@@ -1189,7 +1219,9 @@ Formal
 same properties as concurrent SVA in Verilator (``dv/formal_sva``). A full
 run takes about 5 minutes. A proof that ends with a counterexample and is
 listed in ``formal/known_failures.list`` is reported without failing the run.
-A proof error, an undecided result or a time-out always fails it.
+A proof error, an undecided result or a time-out always fails it. The
+results below come from ``make formal`` runs made before the last merges into
+this version, and ``make formal`` has not yet completed on it.
 
 .. list-table::
    :header-rows: 1
@@ -1326,7 +1358,8 @@ and a mutant whose test already fails there is not judged and counts as a
 survivor. ``dv/mutants/waived.list`` takes at most two waivers, each with a
 reason.
 
-In the last full run 28 mutants were killed and two were waived. Five
+In the last full run of ``make mutants``, made before the last merges into
+this version, 28 mutants were killed and two were waived. Five
 survivors of the first run got new bench cases that kill them (packer
 arbitration_order for m01, packer startup_fresh for m03, training configure
 timeout for m11, tx_seq flit_events for m15, reorder nak_order_top_entry for
@@ -1411,9 +1444,9 @@ core cycles of the run in 1,378 s with a peak of 2.7 GB.
 Known issues and weaknesses
 ===========================
 
-``dv/known_failures.list`` names link_goodput_s2, link_goodput_s3,
-link_goodput_s4, link_unequal and link_fresh_retry. The other rows below are
-known from the runs above or from reading the code.
+``dv/known_failures.list`` names link_unequal, link_regs_renak and
+link_lanes8_rate. The other rows below are known from the runs above or
+from reading the code.
 
 .. list-table::
    :header-rows: 1
@@ -1421,13 +1454,71 @@ known from the runs above or from reading the code.
 
    * - Issue
      - Reason and status
-   * - Goodput is below 97% at seeds 2 to 4 (link_goodput_s2 to
-       link_goodput_s4)
-     - An error burst stalls the sender when the loop from a lost first copy
-       to the ack that frees it outlasts the 128-flit window. That loop
-       averages 126 to 147 flit times over seeds 1 to 5 (see `Recovery
-       loop`_). A lost replay also waits one to two re-NAK intervals (512
-       cycles by default). Open
+   * - A receiver smaller than the partner's window fails the errors test
+       (link_unequal)
+     - In the unequal pair each reorder overflow at B's 32-flit buffer is
+       recovered by go-back-N, so A replayed 1,061 of 20,834 flits against
+       the test's bound of one in 200, which assumes selective replay. A
+       still reached its replay limit twice and the link retrained. Nothing
+       is lost or repeated, and reorder_overflow passes in the same pair
+       without reaching the replay limit (see `Builds`_). Open
+   * - RX_RENAKS counts one for two numbers NAKed again (link_regs_renak,
+       regs_top_renak)
+     - Two numbers NAKed together, both NAKs lost, are NAKed again about 620
+       cycles later on consecutive flits, and RX_RENAKS reads 1 instead of
+       2. Open
+   * - The window binds at x8 over the default channel (link_lanes8_rate)
+     - With every channel backlogged at x8 over the default channel (least
+       round trip 451.5 ns), new data flits leave in 92.95% and 93.45% of
+       flit times. The rate test's window accounting judged every B->A flit
+       time window-full at its delay bound, so no flit time was eligible and
+       the flit issue guarantee was not judged (see `Flit rate`_). The
+       128-flit window covers a 400 ns round trip at x4 (50 flits) but not
+       the 100 flits of x8 plus the pipelines and skew. A larger
+       REPLAY_DEPTH at x8 has not been run. Open
+   * - Two entries failed the last full run on test errors corrected since
+       (link_regs, link_lanes8_rate_rt400)
+     - regs_top expected forged selective NAKs at and past the next number to
+       count as transmit protocol errors, which the specification rules out.
+       rate_rt400 at x8 sent a new data flit in 100.00% of flit times but
+       failed on the window accounting alone. Both tests were corrected
+       after that run and have not run in a full ``make test`` since
+   * - The synthesized netlist delivers no message (make netlist, traffic)
+     - With its lanes looped back the netlist trains at x4 and takes every
+       message at its slave ports, but no master port raises TVALID. X
+       pessimism of the gate models and our RAM macro models are not ruled
+       out. Open
+   * - Top-level tests still planned
+     - lost_flit_run, credit_start, empty_tlast and nak_train_lost are not
+       written. Their cover points are counted by the harness in other tests
+       (see `Coverage`_)
+   * - Coverage is not in CI
+     - ``make coverage`` fails on the test plan's cover points that are
+       missed or have no cover property, so it stays out of ``make ci``. Its
+       figures were taken before the last merges and it has not been rerun on
+       this version (see `Coverage`_)
+   * - The reorder proof is bounded at depth 8
+     - rx_reorder is a bounded proof. Depth 10 did not finish within 420 s
+       once the NAK front and the sent bound were added, so its ordering and
+       NAK properties hold only for the first 8 cycles from reset (see
+       `Formal`_)
+   * - Stale width in configure (a race between the two sides)
+     - Found by reading the training rules, not by a test. A side that stays
+       in configure keeps the width it chose on the first partner TS_CONFIG,
+       and the partner's TS_LOCK only restarts its timeout. A partner that
+       failed a configure step and comes back with a lower cap then cannot
+       match widths until this side also times out, and with equal timeouts
+       the two sides can step each other down to x1 and down
+   * - Ack behind the window after a retrain not reached
+     - retrain_stored holds stored flits across the retrain, but B releases a
+       stored run far faster than training takes, so its first ack after
+       resume is never behind the E it advertised. The rule is not checked
+       at the top level
+   * - window_wrap runs in the default build only
+     - It fills the window with full flits under backlog. At REPLAY_DEPTH 256
+       the four 512-slot channel buffers hold about 146 full flits, so the
+       window could only fill with partly filled flits, which the test does
+       not make. The cover point for a stale replay taken as old is not hit
    * - The goodput round trip is set per run
      - The error-free and the errored run of one seed can run at channel
        delays a few ns apart, because the design's turnaround settles
@@ -1441,97 +1532,31 @@ known from the runs above or from reading the code.
        receiver's E. It catches a NAK outside the reorder window, a NAK of an
        unsent number that no failed flit explains and a go-back-N NAK beyond
        the next number, but not every NAK the specification rules out
-   * - window_wrap runs in the default build only
-     - It fills the window with full flits under backlog. At REPLAY_DEPTH 256
-       the four 512-slot channel buffers hold about 146 full flits, so the
-       window could only fill with partly filled flits, which the test does
-       not make. The cover point for a stale replay taken as old is not hit
    * - The loop probe assumes full width
      - It dates a flit's arrival by the slowest of all lanes, which is right
        only while every lane carries flits, as in goodput
-   * - A reorder overflow against a larger window ends in a retrain
-       (link_unequal)
-     - In reorder_overflow the go-back-N NAKs of one overflow took the sender
-       past its replay limit, and the link retrained. Nothing is lost
-       or repeated, but the errors test fails in the unequal pair (see
-       `Builds`_). The specification's go-back-N rules and the reference
-       model disagree here. Open
-   * - Test plan cover points missing or not hit
-     - See `Coverage`_. ``make coverage`` fails and stays out of CI until
-       they are
-   * - Partner's start marker lost after it restarted (link_fresh_retry,
-       fresh_retry_marker)
-     - A goes active on its own marker but never frames B's flits. It gets
-       no credit, so it sends no data and reaches no replay limit, it sees no
-       bad flits and its lanes stay locked, so nothing in the retrain causes
-       applies. B retrains on its replay limit, cannot lock on A's flits and
-       goes down at x1. The specification gives a side in active no way out
-       when the partner's marker never came. Open
-   * - Training failure not counted (link_fresh_retry, fresh_retry_hold)
-     - A failed lock step at x4 lowers A's width cap, seen on the wire, but
-       LT_TRAIN_FAILURES stays 0, IRQ_STATUS stays 0 and the error log stays
-       empty. Open
-   * - REPLAY_DEPTH 128 does not cover the round trip at x8
-       (link_lanes8_rate, link_lanes8_rate_rt400)
-     - With every channel backlogged at x8 the replay window is full in part
-       of every window, so new data flits leave in 87.98% to 88.70% of flit
-       times over the default channel and in 94.24% to 98.96% at the 400 ns
-       round trip (seeds 1 to 3). Every idle flit left with the window full
-       from the sender's view, so the flit issue guarantee holds and both
-       tests pass (see `Flit rate`_). The 128-flit sizing covers a 400 ns
-       round trip at x4 (50 flits) but not the 100 flits of x8 plus the
-       pipelines and skew. A larger REPLAY_DEPTH at x8 has not been run
    * - One channel alone is credit bound
-     - Measured by rate (link_cases, link_lanes8_rate, link_lanes2_rate). A
-       single backlogged channel takes 0.68 words a core cycle at x4 and x8
-       and 0.62 at x2, and its flits leave 52% to 60% full at x4 and x8
-       because its flit buffer becomes eligible each time the port waits for
-       credit. At x2, where one port could fill the line, new data flits go
-       out in 94% to 99.5% of flit times at 89% to 92% fill over seeds 1 to
-       3. RX_VC_SLOTS 512
-       covers less than the credit loop at one channel's port rate. No
-       target applies to one channel, so this is recorded and not checked
-   * - Stale width in configure
-     - Found by reading the training rules, not by a test. A side that stays
-       in configure keeps the width it chose on the first partner TS_CONFIG,
-       and the partner's TS_LOCK only restarts its timeout. A partner that
-       failed a configure step and comes back with a lower cap then cannot
-       match widths until this side also times out, and with equal timeouts
-       the two sides can step each other down to x1 and down
-   * - Ack behind the window after a retrain not reached
-     - retrain_stored holds stored flits across the retrain, but B releases a
-       stored run far faster than training takes, so its first ack after
-       resume is never behind the E it advertised. The rule is not checked
-       at the top level
-   * - Top-level tests still planned
-     - lost_flit_run, credit_start, empty_tlast and nak_train_lost are not
-       written. Their cover points are counted by the harness in other tests
-       (see `Coverage`_)
-   * - RX_RENAKS counts one for two numbers NAKed again (link_regs_renak,
-       regs_top_renak)
-     - Two numbers NAKed together, both NAKs lost, are NAKed again about 620
-       cycles later on consecutive flits, and RX_RENAKS reads 1 instead of
-       2. Open
+     - Measured by rate (link_cases, link_lanes8_rate, link_lanes2_rate, seed
+       1). A single backlogged channel takes 0.71 to 0.72 words a core cycle
+       at x4 and x8 and 0.66 at x2, and its flits leave 53% to 68% full at
+       x4 and x8 because its flit buffer becomes eligible each time the port
+       waits for credit. At x2, where one port could fill the line, new data
+       flits go out in 96.29% and 97.71% of flit times at 95% to 96% fill.
+       RX_VC_SLOTS 512 covers less than the credit loop at one channel's
+       port rate. No target applies to one channel, so this is recorded and
+       not checked
    * - Harness limits
      - The builds other than the default run only clean_x4, errors and
-       reset_lane_a at seed 1, apart from the rate, rate_rt400, degrade and
-       reset tests at MAX_LANES 8 and rate and rate_rt400 at MAX_LANES 2.
-       The two ends of a pair differ only in their top parameters. Latency
-       is measured at B only, goodput in the A to B direction only
-   * - The reorder and sequencer benches start from zero-initialized state
-     - The requirement is a random initial state. These benches neither build
-       with ``--x-assign unique --x-initial unique`` nor ask for random reset
-       at run time
+       reset_lane_a at seed 1, apart from the rate, rate_rt400, degrade,
+       reset and first_cycle tests at MAX_LANES 8 and rate and rate_rt400 at
+       MAX_LANES 2. The two ends of a pair differ only in their top
+       parameters. Latency is measured at B only, goodput in the A to B
+       direction only
    * - Mutation rows are 20 control and 10 data
      - The requirement is half in control logic. The per-unit draw rounds an
        odd share toward control
    * - Mutation waivers not proved
      - m10 and m16 are waived on bench assertions, not on an eqy proof
-   * - The synthesized netlist delivers no message (make netlist, traffic)
-     - With its lanes looped back the netlist trains at x4 and takes every
-       messages at its slave ports, but no master port raises TVALID. X
-       pessimism of the gate models and our RAM macro models are not ruled
-       out. Open
    * - The netlist traffic check runs one instance against itself
      - Two instances, or a netlist against the RTL, did not fit the memory
        of the machine (see `Netlist simulation`_)
@@ -1543,12 +1568,13 @@ The CI runs ``bash .ci/run``, which installs ``dv/requirements.txt`` and runs
 ``make ci`` (lint, elab, test, formal and mutants).
 
 Harness builds are most of the cost of ``make test``. It builds the harness
-nine times: the default build, shared by link, link_resets and link_goodput,
-the REORDER_DEPTH 32 build of link_reorder_overflow, the six other shipped
-builds and the unequal pair, which builds two models. The seven build entries
-took 2,071 s between them when run two at a time on a loaded machine (see
-`Builds`_). A full ``make test`` or ``bash .ci/run`` has not been timed since
-the build entries were added.
+nine times: the default build, shared by every default-build link entry, the
+REORDER_DEPTH 32 build of link_reorder_overflow, the six other shipped builds
+(each shared by the entries of that build) and the unequal pair, which builds
+two models. In the last full ``make test`` run the seven build entries took
+1,044 s of wall time between them, with several entries running at once (see
+`Builds`_). A full ``make test`` or ``bash .ci/run`` has not been timed on
+this version.
 
 .. list-table::
    :header-rows: 1

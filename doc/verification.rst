@@ -155,8 +155,8 @@ seed settled on the same delays:
      - 402.550
      - 402.550
 
-That run gives 103 s of wall time for link_goodput and 34 to 38 s for each
-of the other seeds, with the default harness build shared between them.
+That run gives 82 s of wall time for link_goodput and 33 to 39 s for each of
+the other seeds, with the default harness build shared between them.
 
 Traffic generators drive all slave ports with messages of 16 to 256 bytes.
 Depending on the test they add random TVALID gaps, null slots inside messages,
@@ -301,6 +301,8 @@ reorder_d32_l8 and 1 for the others), and tx_seq runs at seed 1.
        corrupted payloads accepted
      - fec_soak
 
+Every bench entry above passed in the last full ``make test`` run.
+
 The sequencer bench is the thinnest. It runs at one size only, and its only
 random stimulus is the lane room it withholds in lane_room. NAKs reach it as
 feedback fields written by the bench. The path from the reorder engine's NAK
@@ -358,14 +360,7 @@ of their own (see `Builds`_).
 Each status is the result at seed 1 in the last full ``make test`` run, with
 the entry that ran it. Some tests were also run at seeds 2 and 3 outside
 ``make test`` on earlier versions of the design. Those runs have not been
-repeated on this version and are not given here. Two test corrections landed
-after the last full run. The register tests no longer expect a forged
-selective NAK at or past the sender's next number to count as a transmit
-protocol error, because the interface specification says it is ignored
-without a count. The rate check also passes a direction in which a new data
-flit left in at least 99% of all flit times, whatever the window accounting
-found. The statuses of regs_top and of the x8 rate tests below are from the
-run before these corrections.
+repeated on this version and are not given here.
 
 .. list-table::
    :header-rows: 1
@@ -537,9 +532,8 @@ run before these corrections.
        the full run fails unless its least round trip is 400 to 408 ns. The
        window and its checks are those of rate
      - None
-     - passes at x2 (link_lanes2_rate_rt400) and x4 (link_rate_rt400). Failed
-       at x8 (link_lanes8_rate_rt400) on the flit rate check in both directions
-       with a plain rate of 100.00%, before the rate check correction
+     - passes at x2 (link_lanes2_rate_rt400), x4 (link_rate_rt400) and x8
+       (link_lanes8_rate_rt400, on its plain rate, see `Flit rate`_)
    * - degrade
      - Lanes reversed both ways. Under mixed traffic B's receive lanes fail
        one after another, each time the lane carrying the last logical lane
@@ -577,9 +571,7 @@ run before these corrections.
        tests`_)
      - PSLVERR. Interrupt raised and cleared. Empty message dropped and
        counted
-     - failed 2 of 721 checks (link_regs). A's transmit protocol error counter
-       read 1 and its log held one entry for the forged feedback, where the
-       test then expected 3. The corrected test expects 1
+     - passes (link_regs)
    * - regs_top_lanes
      - Lanes crossed both ways, then B's receive lanes lost in two steps,
        x4 to x2 to x1. Width, reversal and lane registers, degrade and lock
@@ -766,32 +758,32 @@ also runs reorder_overflow. A is the sender and B the receiver there, so A's
    * - link_lanes2
      - MAX_LANES 2, trained at x2
      - 54 checks pass
-     - 101 s
+     - 128 s
    * - link_lanes8
      - MAX_LANES 8, trained at x8
      - 54 checks pass
-     - 192 s
+     - 264 s
    * - link_vc2
      - NUM_VC 2
      - 54 checks pass
-     - 108 s
+     - 156 s
    * - link_vc8
      - NUM_VC 8
      - 54 checks pass
-     - 177 s
+     - 244 s
    * - link_depth32
      - REPLAY_DEPTH 32, REORDER_DEPTH 32, RX_VC_SLOTS 32
      - 54 checks pass
-     - 107 s
+     - 152 s
    * - link_depth256
      - REPLAY_DEPTH 256, REORDER_DEPTH 256
      - 54 checks pass
-     - 130 s
+     - 180 s
    * - link_unequal
      - A default, B with REPLAY_DEPTH 32 and REORDER_DEPTH 32
      - fails, known issue. clean_x4, reset_lane_a and reorder_overflow pass,
        errors fails 1 of 17 checks
-     - 229 s
+     - 253 s
 
 The wall times are those of the last full ``make test`` run, which runs
 several entries at once. Each includes building the entry's harness or
@@ -914,30 +906,28 @@ TX_CREDIT_STALLS, read back to back on both sides through the window, did not
 move in the delay before it. A flit time with no flit at all also counts as
 eligible. In each direction the test requires a new data flit either in at
 least 99% of all flit times or in at least 99% of at least 1,000 eligible
-flit times. It also requires that no new data flit is sent with REPLAY_DEPTH
-flits unacknowledged at the sender's ports, even without the delay. The plain
-rate over all flit times is printed as a MEASURED line. The first of the two
-rate conditions was added after the last full ``make test`` run, which
-required the eligible rate alone.
+flit times. A new data flit in nearly every flit time meets the guarantee
+whatever the window did, so the eligible count is needed only below that. It
+also requires that no new data flit is sent with REPLAY_DEPTH flits
+unacknowledged at the sender's ports, even without the delay. The plain rate
+over all flit times is printed as a MEASURED line.
 
 At x8 the window binds. Over the default channel (link_lanes8_rate), new data
 flits left 48 to 52 ns after the ack that opened their window, so the delay
-is 54.8 ns, and idle flits left 40 to 44 ns after it. From B to A the test
-therefore judged every flit time window-full and none eligible, and the
-check failed. From A to B 3,985 flit times were eligible and all carried a
-new data flit. Counted at one instant, at most 119 flits (A) and 123 flits
-(B) were unacknowledged at the sender's ports. The 128 flits of the window
-last 512 ns at x8, and they must cover the round trip at the PHY ports (least
-451.5 ns here), the lane skew of the return direction (up to 16 words) and
-the sender's delay, so new data flits left in only 92.95% and 93.45% of flit
-times. At the 400 ns round trip (link_lanes8_rate_rt400) new data flits left
-in 100.00% of flit times both ways, yet the accounting again found no
-eligible flit time, because the window opened 60 to 64 ns before each new
-data flit against a delay of 66.8 ns. Both x8 entries failed on this check in
-the last full run. With the corrected check, rate_rt400 at x8 is expected to
-pass on its plain rate and rate at x8 to fail again, but neither has run with
-it yet. At x2 and x4 the window was never full and every flit time was
-eligible.
+is 54.8 ns, and idle flits left 40 to 44 ns after it. Counted at one
+instant, at most 119 flits (A) and 123 flits (B) were unacknowledged at the
+sender's ports. The 128 flits of the window last 512 ns at x8, and they must
+cover the round trip at the PHY ports (least 451.5 ns here), the lane skew of
+the return direction (up to 16 words) and the sender's delay. New data flits
+therefore left in only 92.95% (A to B) and 93.45% (B to A) of flit times.
+From A to B 3,985 flit times were eligible and all carried a new data flit,
+but from B to A the test judged every flit time window-full and none
+eligible, so that direction fails (a known issue). At the 400 ns round trip
+(link_lanes8_rate_rt400) new data flits left in 100.00% of flit times both
+ways, so the test passes on the plain rate. The accounting again found no
+eligible flit time there, because the window opened 60 to 64 ns before each
+new data flit against a delay of 66.8 ns. At x2 and x4 the window was never
+full and every flit time was eligible.
 
 The figures below are from seed 1 in the last full ``make test`` run.
 
@@ -978,13 +968,13 @@ The figures below are from seed 1 in the last full ``make test`` run.
    * - MAX_LANES 8
      - 451.5 ns (link_lanes8_rate)
      - 92.95%, 93.45%
-     - 100% of 3,985, and none eligible B->A (check failed)
+     - 100% of 3,985, and none eligible B->A (fails)
      - 100.00%
      - 127 flits in 88 flit times of 4 ns
    * - MAX_LANES 8
      - 402.0 ns (link_lanes8_rate_rt400)
      - 100.00%, 100.00%
-     - none eligible, both ways (check failed)
+     - none eligible, both ways (passes on the plain rate)
      - 100.00%
      - not run
 
@@ -1476,13 +1466,6 @@ from reading the code.
        128-flit window covers a 400 ns round trip at x4 (50 flits) but not
        the 100 flits of x8 plus the pipelines and skew. A larger
        REPLAY_DEPTH at x8 has not been run. Open
-   * - Two entries failed the last full run on test errors corrected since
-       (link_regs, link_lanes8_rate_rt400)
-     - regs_top expected forged selective NAKs at and past the next number to
-       count as transmit protocol errors, which the specification rules out.
-       rate_rt400 at x8 sent a new data flit in 100.00% of flit times but
-       failed on the window accounting alone. Both tests were corrected
-       after that run and have not run in a full ``make test`` since
    * - The synthesized netlist delivers no message (make netlist, traffic)
      - With its lanes looped back the netlist trains at x4 and takes every
        message at its slave ports, but no master port raises TVALID. X
@@ -1572,7 +1555,7 @@ nine times: the default build, shared by every default-build link entry, the
 REORDER_DEPTH 32 build of link_reorder_overflow, the six other shipped builds
 (each shared by the entries of that build) and the unequal pair, which builds
 two models. In the last full ``make test`` run the seven build entries took
-1,044 s of wall time between them, with several entries running at once (see
+1,377 s of wall time between them, with several entries running at once (see
 `Builds`_). A full ``make test`` or ``bash .ci/run`` has not been timed on
 this version.
 

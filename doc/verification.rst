@@ -346,12 +346,13 @@ Top-level tests
 ===============
 
 Top-level tests run in the two-instance harness at x4 with the default build
-unless the table says otherwise. ``make test`` runs each of them at seed 1,
-and goodput also at seeds 2 to 5. The first tests of the table run in the
-entries link, link_resets, link_reorder_overflow and link_goodput to
+unless the table says otherwise. ``make test`` runs every written test at
+seed 1, and goodput also at seeds 2 to 5. The first tests of the table run in
+the entries link, link_resets, link_reorder_overflow and link_goodput to
 link_goodput_s5. The later ones run in link_cases and link_fresh_retry in the
-default build, and in link_lanes8_cases, link_lanes8_rate, link_lanes2_rate
-and the three rate_rt400 entries in the MAX_LANES 8 and 2 builds. The tests
+default build, and in link_lanes8_cases, link_lanes8_rate and
+link_lanes2_rate in the MAX_LANES 8 and 2 builds. rate_rt400 runs in
+link_rate_rt400, link_lanes2_rate_rt400 and link_lanes8_rate_rt400. The tests
 rate, rate_rt400, degrade and the first_cycle tests take the width from the
 build they run in. The entries link_regs and link_regs_renak run the register
 tests (see `Register tests`_), and the other builds run a subset in entries

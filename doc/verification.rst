@@ -1207,12 +1207,14 @@ Formal
 ======
 
 ``make formal`` runs every SymbiYosys proof under ``formal/`` and then the
-same properties as concurrent SVA in Verilator (``dv/formal_sva``). A full
-run takes about 5 minutes. A proof that ends with a counterexample and is
-listed in ``formal/known_failures.list`` is reported without failing the run.
-A proof error, an undecided result or a time-out always fails it. The
-results below come from ``make formal`` runs made before the last merges into
-this version, and ``make formal`` has not yet completed on it.
+same properties as concurrent SVA in Verilator (``dv/formal_sva``). A proof
+that ends with a counterexample and is listed in
+``formal/known_failures.list`` is reported without failing the run. A proof
+error, an undecided result or a time-out always fails it. The results below
+are those of the last ``make formal`` run on this version, where every proof
+and every Verilator run passed, with no listed known failure. The times in
+parentheses are from the same run, and the seven Verilator runs took 0 to 8 s
+each.
 
 .. list-table::
    :header-rows: 1
@@ -1227,18 +1229,18 @@ this version, and ``make formal`` has not yet completed on it.
        pushed, in order, none invented or repeated, no write into a full
        FIFO, and a pending word offered within three read clocks
      - bmc, 40
-     - pass
+     - pass (8 s)
    * - async_fifo.flush
      - As traffic, with flushes on either side at any time. Across a clear
        words may be dropped but are never repeated or reordered
      - bmc, 44
-     - pass
+     - pass (22 s)
    * - async_fifo.reset
      - As flush, with resets of either side at any time
      - bmc, 44
-     - pass. The first run found a reset-during-clear bug in the lane FIFO,
-       fixed by resetting both halves of the clear handshake when either
-       side is reset
+     - pass (20 s). The first run found a reset-during-clear bug in the
+       lane FIFO, fixed by resetting both halves of the clear handshake when
+       either side is reset
    * - credit_mgr.main
      - Two credit managers facing each other at NUM_VC 2 and RX_VC_SLOTS 32,
        with lost and delayed credit fields and a core reset of either side.
@@ -1247,17 +1249,17 @@ this version, and ``make formal`` has not yet completed on it.
        (``credit_within_space_a``), and nothing is offered after a restart
        before that channel's first field
      - k-induction, 8
-     - proved (10 s of solver process time)
+     - proved (9 s)
    * - credit_mgr.main_512
      - As main at RX_VC_SLOTS 512, where the window is half the 1024-slot
        count space
      - k-induction, 8
-     - proved (31 s)
+     - proved (26 s)
    * - credit_mgr.fresh_field
      - As main, with a credit field meeting the partner_fresh pulse, which
        must be dropped
      - bmc, 16
-     - pass (244 s, against 179 s before ``credit_within_space_a``)
+     - pass (173 s)
    * - rx_reorder
      - Reorder engine at REORDER_DEPTH 32 and MAX_LANES 8 under good, bad,
        duplicate and out-of-window flits. Released numbers consecutive and
@@ -1265,14 +1267,14 @@ this version, and ``make formal`` has not yet completed on it.
        yet received, and the ack moving within three cycles
      - bmc, 8 (depth 10 did not finish within 420 s after the NAK front and
        sent bound were added)
-     - pass
+     - pass (69 s)
    * - tx_seq
      - Sequencer at REPLAY_DEPTH 32 and MAX_LANES 8 with retrains. The window
        never exceeds REPLAY_DEPTH, every copy of a flit carries what the
        packer gave for it, new flits take consecutive numbers, and nothing
        leaves while the link is inactive
      - bmc, 14
-     - pass
+     - pass (121 s)
 
 The credit properties are proved without a depth bound, so they hold in
 every reachable state, across any number of wraps of the 1024-slot counters.
@@ -1549,7 +1551,12 @@ CI and sign-off targets
 =======================
 
 The CI runs ``bash .ci/run``, which installs ``dv/requirements.txt`` and runs
-``make ci`` (lint, elab, test, formal and mutants).
+``make ci`` (lint, elab, test, formal and mutants). In the last such run on
+this version, ``make lint`` found every shipped build clean under Verilator
+and slang, ``make elab`` found no latch, loop, undriven or multiply driven
+net, ``make test`` passed 41 entries with the three listed known failures
+failing, and ``make formal`` passed. Its ``make mutants`` result is not yet
+recorded here.
 
 Harness builds are most of the cost of ``make test``. It builds the harness
 nine times: the default build, shared by every default-build link entry, the

@@ -584,7 +584,8 @@ repeated on this version and are not given here.
        replay timer off. Both numbers NAKed again in one interval, RX_RENAKS
        against the re-NAKs on the wire
      - Re-NAK of several numbers in one interval
-     - fails (link_regs_renak), known issue
+     - passes at seed 1 (link_regs_renak, run alone after the RX_RENAKS fix
+       in the reorder engine, 61 checks)
    * - regs_top_down
      - Every A to B byte damaged from reset, so B locks no lane. Three failed
        trainings, link down, its log entries and interrupt, then LINK_ENABLE
@@ -1186,8 +1187,8 @@ window across the wrap has a cover property so far, and
        build's entry, and every build passes except the unequal pair
        (link_unequal, known issue)
    * - Re-NAK of several numbers in one interval
-     - Hit only by regs_top_renak, which fails (known issue), so its counts
-       are left out
+     - Hit only by regs_top_renak, which failed in the coverage run and
+       passes since the RX_RENAKS fix. make coverage has not been rerun
 
 None of them is unreachable, so all stay in the plan. ``make coverage``
 fails on them and is not part of ``make ci`` yet.
@@ -1437,8 +1438,7 @@ core cycles of the run in 1,378 s with a peak of 2.7 GB.
 Known issues and weaknesses
 ===========================
 
-``dv/known_failures.list`` names link_unequal, link_regs_renak and
-link_lanes8_rate. The other rows below are known from the runs above or
+``dv/known_failures.list`` names link_unequal and link_lanes8_rate. The other rows below are known from the runs above or
 from reading the code.
 
 .. list-table::
@@ -1455,11 +1455,6 @@ from reading the code.
        still reached its replay limit twice and the link retrained. Nothing
        is lost or repeated, and reorder_overflow passes in the same pair
        without reaching the replay limit (see `Builds`_). Open
-   * - RX_RENAKS counts one for two numbers NAKed again (link_regs_renak,
-       regs_top_renak)
-     - Two numbers NAKed together, both NAKs lost, are NAKed again about 620
-       cycles later on consecutive flits, and RX_RENAKS reads 1 instead of
-       2. Open
    * - The window binds at x8 over the default channel (link_lanes8_rate)
      - With every channel backlogged at x8 over the default channel (least
        round trip 451.5 ns), new data flits leave in 92.95% and 93.45% of

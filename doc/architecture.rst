@@ -506,37 +506,43 @@ minimum, mean and maximum over the run):
 
 .. list-table::
    :header-rows: 1
-   :widths: 46 27 27
+   :widths: 34 22 22 22
 
    * - Measurement
      - Before
-     - After
+     - Transmit change
+     - Both changes
    * - Ack or NAK turnaround at A
      - 24.5, 48.4, 156.9
      - 15.8, 40.6, 148.3
+     - 15.8, 37.3, 148.3
    * - Ack or NAK turnaround at B
      - 24.5, 45.0, 156.9
      - 17.3, 41.4, 146.9
+     - 17.3, 36.0, 144.0
    * - Replay turnaround at A
      - 24.5, 24.5, 24.5
+     - 18.7, 18.7, 18.7
      - 18.7, 18.7, 18.7
    * - Loss to freeing ack, A to B
      - 358.5, 372.0, 378.7
      - 352.8, 366.3, 393.1
+     - 349.9, 350.1, 361.4
    * - Goodput (target 97%)
      - 98.42%
      - 98.65%
+     - 98.97%
 
-The before column is the same test run on the RTL before this change. Over
+The before column is the same test run on the RTL before these changes, the
+middle column with the transmit change alone, and the last column on the
+design as it ships, where the receiver also NAKs a failed flit at once. Over
 seeds 1 to 5 (``make test``, link_goodput and link_goodput_s2 to s5) the
-goodput after the change is 98.65%, 98.87%, 97.78%, 98.48% and 97.26%, where
-seeds 2 to 4 were below 97% before. A single re-NAK wait in a run costs
-about 1%, which is most of the spread between seeds. The
-mean turnarounds include flits whose ack waits behind corrupted flits. The
-measured loop is about 40 cycles longer than the steps counted for it. The
-lane skew of the return direction accounts for about 25 of them, and B's
-reaction still waits for the first good flit after the burst until the
-receive side's change lands.
+shipped design gives 98.97%, 98.98%, 98.59%, 98.94% and 99.00%, where seeds 2
+to 4 were below 97% before. A single re-NAK wait in a run costs about 1%,
+which is most of the spread between seeds. The mean turnarounds include flits
+whose ack waits behind corrupted flits. The measured loop is longer than the
+steps counted for it, and the lane skew of the return direction accounts for
+about 25 cycles of the difference.
 
 The lost flits of one burst are NAKed and replayed one flit time apart, like
 the flits that follow them, so a longer burst adds replays but no stall.

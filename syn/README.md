@@ -200,4 +200,15 @@ Layout results so far (`make pnr` on the units named, each a separate run):
 
 | Unit | Cells after synthesis | DRC violations | Unrouted nets | Setup WC | Hold WC | Setup BC | Hold BC |
 |---|---|---|---|---|---|---|---|
-LAYOUT_ROWS
+| Registers (`cll_regs`) | 12,289 | 0 | 0 | +985.7 ps | +29.4 ps | +1,627.4 ps | +30.7 ps |
+| De-striper (`cll_lane_destripe`) | 10,565 | 0 | 0 | +1,115.6 ps | +27.5 ps | +1,500.6 ps | +31.1 ps |
+| Link training (`cll_ltssm`) | 2,917 | 0 | 0 | +1,059.8 ps | +21.4 ps | +1,389.2 ps | +30.9 ps |
+| Credit manager (`cll_credit_mgr`) | 991 | 0 | 0 | +1,619.8 ps | +9.2 ps | +1,948.1 ps | +40.6 ps |
+
+The first layout of the link training unit, before its training word CRC
+became a balanced tree, missed setup at WC by 726.9 ps on the feed-through
+from `lane_locked_i` to `train_word_o`. The other units have not been laid
+out yet: the aligner, the transmit lane adapter, the receive lane adapter,
+the decode section and the packer are past 40,000 cells and need a reduced
+build or a split, and the sequencer, reorder engine, unpacker, CRC, FEC
+encoder and control fill have not been run.

@@ -97,7 +97,7 @@ Other figures:
 | Loss of a flit to the ack that frees its replay entry, against the 128-flit window (368.6 core cycles) | `make test` (goodput, MEASURED lines) | mean 347 to 367 cycles, worst 357 to 389 cycles over seeds 1 to 5 (A to B) |
 | New data flits per flit time under backlog, all channels | `make test` (link_cases, link_lanes2_rate, link_lanes8_rate, link_*rate_rt400) | 100% at x2 and x4; at x8 93% over the default channel and 100% at the 400 ns round trip |
 | RTL line and branch coverage | `make coverage` (outside CI) | 98.20% on the default and REORDER_DEPTH 32 builds before the last merges, 36 of 43 cover points hit |
-| Unit layout, every net routed, no DRC violation, WC and BC slack | `make pnr` (units named) | LAYOUT_RESULT |
+| Unit layout, every net routed, no DRC violation, WC and BC slack | `make pnr` (units named in `syn/README.md`) | registers, de-striper, link training and credit manager: all nets routed, no DRC violation, no negative setup or hold slack at WC or BC. The other units are not laid out yet |
 
 `make mutants` kills 28 of its 30 one-line faults and waives two as
 equivalent in use, with the reasons in `dv/mutants/waived.list`. `make formal`
@@ -121,7 +121,10 @@ protocol model, netlist simulation, synthesis and layout run outside CI.
 - At MAX_LANES 8 the unpacker's synthesis was stopped after 16 minutes and
   the decode section has not been synthesized, so neither is timed at that
   width. The transmit lane adapter was timed only inside the whole design.
-- `make pnr` has laid out LAYOUT_ISSUE
+- `make pnr` has laid out four units (registers, de-striper, link training,
+  credit manager), each passing. The aligner, both lane adapters, the decode
+  section and the packer are past 40,000 cells and need a reduced build or a
+  split, which has not been chosen, and the other units have not been run.
 - The synthesized netlist (`make netlist`) leaves reset from an unknown state
   with every control output known, but with its lanes looped back it trains
   at x4, takes messages and delivers none, and the cause is open. The check

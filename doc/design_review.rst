@@ -219,9 +219,9 @@ filled just before the lane FIFOs with the CRC and parity corrected by the
 control word's own contribution, feedback reaches the control fill with no
 register in between, and a flit that fails its CRC is NAKed at once through
 the NAK front F and the sent bound S. Before this RTL landed, the changed
-architecture and interface specification were given to a reviewer who had no
-part in them, with the requirements and nothing else. The reviewer worked
-cases on paper (a lost NAK, a replay lost again, a sequence wrap during a
+architecture and interface specification were reviewed apart from their
+design, with the requirements and nothing else. The review worked cases on
+paper (a lost NAK, a replay lost again, a sequence wrap during a
 replay, reorder overflow with REORDER_DEPTH 32 against a 128-flit window, a
 retrain in mid-replay, a fresh restart, a failed idle at a full window, a
 failed flit around training, late fill of a replayed flit) and recomputed the

@@ -241,7 +241,7 @@ findings.
      - A burst fails and one of its NAKs, or one of the replays, is hit by a
        burst the other way. The number stays NAKed, so only the re-NAK
        recovers it 512 to 1,024 cycles later and the sender stalls. The
-       reviewer's estimate put the cost near 2% of flit times
+       review's estimate put the cost near 2% of flit times
      - target missed
      - A data flit below S is a resend, so every NAKed number below it that
        is still missing is NAKed again at once. The RENAK_INTERVAL default

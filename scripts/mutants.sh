@@ -57,6 +57,61 @@ run_test() {
   echo "$status"
 }
 
+# Judges one row: applies it to a copy, builds and runs its test, and writes
+# the verdict and its message to the row's folder
+judge() {
+  local out=$1 id=$2
+  local unit kind file line old new test
+  IFS=$'\t' read -r _ unit kind file line old new test < <(awk -F'\t' -v id="$id" '$1 == id' "$table")
+  local dir="$out/$id"
+  rm -rf "$dir"
+  mkdir -p "$dir"
+  cp -r rtl "$dir/rtl"
+  verdict() {
+    printf '%s\n%s\n' "$1" "$2" > "$dir/verdict"
+  }
+  local at
+  at=$(locate "$dir/$file" "$line" "$old")
+  if [[ -z $at ]]; then
+    verdict invalid "mutant $id: line gone ($file no longer holds the table's old text)"
+    return
+  fi
+  local moved=""
+  [[ $at != "$line" ]] && moved="mutant $id: $file:$line has moved to line $at. "
+  python3 - "$dir/$file" "$at" "$old" "$new" <<'PY'
+import sys
+path, number, old, new = sys.argv[1], int(sys.argv[2]), sys.argv[3], sys.argv[4]
+lines = open(path).read().split("\n")
+lines[number - 1] = lines[number - 1].replace(old, new, 1)
+open(path, "w").write("\n".join(lines))
+PY
+  local module
+  module=$(basename "$file" .sv)
+  if ! verilator --lint-only -Wno-fatal -Wno-lint -Wno-style --top-module "$module" \
+      -I"$dir/rtl" "$dir/rtl/cll_pkg.sv" "$dir/rtl/cll_gf_pkg.sv" "$dir/$file" -y "$dir/rtl" \
+      > "$dir/lint.log" 2>&1; then
+    verdict invalid "${moved}mutant $id: does not build"
+    return
+  fi
+  local baseline
+  baseline=$(cat "$out/base/$test.status" 2> /dev/null || echo "has no baseline")
+  if [[ $baseline != pass ]]; then
+    verdict survived "${moved}mutant $id ($unit, $file:$at): SURVIVED, not judged because $test $baseline"
+    return
+  fi
+  local status
+  status=$(run_test "$test" "$dir/rtl" "$dir/build" "$dir/test.log")
+  if [[ $status -eq 124 ]]; then
+    verdict survived "${moved}mutant $id ($unit, $file:$at): SURVIVED, wall-clock time-out is no kill"
+  elif [[ $status -ne 0 ]]; then
+    verdict killed "${moved}mutant $id ($unit, $file:$at): killed by $test"
+  elif grep -q "^$id"$'\t' "$waivers" 2> /dev/null; then
+    verdict waived "${moved}mutant $id ($unit, $file:$at): survived, waived ($(grep "^$id"$'\t' "$waivers" | cut -f2-))"
+  else
+    verdict survived "${moved}mutant $id ($unit, $file:$at): SURVIVED $test"
+  fi
+}
+
 run() {
   local out=$1
   shift
@@ -92,60 +147,38 @@ run() {
     echo "baseline $name: ${baseline[$name]}"
   done
 
-  while IFS=$'\t' read -r id unit kind file line old new test; do
+  # Rows are judged MUTANT_JOBS at a time, each in its own copy and build
+  # folder, and reported in table order
+  for name in $tests; do
+    printf '%s\n' "${baseline[$name]}" > "$out/base/$name.status"
+  done
+  awk -F'\t' -v only="$only" '$1 !~ /^#/ && $1 != "" && (only == "  " || index(only, " " $1 " ")) {print $1}' "$table" |
+    xargs -P "${MUTANT_JOBS:-4}" -I{} bash -c 'judge "$0" "$1"' "$out" {}
+
+  local id verdict message
+  while IFS=$'\t' read -r id _; do
     [[ $id == \#* || -z $id ]] && continue
     [[ $only != "  " && $only != *" $id "* ]] && continue
-    local dir="$out/$id"
-    rm -rf "$dir"
-    mkdir -p "$dir"
-    cp -r rtl "$dir/rtl"
-    local at
-    at=$(locate "$dir/$file" "$line" "$old")
-    if [[ -z $at ]]; then
-      echo "mutant $id: line gone ($file no longer holds the table's old text)"
-      invalid=$((invalid + 1))
-      continue
-    fi
-    [[ $at != "$line" ]] && echo "mutant $id: $file:$line has moved to line $at"
-    python3 - "$dir/$file" "$at" "$old" "$new" <<'PY'
-import sys
-path, number, old, new = sys.argv[1], int(sys.argv[2]), sys.argv[3], sys.argv[4]
-lines = open(path).read().split("\n")
-lines[number - 1] = lines[number - 1].replace(old, new, 1)
-open(path, "w").write("\n".join(lines))
-PY
-    local module
-    module=$(basename "$file" .sv)
-    if ! verilator --lint-only -Wno-fatal -Wno-lint -Wno-style --top-module "$module" \
-        -I"$dir/rtl" "$dir/rtl/cll_pkg.sv" "$dir/rtl/cll_gf_pkg.sv" "$dir/$file" -y "$dir/rtl" \
-        > "$dir/lint.log" 2>&1; then
-      echo "mutant $id: does not build"
-      invalid=$((invalid + 1))
-      continue
-    fi
-    if [[ ${baseline[$test]} != pass ]]; then
-      echo "mutant $id ($unit, $file:$at): SURVIVED, not judged because $test ${baseline[$test]}"
+    if [[ ! -f $out/$id/verdict ]]; then
+      echo "mutant $id: SURVIVED, no verdict written"
       survived=$((survived + 1))
       continue
     fi
-    status=$(run_test "$test" "$dir/rtl" "$dir/build" "$dir/test.log")
-    if [[ $status -eq 124 ]]; then
-      echo "mutant $id ($unit, $file:$at): SURVIVED, wall-clock time-out is no kill"
-      survived=$((survived + 1))
-    elif [[ $status -ne 0 ]]; then
-      echo "mutant $id ($unit, $file:$at): killed by $test"
-      killed=$((killed + 1))
-    elif grep -q "^$id"$'\t' "$waivers" 2> /dev/null; then
-      echo "mutant $id ($unit, $file:$at): survived, waived ($(grep "^$id"$'\t' "$waivers" | cut -f2-))"
-      waived=$((waived + 1))
-    else
-      echo "mutant $id ($unit, $file:$at): SURVIVED $test"
-      survived=$((survived + 1))
-    fi
+    { read -r verdict; read -r message; } < "$out/$id/verdict"
+    [[ -n $message ]] && echo "$message"
+    case $verdict in
+      killed) killed=$((killed + 1)) ;;
+      waived) waived=$((waived + 1)) ;;
+      invalid) invalid=$((invalid + 1)) ;;
+      *) survived=$((survived + 1)) ;;
+    esac
   done < "$table"
   echo "mutants: $killed killed, $survived survived, $waived waived, $invalid do not build or lost their line"
   [[ $survived -eq 0 ]]
 }
+
+export table waivers
+export -f locate test_command run_test judge
 
 case $1 in
   draw) shift; draw "$@" ;;

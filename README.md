@@ -68,7 +68,7 @@ make netlist   # synthesized netlist in Icarus: reset from X and clean traffic (
 `make test` runs `TEST_JOBS` tests at a time (half the cores by default).
 The harness, unpacker and register builds use `VERILATOR_JOBS` compile jobs
 (2 by default), and the link tests of one configuration share one harness
-build.
+build. `make mutants` judges `MUTANT_JOBS` rows at a time (4 by default).
 
 CI runs `bash .ci/run`. `make synth` and `make pnr` run the ASAP7 flow outside
 CI. `make pnr` lays out the default build unit by unit from one configuration

@@ -88,7 +88,7 @@ acking it at A's PHY receive port, is 400 to 408 ns.
 | Goodput with 1% of flits uncorrectable in bursts of 1 to 8, 400 ns round trip | at least 97% of error-free | `make test` (link_goodput, link_goodput_s2 to link_goodput_s5) | 98.97%, 98.98%, 98.59%, 98.94% and 99.00% at seeds 1 to 5 |
 | Corrupted payloads accepted over 200,000 flits with random and burst symbol errors | zero | `make test` (fec_soak) | 0 of 200,000 |
 | Last lane word of a clean flit to its first message word | at most 12 core cycles | `make test` (link, test latency) | at most 12, mean 9.02, over 2,512 flits |
-| Setup slack at 360 MHz (core) and 250 MHz (lane), ASAP7 slow corner before placement | no negative slack | `make synth` | core +570.4 ps, lane +2,326.4 ps. 702,624 cells, 127 macros, 133,337 um^2 |
+| Setup slack at 360 MHz (core) and 250 MHz (lane), ASAP7 slow corner before placement | no negative slack | `make synth` | core +538.4 ps, lane +2,326.4 ps. 703,594 cells, 127 macros, 133,453 um^2 |
 
 Other figures:
 

@@ -77,17 +77,17 @@ earlier run peaked at 3.8 GB).
 
 | Figure | Whole design |
 |---|---|
-| Cells | 702,624 |
-| Area | 133,337 um^2 (94,723 standard cells, 38,615 macros) |
+| Cells | 703,594 |
+| Area | 133,453 um^2 (94,838 standard cells, 38,615 macros) |
 | Macros | 127 (4 `fakeram7_256x256`, 36 `fakeregfile_128x64`, 64 `fakeregfile_64x64`, 23 `fakeregfile_32x46`) |
-| Worst setup slack, `core_clk` | +570.4 ps, `u_rx_reorder` `release_q[1]` to `u_nak` `due_q[20]` |
+| Worst setup slack, `core_clk` | +538.4 ps, `u_rx_reorder` `release_q[1]` to `u_nak` `again_q[78]` |
 | Worst setup slack, `lane_clk` | +2,326.4 ps, a lane FIFO word of `u_lane_adapter_tx` to `phy_tx_data_o`, under the one-period crossing bound |
 
 The first whole-design run, before the recovery loop was shortened, missed
 the core clock by 63.4 ps in the reorder engine's update of the NAK range
 (nak_hi_q), through three modulo compares in series, 39 cells deep, with a
 45-load net adding 627 ps. The engine now makes one compare per case against
-the registered NAK front, and in the run above its worst path has 570.4 ps
+the registered NAK front, and in the run above its worst path has 538.4 ps
 of slack. The transmit lane adapter is next at 980.9 ps.
 
 ### Units
@@ -107,8 +107,8 @@ not changed since.
 | Unit | Cells | Macros | Worst setup slack alone | Worst path alone | In the whole design |
 |---|---|---|---|---|---|
 | Sequencer with replay RAM and control fill (`cll_tx_seq`) | 15,744 | 4 | +949.2 ps | `cfg_i[49]` to `timer_q[13]` | +993.3 ps |
-| Reorder engine (`cll_rx_reorder`) | 18,620 | 36 | +167.7 ps | `in_i[1102]` to `nak_hi_q[2]` | +570.4 ps |
-| Aligner (`cll_rx_aligner`) | 123,140 | 0 | +1,082.3 ps | `word_i[656]` to `buf_wr_q[4]` | +1,383.4 ps |
+| Reorder engine (`cll_rx_reorder`) | 18,620 | 36 | +167.7 ps | `in_i[1102]` to `nak_hi_q[2]` | +538.4 ps |
+| Aligner (`cll_rx_aligner`) | 123,140 | 0 | +1,082.3 ps | `word_i[656]` to `buf_wr_q[4]` | +1,447.4 ps |
 | De-striper (`cll_lane_destripe`) | 10,565 | 0 | +1,420.9 ps | `col_first_i` to `beat_o[1025]` | +2,206.6 ps |
 | Transmit lane adapter (`cll_lane_adapter_tx`) | not run alone | | | | +980.9 ps |
 | Receive lane adapter (`cll_lane_adapter_rx`) | 46,570 | 0 | +2,035.7 ps | `flush_i` to `g_lane[1].u_fifo.r_pending_q` | +2,229.0 ps |

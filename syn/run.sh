@@ -8,9 +8,29 @@ shift 2 || true
 root=$(cd "$(dirname "$0")/.." && pwd)
 
 # Units taken through layout one at a time, each from the same config and SDC
-UNITS=(cll_tx_packer cll_credit_mgr cll_tx_seq cll_crc64_gen cll_fec_enc
-  cll_lane_adapter_tx cll_lane_adapter_rx cll_rx_aligner cll_lane_destripe
-  cll_rx_decode cll_rx_reorder cll_rx_unpacker cll_ltssm cll_regs)
+UNITS=(cll_tx_packer cll_credit_mgr cll_tx_seq cll_tx_ctrl_fill cll_crc64_gen
+  cll_fec_enc cll_lane_adapter_tx cll_lane_adapter_rx cll_rx_aligner
+  cll_lane_destripe cll_rx_decode cll_rx_reorder cll_rx_unpacker cll_ltssm
+  cll_regs)
+
+# A unit past 40,000 cells at the default build is laid out at a reduced build
+# (UNIT_DEFINES) or as its submodules, each laid out as a top of its own at the
+# default build (UNIT_SPLIT) with the parameters its parent gives it
+# (UNIT_PARAMS). syn/README.md gives the cell counts behind each choice.
+# CLL_DEFINES or CLL_TOP_PARAMS set in the environment replaces its table.
+declare -A UNIT_DEFINES=(
+  [cll_lane_adapter_rx]="-D CLL_MAX_LANES=2"
+  [cll_lane_adapter_tx]="-D CLL_MAX_LANES=2"
+  [cll_rx_aligner]="-D CLL_MAX_LANES=2"
+  [cll_rx_unpacker]="-D CLL_NUM_VC=2"
+)
+declare -A UNIT_SPLIT=(
+  [cll_tx_packer]="cll_tx_pack_lane"
+  [cll_rx_decode]="cll_fec_dec cll_crc64_chk"
+)
+declare -A UNIT_PARAMS=(
+  [cll_fec_dec]="TAG_W 67"
+)
 
 fail() {
   echo "$mode: FAILED: $*"
@@ -85,13 +105,27 @@ if [[ $mode == synth ]]; then
 fi
 
 # Layout: every unit routed, no DRC violation, no negative setup or hold slack
-units=("$@")
-[[ ${#units[@]} -gt 0 ]] || units=("${UNITS[@]}")
+[[ -n ${CLL_DEFINES+set} ]] && CLL_DEFINES_GIVEN=$CLL_DEFINES
+[[ -n ${CLL_TOP_PARAMS+set} ]] && CLL_TOP_PARAMS_GIVEN=$CLL_TOP_PARAMS
+given=("$@")
+[[ ${#given[@]} -gt 0 ]] || given=("${UNITS[@]}")
+units=()
+for unit in "${given[@]}"; do
+  if [[ -n ${UNIT_SPLIT[$unit]:-} ]]; then
+    echo "pnr: $unit split into ${UNIT_SPLIT[$unit]}"
+    read -r -a parts <<< "${UNIT_SPLIT[$unit]}"
+    units+=("${parts[@]}")
+  else
+    units+=("$unit")
+  fi
+done
 failed=0
 for unit in "${units[@]}"; do
   log=$out/$unit/flow.log
   mkdir -p "$out/$unit"
-  echo "pnr: $unit, log in $log"
+  export CLL_DEFINES=${CLL_DEFINES_GIVEN-${UNIT_DEFINES[$unit]:-}}
+  export CLL_TOP_PARAMS=${CLL_TOP_PARAMS_GIVEN-${UNIT_PARAMS[$unit]:-}}
+  echo "pnr: $unit, build \"${CLL_DEFINES:-default}\"${CLL_TOP_PARAMS:+, parameters \"$CLL_TOP_PARAMS\"}, log in $log"
 
   # Past 40,000 cells a unit must be given a reduced build (CLL_DEFINES, CLL_TOP_PARAMS)
   if ! flow "$unit" synth > "$log" 2>&1; then

@@ -109,11 +109,24 @@ Units
    * - cll_regs
      - APB4 registers, counters, error log and interrupt
 
+These are the units that ``cll_link`` instantiates. Several of them are
+split into modules of their own. The packer has one ``cll_tx_pack_lane`` per
+channel, and the unpacker one ``cll_rx_unpack_vc`` per channel. The FEC
+decoder is built from ``cll_fec_syndrome``, ``cll_fec_solver``,
+``cll_fec_chien``, ``cll_fec_forney`` and ``cll_fec_err_beat``. The reorder
+engine keeps its NAK state in ``cll_rx_reorder_nak`` and finds set bits with
+``cll_rx_reorder_first``. Link training uses ``cll_ltssm_ts_gen``,
+``cll_ltssm_ts_crc`` (also used by the aligner) and ``cll_ltssm_lane_map``,
+and the registers keep the error log in ``cll_regs_log``. Both lane adapters
+use one ``cll_async_fifo`` per physical lane.
+
 Shared types, field widths and states are in ``cll_pkg``, and the GF(2^8) and
-CRC functions in ``cll_gf_pkg``. RAMs, synchronizers and clock gates are
-only used through the ``cll_ram_sp``, ``cll_ram_1r1w``, ``cll_sync`` and
-``cll_clock_gate`` wrappers, so that synthesis can map them to the PDK's cells
-and macros.
+CRC functions in ``cll_gf_pkg``. RAMs and synchronizers are only used through
+the ``cll_ram_sp``, ``cll_ram_1r1w``, ``cll_sync`` and ``cll_rst_sync``
+wrappers, so that synthesis can map them to the PDK's cells and macros. For
+synthesis the RAM wrappers build any array over 4,096 bits from the PDK's
+RAM macros (``cll_ram_macro_sp`` and ``cll_ram_macro_1r1w``). No unit gates
+its clock, so the ``cll_clock_gate`` wrapper is not instantiated.
 
 Transmit path
 =============
@@ -321,6 +334,12 @@ budget 10.
 The budget only holds because the CRC runs beside the syndromes on the raw
 beats. Checking it after the decoder would put four steps in series for a
 clean flit.
+
+The latency test (``make test``, link) measured at most 12 cycles and a mean
+of 9.02 over 2,512 clean flits at clock phases drawn from the seed. The worst
+case therefore reaches the target and uses the two cycles the budget keeps
+spare. Which steps take the extra cycles at the worst phases has not been
+traced.
 
 Memories
 ========
@@ -547,11 +566,12 @@ about 25 cycles of the difference.
 The lost flits of one burst are NAKed and replayed one flit time apart, like
 the flits that follow them, so a longer burst adds replays but no stall.
 
-A loss in the other direction costs more than the loop. A NAK carried in a
-corrupted flit, or a replay that is corrupted again, is only repeated by the
-receiver's re-NAK after one to two RENAK_INTERVAL periods (512 cycles by
-default), and the sender stalls for most of that time. The design changes
-below do not shorten that case.
+A loss in the other direction costs more than the loop. When a NAK is
+carried in a corrupted flit, or a replay is corrupted again, the receiver
+NAKs the number again at once if the replay of a higher number arrives first,
+because that replay shows the earlier NAK or replay was lost. Otherwise only
+the re-NAK repeats it, one to two RENAK_INTERVAL periods (512 cycles by
+default) later, and the sender stalls for most of that time.
 
 Turnarounds
 -----------
@@ -690,8 +710,7 @@ the same cycle.
 Special cases
 -------------
 
-A flush drops the beats in the pipeline and the fill stage together, as
-before. A NAK that was popped into a flit which the flush then drops is
+A flush drops the beats in the pipeline and the fill stage together. A NAK that was popped into a flit which the flush then drops is
 lost, and the receiver's re-NAK repeats it, which is also how a NAK lost on
 the line is recovered. If a lane FIFO cannot take a column, which only
 happens while a lane is in reset or a FIFO is being cleared, the adapter

@@ -3,14 +3,15 @@ Caddis-LL design review
 =======================
 
 Before design work started, the architecture was checked by working concrete
-cases through it step by step on paper, at limits, under errors and across
-resets, and by recomputing its budgets. Each row below is a fault shown that way, with its
-failing case, its severity, the change made to the architecture and the test
-or run that must show the change holds. DR-1 to DR-9 come from the first pass
-over the architecture and DR-10 to DR-14 from the second. The last column
-names the unit and top-level tests that cover each fix. A top-level test said
-to pass passed at seeds 1, 2 and 3, and the figures and the tests still
-planned are listed in the verification plan.
+cases through it step by step, at limits, under errors and across resets, and
+by recomputing its budgets. Nothing was simulated at that stage. Each row
+below is a fault shown that way, with its failing case, its severity, the
+change made to the architecture and the test or run that must show the change
+holds. DR-1 to DR-9 come from the first pass over the architecture and DR-10
+to DR-14 from the second. The last column names the unit and top-level tests
+that cover each fix. A test said to pass passed at seed 1 in the last full
+``make test`` run, and the figures and the tests still planned are listed in
+the verification plan.
 
 .. list-table::
    :header-rows: 1
@@ -59,7 +60,8 @@ planned are listed in the verification plan.
      - Channel 0 carrying 16-byte messages (one slot per word) and channels 1
        to 3 carrying 256-byte messages. A central packer reading two words a
        cycle with per-flit round robin filled channel 0's flits with 6 to 11.5
-       slots, for 86% to 95.5% fill
+       slots, for 86% to 95.5% fill, counted slot by slot for this mix in the
+       review
      - target missed
      - One packing lane per channel fills that channel's flit buffers ahead
        of the arbiter, which grants eligible flits first. The lanes together
@@ -70,8 +72,9 @@ planned are listed in the verification plan.
    * - DR-5
      - Flits 200 to 203 lost forward and their four NAKs lost backward. The
        timer resent one flit per period, the window filled and about 370
-       flit times were lost for 4 flits. With 8-flit bursts both ways the
-       estimate put goodput at 96.8% to 97.0%
+       flit times were lost for 4 flits. The same count of lost flit times,
+       taken over 8-flit bursts in both directions, put goodput at 96.8% to
+       97.0%
      - target missed
      - The receiver NAKs a number again when it is still missing one re-NAK
        interval later, so lost NAKs and replays recover together. The
@@ -106,10 +109,12 @@ planned are listed in the verification plan.
      - MAX_LANES 8 unit builds pass in make test (aligner_lanes8,
        training_lanes8, fec_unit_l8, reorder_d32_l8, and the unpacker's
        MAX_LANES 8 build). Top-level rate at MAX_LANES 8 (make test,
-       link_lanes8_rate) with one channel alone and then all channels: B
+       link_lanes8_rate) with one channel alone and then all channels. B
        releases a stored run of 67 and then 127 flits no slower than they
        arrive (127 flits in 88 flit times of 4 ns), with no channel buffer
-       or reorder overflow and nothing lost
+       or reorder overflow and nothing lost. The entry itself is a listed
+       known failure because of its window accounting (see Flit rate in the
+       verification plan)
    * - DR-8
      - A payload whose 32 bytes form a valid training word for lane 0 made the
        receiver retrain while active. The replay after retrain carried the
@@ -128,8 +133,8 @@ planned are listed in the verification plan.
      - The CRC runs on the raw beats beside the syndromes and stands for a
        clean flit. Only corrected flits are checked again. The budget counts
        4 cycles for the synchronizer and totals 10
-     - Top-level latency passes with 11 core cycles at most (make test,
-       link)
+     - Top-level latency passes with 12 core cycles at most and a mean of
+       9.02 (make test, link)
    * - DR-10
      - After A's core reset, B's packer still held flits with the tail of a
        message whose head had gone out before the reset and was lost at A.
@@ -152,15 +157,13 @@ planned are listed in the verification plan.
        and answers with fresh_ack. No start marker is sent before the fresh
        side has seen fresh_ack
      - Top-level reset_core_a and reset_core_b pass with the fresh restart
-       seen on the wire. Top-level fresh_retry_hold (make test,
-       link_fresh_retry) loses B's fresh_ack words until A's first training
-       fails. No marker goes out meanwhile, A's retry still carries fresh, B
-       restarts once and nothing accepted after the reset is lost or
-       repeated, but the test fails because A's training failure counter
-       stays 0. fresh_retry_marker loses B's start marker after B restarted
-       and fails with a hang, because A stays active without framing B's
-       flits. Both failed until the training fixes described in the
-       verification plan, and both pass now (make test, link_fresh_retry)
+       seen on the wire. Top-level fresh_retry_hold loses B's fresh_ack words
+       until A's first training fails, and passes with no marker sent
+       meanwhile, fresh on A's retry, one restart at B, A's training failure
+       counted, and nothing accepted after the reset lost or repeated.
+       fresh_retry_marker loses B's start marker after B restarted and
+       passes without a hang. Both failed before the training fixes and pass
+       now (make test, link_fresh_retry)
    * - DR-12
      - At a partner restart the credit manager set sent to zero while the
        packer still held slots taken under the old count. Once those went
@@ -200,15 +203,19 @@ planned are listed in the verification plan.
        checks that a transmit lane never idles under backlog (make test,
        training), and the top-level rate and fill tests find no empty lane
        column at x2, x4 and x8 (make test, link_cases, link_lanes2_rate,
-       link_lanes8_rate)
+       link_lanes8_rate, the last a listed known failure for its window
+       accounting)
 
 Two margins were noted that are not faults. The replay window after a loss
 comes close to 128 flits once the pipelines are added to the 400 ns channel,
 so the transmit and receive pipelines must stay short. The recovery loop
 review below deals with it. The FEC decoder stages and the slot shifters were
-expected, from gate-delay estimates, to close timing at 360 MHz with little
-margin. Synthesis (make synth, figures in the synthesis README) found the
-reorder engine's NAK range update to be the tight path instead.
+expected, from a count of their gate levels in the review, to close timing at
+360 MHz with little margin. Synthesis (make synth, figures in the Synthesis
+and layout README) found the reorder engine's NAK range update to be the
+tight path instead. After its restructure the default build meets timing
+with +538.4 ps of slack, and the reorder engine synthesized alone at
+MAX_LANES 8 still misses by 141.3 ps.
 
 Review of the shortened recovery loop
 =====================================
@@ -220,8 +227,8 @@ control word's own contribution, feedback reaches the control fill with no
 register in between, and a flit that fails its CRC is NAKed at once through
 the NAK front F and the sent bound S. Before this RTL landed, the changed
 architecture and interface specification were reviewed apart from their
-design, with the requirements and nothing else. The review worked cases on
-paper (a lost NAK, a replay lost again, a sequence wrap during a
+design, with the requirements and nothing else. The review worked cases step
+by step (a lost NAK, a replay lost again, a sequence wrap during a
 replay, reorder overflow with REORDER_DEPTH 32 against a 128-flit window, a
 retrain in mid-replay, a fresh restart, a failed idle at a full window, a
 failed flit around training, late fill of a replayed flit) and recomputed the
@@ -241,7 +248,7 @@ findings.
      - A burst fails and one of its NAKs, or one of the replays, is hit by a
        burst the other way. The number stays NAKed, so only the re-NAK
        recovers it 512 to 1,024 cycles later and the sender stalls. The
-       review's estimate put the cost near 2% of flit times
+       review's count of that wait put its cost near 2% of flit times
      - target missed
      - A data flit below S is a resend, so every NAKed number below it that
        is still missing is NAKed again at once. The RENAK_INTERVAL default

@@ -1555,8 +1555,8 @@ Each counterexample has a directed test.
        stale replay for a new number
      - The window is at most REPLAY_DEPTH and below 512, and the receiver
        treats a number as ahead of E only when it is 1 to 511 ahead
-     - Top-level window_wrap with REPLAY_DEPTH 256 and a stalled ack
-       (planned)
+     - Top-level window_wrap, which fills A's 128-flit window across the
+       wrap while B's ack stalls. No replay behind E is forced there
    * - Neither replay timer nor re-NAK. After a lost NAK the flit stayed
        missing forever
      - Both are kept. Re-NAK alone recovers every loss while flits flow, and
@@ -1566,8 +1566,10 @@ Each counterexample has a directed test.
    * - A stale ack behind the window counted as an error. After a retrain
        the partner's ack lags the E it advertised, so such acks are normal
      - An ack or NAK 1 to 512 behind the window is ignored without a count
-     - Top-level retrain_stored with flits stored but not released,
-       expecting no protocol error (planned)
+     - Top-level regs_top, which forges an ack 100 behind the window in
+       flight and expects no count. Top-level retrain_stored expects no
+       protocol error after a retrain, but B releases its stored run before
+       training ends, so its first ack after resume is not behind the window
    * - A flit s = E stored while E - R = REORDER_DEPTH. It overwrote flit R,
        which was still waiting, and a flit was delivered out of order
      - s = E is stored only while it is less than REORDER_DEPTH ahead of R,
@@ -1579,8 +1581,8 @@ Each counterexample has a directed test.
        NAKs 7, which the sender has not sent
      - A selective NAK for the next number or beyond is ignored without a
        count
-     - reorder unit test ``early_nak_burst`` for the NAK. The sender's side
-       needs a sequencer test that feeds it such a NAK
+     - reorder unit test ``early_nak_burst`` for the NAK, and sequencer unit
+       test ``nak_past_next_number`` for the sender's side
    * - The NAK of a failed flit without the window check. F passed
        R + REORDER_DEPTH and the NAK range left the reorder window
      - A failed flit NAKs F only while F is less than REORDER_DEPTH ahead of R

@@ -329,8 +329,9 @@ leaves out and the rules its counterexamples led to are in the Protocol model
 section of the interface specification, together with the directed test for
 each counterexample.
 
-The model sends four data items. With five items a run passed the five-minute
-limit, so the model was cut to four.
+The model sends three data items. With four, once the NAK of a failed flit
+was added, a run passed the five-minute limit on two threads, so the model
+was cut to three.
 
 .. list-table::
    :header-rows: 1
@@ -338,9 +339,9 @@ limit, so the model was cut to four.
 
    * - Run
      - Result
-   * - make model
-     - 5,648,666 states and 30,794,459 rules in 131 s, with no invariant,
-       assertion or liveness failure
+   * - make model, MODEL_THREADS=2
+     - 4,596,955 states in 287 s, with no invariant, assertion or liveness
+       failure
 
 Top-level tests
 ===============
@@ -897,11 +898,13 @@ to a flit issued on it. The test takes that delay as the shortest time in the
 window from the ack that opened the window to the new data flit it let out,
 plus one core cycle and one lane cycle, because the ack crosses into the core
 clock and the flit crosses back. The delay is never taken above a bound made
-of the transmit queue that Flit issue in the interface specification allows
-(7 lane words a lane and TX_FLIT_CREDITS flits) and 12 core cycles each for
-the receive path to the sequencer and the transmit path up to the flit mux,
-which the specification does not bound. The bound is 142.7 ns at x2,
-118.7 ns at x4 and 114.7 ns at x8.
+of a transmit queue of 7 lane words a lane and 3 flits (5 at MAX_LANES 8),
+and 12 core cycles each for the receive path to the sequencer and the
+transmit path up to the flit mux, which the specification does not bound.
+The bound is 142.7 ns at x2, 118.7 ns at x4 and 114.7 ns at x8. Its queue
+is that of the transmit path before the recovery loop was shortened, which
+is longer than what Flit issue in the interface specification now allows
+(see `Known issues and weaknesses`_).
 
 A flit time is eligible when the window was not full at that date and
 TX_CREDIT_STALLS, read back to back on both sides through the window, did not
@@ -1493,8 +1496,9 @@ from reading the code.
    * - Ack behind the window after a retrain not reached
      - retrain_stored holds stored flits across the retrain, but B releases a
        stored run far faster than training takes, so its first ack after
-       resume is never behind the E it advertised. The rule is not checked
-       at the top level
+       resume is never behind the E it advertised. The rule that such an ack
+       is ignored without a count is checked at the top level only with an
+       ack forged 100 behind in regs_top, not after a retrain
    * - window_wrap runs in the default build only
      - It fills the window with full flits under backlog. At REPLAY_DEPTH 256
        the four 512-slot channel buffers hold about 146 full flits, so the
@@ -1533,6 +1537,22 @@ from reading the code.
        MAX_LANES 2. The two ends of a pair differ only in their top
        parameters. Latency is measured at B only, goodput in the A to B
        direction only
+   * - The rate test's delay bound uses an older transmit queue
+     - The bound on a sender's delay in rate and rate_rt400 counts 3 flits
+       (5 at MAX_LANES 8) and 7 lane words of transmit queue, against the
+       TX_LOOP_WORDS limit of Flit issue in the interface specification
+       (8 lane words a lane at x4, 7 at x8 and 12 at x2). It allows 20 ns
+       more than that queue at x4 and x8 and 28 ns more at x2. It only caps
+       the delay measured in the window, so it matters only when the
+       measured delay exceeds the specification's queue
+   * - The receive latency has no margin
+     - latency measures at most 12 core cycles against a target of at most
+       12 (see `Measurements`_)
+   * - Timing and layout are not closed everywhere
+     - Synthesized alone at MAX_LANES 8, the reorder engine misses the core
+       clock by 141.3 ps, and the unpacker and decode section are not timed
+       at that width. ``make pnr`` has laid out four units. The Synthesis
+       and layout README gives the figures and the units not yet run
    * - Mutation rows are 20 control and 10 data
      - The requirement is half in control logic. The per-unit draw rounds an
        odd share toward control
@@ -1546,12 +1566,15 @@ CI and sign-off targets
 =======================
 
 The CI runs ``bash .ci/run``, which installs ``dv/requirements.txt`` and runs
-``make ci`` (lint, elab, test, formal and mutants). In the last such run on
-this version, ``make lint`` found every shipped build clean under Verilator
+``make ci`` (lint, elab, test, formal and mutants). In the last such run,
+``make lint`` found every shipped build clean under Verilator
 and slang, ``make elab`` found no latch, loop, undriven or multiply driven
-net, ``make test`` passed 41 entries with the three listed known failures
-failing, and ``make formal`` passed. Its ``make mutants`` result is not yet
-recorded here.
+net, and ``make formal`` passed. ``make test`` passed 41 of its 44 entries,
+and the other three were the known failures listed at the time
+(link_unequal, link_lanes8_rate and link_regs_renak). That run was made
+before the RX_RENAKS fix in the reorder engine, after which link_regs_renak
+passed alone and left the list. The ``make mutants`` result of that run is
+not recorded here.
 
 Harness builds are most of the cost of ``make test``. It builds the harness
 nine times: the default build, shared by every default-build link entry, the

@@ -162,14 +162,14 @@ PHY receive port, is 400 to 408 ns.
 
 ## What was run
 
-The test figures come from the last full `make test` run. It was made before
-the last RTL change, which moved the count of a re-NAK in RX_RENAKS to the
-cycle its NAK is sent, and link_regs_renak was run alone after that change.
-The synthesis, formal and protocol model figures come from runs on this
-version. `make mutants` and `make coverage` were last run before the last
-merges. In the last CI run `make lint` found every shipped build clean under
-Verilator and slang, and `make elab` found no latch, loop, undriven or
-multiply driven net. The verification plan lists every test with its status
+The test and formal figures come from the last CI run (`make ci`). It was
+made before the last RTL change, which moved the count of a re-NAK in
+RX_RENAKS to the cycle its NAK is sent, and link_regs_renak was run alone
+after that change. In the same run `make lint` found every shipped build
+clean under Verilator and slang, and `make elab` found no latch, loop,
+undriven or multiply driven net. The synthesis and protocol model figures
+come from runs on this version. `make mutants` and `make coverage` were last
+run before the last merges. The verification plan lists every test with its status
 and `make test` entry, and the Synthesis and layout README in `syn/` gives
 the timing of each unit.
 

@@ -12,8 +12,8 @@ yosys and openroad must be on the path. Every run writes into `build/` only.
 
 `make synth` and `make pnr` call `syn/run.sh`, which fails when a report line
 it looks for is missing, and `make netlist` calls `scripts/netlist.sh`. None of
-them runs in CI. A single design or unit can be given by hand, for example
-`bash syn/run.sh synth build/synth cll_crc64_gen`.
+them runs in CI. A single design or unit can be named on the command line,
+for example `bash syn/run.sh synth build/synth cll_crc64_gen`.
 
 ## Configuration
 

@@ -151,14 +151,18 @@ PHY receive port, is 400 to 408 ns.
 
 | Other figure | Result | Make target (entry) |
 |---|---|---|
-| New data flits per flit time under backlog, all channels | 100% at x2 and x4. At x8, 92.95% and 93.45% over the default channel, 100.00% at the 400 ns round trip | `make test` (link_cases, link_lanes2_rate, link_lanes8_rate, link_rate_rt400, link_lanes2_rate_rt400, link_lanes8_rate_rt400) |
+| New data flits per flit time under backlog, all channels, A to B and B to A, over the harness's default channel (least round trip 451.5 to 455.5 ns) | x2 99.98% and 100.01%, x4 100.00% and 100.01%, x8 92.95% and 93.45% | `make test` (link_lanes2_rate, link_cases, link_lanes8_rate, rate) |
+| The same at the 400 ns round trip | x2 100.01% and 100.01%, x4 100.01% and 100.00%, x8 100.00% and 100.00% | `make test` (link_lanes2_rate_rt400, link_rate_rt400, link_lanes8_rate_rt400, rate_rt400) |
 | Mean time from a loss to the ack that frees its replay entry, against the 128-flit window | 117.2 to 127.6 flit times over seeds 1 to 5, both directions | `make test` (link_goodput to link_goodput_s5) |
 | RTL line and branch coverage, test plan cover points | 98.20%, 36 of 43 cover points, before the last merges | `make coverage` (link, link_resets, link_reorder_overflow, link_regs) |
-| Formal proofs | 2 proved by k-induction (credit manager), 6 bounded proofs pass (lane FIFO, credit manager, reorder engine at depth 8, sequencer at depth 14) | `make formal` |
+| Formal proofs | 2 proved by k-induction (credit manager), 6 bounded proofs pass (lane FIFO, credit manager, reorder engine at depth 8, sequencer at depth 14), and the 7 SVA runs of the same properties in Verilator pass | `make formal` |
 | One-line RTL faults | 28 of 30 killed, 2 waived | `make mutants` |
 | Protocol model at 3-bit sequence numbers | no error, 4,596,955 states in 287 s | `make model` |
 | Netlist of the whole default build in Icarus | reset from X passes, clean traffic delivers no message | `make netlist` |
 | Layout, every net routed, no DRC violation, no negative setup or hold slack at WC and BC | pass for the registers, de-striper, link training and credit manager. The other units are not laid out | `make pnr` |
+
+A rate above 100% means that the test counted one more new data flit than
+whole flit times in its window.
 
 ## What was run
 
@@ -169,9 +173,10 @@ after that change. In the same run `make lint` found every shipped build
 clean under Verilator and slang, and `make elab` found no latch, loop,
 undriven or multiply driven net. The synthesis and protocol model figures
 come from runs on this version. `make mutants` and `make coverage` were last
-run before the last merges. The verification plan lists every test with its status
-and `make test` entry, and the Synthesis and layout README in `syn/` gives
-the timing of each unit.
+run before the last merges, and `make coverage` then ran four link entries
+only. The verification plan lists every test with its status and `make test`
+entry, and the Synthesis and layout README in `syn/` gives the timing of each
+unit.
 
 Not run, or run only in part:
 
@@ -188,8 +193,6 @@ Not run, or run only in part:
   traffic, errors and a lane reset under traffic) at seed 1, plus the rate,
   degrade, reset and first-cycle tests at MAX_LANES 8 and the rate tests at
   MAX_LANES 2. Latency is measured at B only and goodput from A to B only.
-- `make coverage` has not been rerun on this version, and `make mutants` was
-  last run before the last merges.
 
 ## Known issues
 
@@ -208,9 +211,9 @@ Not run, or run only in part:
   replays exceed the errors test's bound and the sender reaches its replay
   limit and retrains (`make test`, link_unequal, a listed known failure).
 - At MAX_LANES 8 with REPLAY_DEPTH 128 the window does not cover the loop
-  over the harness's default channel (least round trip about 450 ns), so new
-  data flits leave in 93% of flit times there, against 100% at the
-  specification's 400 ns round trip. The rate test's window accounting then
+  over the harness's default channel (least round trip 451.5 ns), so new data
+  flits leave in 92.95% and 93.45% of flit times there, against 100.00% at
+  the specification's 400 ns round trip. The rate test's window accounting then
   judges no B to A flit time (`make test`, link_lanes8_rate, a listed known
   failure).
 - The receive latency reaches 12 core cycles, the target, with no cycle to
@@ -225,3 +228,6 @@ Not run, or run only in part:
   not finish within 420 s.
 - The protocol model sends three data items, because four ran past five
   minutes.
+
+The verification plan lists these with the weaknesses of the tests
+themselves, under Known issues and weaknesses.

@@ -119,7 +119,7 @@ make lint      # Verilator -Wall and slang on every shipped build
 make elab      # Yosys: no latch, loop, undriven or multiply driven net
 make test      # unit and top-level tests, with the measurements
 make formal    # SymbiYosys proofs, and the same properties as SVA in Verilator
-make mutants   # 30 one-line RTL faults against their tests
+make mutants   # one-line RTL faults of the mutant table against their tests
 make coverage  # line, branch and cover point coverage of the link tests
 make model     # Murphi protocol model with rumur
 make synth     # ASAP7 synthesis and timing of the default build

@@ -74,7 +74,8 @@ decode section), the sequencer's replay limit and a register request.
 - Cumulative per-channel credits, so a corrupted flit loses no credit
 - Link training with deskew of up to 16 words, lane reversal, width degrade
   from x4 to x2 to x1, and retrain without message loss
-- Core clock 360 MHz with a 1,024-bit datapath, lane clock 250 MHz
+- Core clock 360 MHz with a datapath of 256 bits per lane (1,024 bits at
+  the default), lane clock 250 MHz
 - Register header `sw/cll_regs.h` for software
 
 | Parameter | Set by | Default | Range |
@@ -91,7 +92,7 @@ and depth256 (REPLAY_DEPTH and REORDER_DEPTH at 256). Each is linted and runs
 top-level tests, and the unequal pair (B at REPLAY_DEPTH and REORDER_DEPTH
 32 against a default A) is tested as well.
 
-## Layout
+## Repository
 
 | Directory | Contents |
 |---|---|

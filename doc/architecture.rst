@@ -557,11 +557,13 @@ middle column with the transmit change alone, and the last column on the
 design as it ships, where the receiver also NAKs a failed flit at once. Over
 seeds 1 to 5 (``make test``, link_goodput and link_goodput_s2 to s5) the
 shipped design gives 98.97%, 98.98%, 98.59%, 98.94% and 99.00%, where seeds 2
-to 4 were below 97% before. A single re-NAK wait in a run costs about 1%,
-which is most of the spread between seeds. The mean turnarounds include flits
-whose ack waits behind corrupted flits. The measured loop is longer than the
-steps counted for it, and the lane skew of the return direction accounts for
-about 25 cycles of the difference.
+to 4 were below 97% before. A single re-NAK wait in a run stalls the sender
+for most of 512 to 1,024 cycles of the 60,000 measured, which costs up to
+0.9% to 1.7% of goodput. The mean turnarounds include flits whose ack waits
+behind corrupted flits. At seed 1 the measured mean loop (350.1 cycles) is 27
+cycles longer than the steps counted for the same span (323 cycles). The lane
+skew of the return direction, 11.5 cycles at seed 1, is paid once in each of
+the two round trips and accounts for 23 of them.
 
 The lost flits of one burst are NAKed and replayed one flit time apart, like
 the flits that follow them, so a longer burst adds replays but no stall.

@@ -71,10 +71,10 @@ the verification plan.
        test, packer)
    * - DR-5
      - Flits 200 to 203 lost forward and their four NAKs lost backward. The
-       timer resent one flit per period, the window filled and about 370
-       flit times were lost for 4 flits. The same count of lost flit times,
-       taken over 8-flit bursts in both directions, put goodput at 96.8% to
-       97.0%
+       review counted that the timer resent one flit per period, the window
+       filled and about 370 flit times were lost for 4 flits. The same
+       count, taken over 8-flit bursts in both directions, put goodput at
+       96.8% to 97.0%
      - target missed
      - The receiver NAKs a number again when it is still missing one re-NAK
        interval later, so lost NAKs and replays recover together. The

@@ -307,8 +307,7 @@ The sequencer bench is the thinnest. It runs at one size only, and its only
 random stimulus is the lane room it withholds in lane_room. NAKs reach it as
 feedback fields written by the bench. The path from the reorder engine's NAK
 output through the transmit control fill is in no bench and is exercised only
-at the top level. ``dv/unit/fecsmoke`` is an older smoke test
-of the decode section against Python vectors and is not part of ``make test``.
+at the top level.
 
 The benches that use ``--timing`` drive their inputs with blocking writes on
 the falling clock edge. With two nonblocking writes to one signal in one time

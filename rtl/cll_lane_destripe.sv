@@ -39,7 +39,9 @@ module cll_lane_destripe
       last_col_q <= '0;
     end else begin
       last_col_q <= COL_W'((MAX_LANES >> link_ctrl_i.width_log2) - 1);
-      for (int j = 0; j < MAX_LANES; j++) begin
+      // An unsigned index keeps the lane map read in range. Sized from a
+      // signed int, lanes 2 and 3 read at -2 and -1 after slang elaboration.
+      for (int unsigned j = 0; j < MAX_LANES; j++) begin
         seg_col_q[j] <= COL_W'(j >> link_ctrl_i.width_log2);
         seg_lane_q[j] <= link_ctrl_i.rx_lane_map[LANE_IDX_W'(j) & LANE_IDX_W'((1 << link_ctrl_i.width_log2) - 1)];
       end

@@ -31,9 +31,17 @@ foreach port [all_outputs] {
 }
 
 # Port delays, a fifth of the period outside at most
+#
+# A unit laid out alone sees its inputs launched at the ideal clock edge, but
+# its own flops capture on the propagated tree. Inside cll_link every core input
+# is launched by a flop on the same tree, and we assume the same of the PHY for
+# the lane inputs, so the minimum input delay adds the least insertion delay
+# measured after CTS on the units laid out (syn/README.md).
+set core_insertion 45
+set lane_insertion 140
 if {[llength $core_inputs] > 0} {
   set_input_delay -clock core_clk -max [expr {0.2 * $clk_period}] $core_inputs
-  set_input_delay -clock core_clk -min [expr {0.025 * $clk_period}] $core_inputs
+  set_input_delay -clock core_clk -min [expr {0.025 * $clk_period + $core_insertion}] $core_inputs
 }
 if {[llength $core_outputs] > 0} {
   set_output_delay -clock core_clk -max [expr {0.2 * $clk_period}] $core_outputs
@@ -42,7 +50,7 @@ if {[llength $core_outputs] > 0} {
 if {[llength $lane_clock_port] > 0} {
   if {[llength $lane_inputs] > 0} {
     set_input_delay -clock lane_clk -max [expr {0.2 * $lane_period}] $lane_inputs
-    set_input_delay -clock lane_clk -min [expr {0.025 * $lane_period}] $lane_inputs
+    set_input_delay -clock lane_clk -min [expr {0.025 * $lane_period + $lane_insertion}] $lane_inputs
   }
   if {[llength $lane_outputs] > 0} {
     set_output_delay -clock lane_clk -max [expr {0.2 * $lane_period}] $lane_outputs

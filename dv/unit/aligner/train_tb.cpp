@@ -480,6 +480,65 @@ void configure_timeout(uint32_t seed, Checks& checks) {
   }
 }
 
+// End B is held in lock by a muted channel while end A reaches configure, so
+// A's configure step times out alone and A comes back with a lower cap while
+// B is still in configure with the width it chose from A's first TS_CONFIG.
+// B must follow A's latest width byte, so the link comes up one width
+// narrower. End B's timeout is the same as A's, or twice it.
+void configure_race(uint32_t seed, uint32_t timeout_b, Checks& checks) {
+  const std::string tag = "configure race, B timeout " + std::to_string(timeout_b) + ":";
+  Bench b(seed);
+  b.init();
+  b.end(1).train_timeout_i = timeout_b;
+  b.run(20);
+  b.release(0);
+  b.release(1);
+  b.run(20);
+  b.end(0).link_enable_i = 1;
+  b.end(1).link_enable_i = 1;
+
+  bool locking = b.run_until(40000, [&] { return b.end(1).state_o == kLock; });
+  checks.check(locking, tag + " end B reaches lock");
+  if (!locking) return;
+  b.mute(1, true);
+  bool configuring = b.run_until(40000, [&] { return b.end(0).state_o == kConfigure; });
+  checks.check(configuring, tag + " end A reaches configure first");
+  if (!configuring) return;
+  b.mute(0, true);
+  b.run(3000);
+  b.mute(1, false);
+  bool b_configuring = b.run_until(10000, [&] { return b.end(1).state_o == kConfigure; });
+  checks.check(b_configuring, tag + " end B reaches configure later");
+  bool left = b.run_until(60000, [&] { return b.end(0).state_o != kConfigure; });
+  b.mute(0, false);
+  checks.check(left && b.end(0).state_o == kRetrain && b.end(1).state_o == kConfigure,
+               tag + " end A times out alone",
+               "states " + std::to_string(b.end(0).state_o) + " " + std::to_string(b.end(1).state_o));
+
+  bool trained = b.run_until(200000, [&] { return both_active(b); });
+  checks.check(trained, tag + " both ends reach active",
+               "states " + std::to_string(b.end(0).state_o) + " " + std::to_string(b.end(1).state_o));
+  checks.check(b.events[0][event_bit(kEvLinkDown)] == 0 && b.events[1][event_bit(kEvLinkDown)] == 0,
+               tag + " no link down");
+  checks.check(b.events[0][event_bit(kEvTrainFail)] == 1 && b.events[1][event_bit(kEvTrainFail)] == 0,
+               tag + " one training failure, at end A only",
+               std::to_string(b.events[0][event_bit(kEvTrainFail)]) + " and " +
+                   std::to_string(b.events[1][event_bit(kEvTrainFail)]));
+  if (!trained) return;
+  const int narrow = kLanes > 1 ? kLanes / 2 : 1;
+  checks.check((1 << b.end(0).width_log2_o) == narrow && b.end(0).width_log2_o == b.end(1).width_log2_o,
+               tag + " one width narrower", "x" + std::to_string(1 << b.end(0).width_log2_o) + " and x" +
+                   std::to_string(1 << b.end(1).width_log2_o));
+  int before[2] = {b.rx[0].flits, b.rx[1].flits};
+  b.run(3000);
+  for (int s = 0; s < 2; s++) {
+    auto& r = b.rx[s];
+    checks.check(r.flits > before[s] + 100 && r.bad_data == 0 && r.bad_order == 0,
+                 tag + " flits at end " + std::string(1, char('A' + s)),
+                 std::to_string(r.flits - before[s]) + " flits");
+  }
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -489,6 +548,8 @@ int main(int argc, char** argv) {
   scenario(seed, false, false, checks);
   scenario(seed + 1, true, true, checks);
   configure_timeout(seed + 2, checks);
+  configure_race(seed + 3, 20000, checks);
+  configure_race(seed + 4, 40000, checks);
   std::printf("%d passed, %d failed\n", checks.passed, checks.failed);
   return checks.failed == 0 ? 0 : 1;
 }

@@ -105,6 +105,18 @@ usable, or two usable lanes report the same partner lane. Otherwise the side
 narrows the aligner to the receive lanes of the width, writes the width into
 its training words and sets rx_ready.
 
+A side that has set rx_ready keeps reading the partner's words until it
+starts the marker. If the partner's width byte falls below the width it
+chose, it clears rx_ready and works out its usable lanes, width and maps
+again from the partner's latest words. This happens when the partner failed a
+lock or configure step and comes back with a lower cap while this side stayed
+in configure. For example, B chose x4 from A's first TS_CONFIG, A timed out
+and returns with a cap of x2, so B sees a width byte of 2 and both sides
+agree on x2 without B timing out too. The new choice is refused when it
+needs a receive lane that the first choice took out of the aligner, and the
+step then fails on its timeout. A width byte above the chosen width is not
+followed, because the partner takes the smaller width itself.
+
 A side starts the marker when all of these hold:
 
 - it has set rx_ready and the partner's words show rx_ready,
@@ -159,7 +171,7 @@ Width and degrade
 
 Each side proposes the largest power of two that is not above its usable lane
 count and not above its width cap. The agreed width is the smaller of its own
-proposal and the partner's width byte, which both sides compute alike.
+proposal and the partner's latest width byte, which both sides compute alike.
 
 The width cap starts at MAX_LANES after reset and whenever ``link_enable``
 goes low. A failed lock or configure step raises the training failure event,

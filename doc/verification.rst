@@ -241,7 +241,11 @@ reorder_d32_l8 and 1 for the others), and tx_seq runs at seed 1.
        reversal seen, fresh handshake at the first training, transmit lanes
        never idle under backlog, flits delivered in order, retrain and
        degrade after lane loss, core reset of one end with partner_fresh at
-       the other, and lane reset of one end
+       the other, lane reset of one end, a configure timeout at one end,
+       and the configure race (one end times out in configure alone and
+       comes back with a lower cap, with the other end's timeout equal to
+       or twice its own, and the link must come up one width narrower
+       without link down)
      - training, training_lanes2, training_lanes8
    * - ``dv/unit/unpacker``
      - cll_rx_unpacker
@@ -1483,13 +1487,6 @@ from reading the code.
        once the NAK front and the sent bound were added, so its ordering and
        NAK properties hold only for the first 8 cycles from reset (see
        `Formal`_)
-   * - Stale width in configure (a race between the two sides)
-     - Found by reading the training rules, not by a test. A side that stays
-       in configure keeps the width it chose on the first partner TS_CONFIG,
-       and the partner's TS_LOCK only restarts its timeout. A partner that
-       failed a configure step and comes back with a lower cap then cannot
-       match widths until this side also times out, and with equal timeouts
-       the two sides can step each other down to x1 and down
    * - Ack behind the window after a retrain not reached
      - retrain_stored holds stored flits across the retrain, but B releases a
        stored run far faster than training takes, so its first ack after

@@ -165,8 +165,18 @@ module cll_ltssm
       end
     end
     agreed_log2 = (partner_log2 < proposal_log2) ? partner_log2 : proposal_log2;
-    config_ok   = (usable_count != 0) && partner_width_ok && map_unique && p_num_vc_ok_q;
   end
+
+  // A second choice must not need a lane that the first one took out of the aligner
+  assign config_ok = (usable_q != '0) && partner_width_ok && map_unique && p_num_vc_ok_q &&
+      ((map_rx_lanes & ~align_lanes_q) == '0);
+
+  // A partner that failed a step comes back with a lower cap while we may
+  // still hold the width chosen from its first TS_CONFIG, so we choose again
+  // from its latest word.
+  logic partner_narrower;
+  assign partner_narrower = (state_q == LT_CONFIGURE) && (cfg_step_q == CFG_READY) &&
+      partner_width_ok && (partner_log2 < width_log2_q);
 
   cll_ltssm_lane_map u_lane_map (
       .usable_i      (usable_q),
@@ -423,6 +433,12 @@ module cll_ltssm
               cfg_step_d    = CFG_READY;
             end
           end
+          CFG_READY: begin
+            if (partner_narrower) begin
+              rx_ready_d = 1'b0;
+              cfg_step_d = CFG_WAIT_PARTNER;
+            end
+          end
           default: ;
         endcase
 
@@ -633,6 +649,8 @@ module cll_ltssm
   `CLL_ASSERT(width_in_range_a, (1 << width_log2_q) <= MAX_LANES, clk_i, rst_ni)
   `CLL_ASSERT_NEVER(start_before_handshake_a, train_mode_o && (ts_type == TS_START) && fresh_q,
                     clk_i, rst_ni)
+  `CLL_ASSERT(narrower_partner_drops_ready_a, !$past(partner_narrower) || !rx_ready_q, clk_i,
+              rst_ni)
   `CLL_ASSERT_KNOWN(link_ctrl_known_a, link_ctrl_o, clk_i, rst_ni)
   `CLL_ASSERT_KNOWN(state_known_a, state_q, clk_i, rst_ni)
 

@@ -902,9 +902,9 @@ window from the ack that opened the window to the new data flit it let out,
 plus one core cycle and one lane cycle, because the ack crosses into the core
 clock and the flit crosses back. The delay is never taken above a bound made
 of the transmit queue that Flit issue in the interface specification allows
-(7 lane words a lane and TX_FLIT_CREDITS flits) and 12 core cycles each for
-the receive path to the sequencer and the transmit path up to the flit mux,
-which the specification does not bound. The bound is 142.7 ns at x2,
+(7 lane words a lane and 3 flits, or 5 at MAX_LANES 8) and 12 core cycles
+each for the receive path to the sequencer and the transmit path up to the
+flit mux, which the specification does not bound. The bound is 142.7 ns at x2,
 118.7 ns at x4 and 114.7 ns at x8.
 
 A flit time is eligible when the window was not full at that date and

@@ -47,11 +47,6 @@ package cll_pkg;
   // Receive deskew
   localparam int unsigned MAX_SKEW_WORDS = 16;
 
-  // Flits in flight between the mux and the lane FIFOs. At MAX_LANES = 8 a
-  // flit is one lane word per lane, so the loop needs more of them to keep
-  // the lanes busy.
-  localparam int unsigned TX_FLIT_CREDITS = (MAX_LANES == 8) ? 5 : 3;
-
   // Lane words a transmit lane FIFO may hold or have in flight beyond the
   // flit being issued. A pop reaches the sequencer after up to 2 core cycles,
   // the issue can wait up to BEATS_PER_FLIT - 1 cycles for its slot, the refill

@@ -26,8 +26,8 @@ void backlog(LinkPair& pair, unsigned channel_mask) {
 
 // Longest time we allow from an ack reaching a sender's receive port to a flit
 // decided on it leaving the transmit port. The transmit queue after the flit
-// mux holds at most 7 lane words a lane (28 ns at any width) and
-// TX_FLIT_CREDITS flits. The receive path to the sequencer and the transmit path
+// mux holds at most 7 lane words a lane (28 ns at any width) and 3 flits
+// (5 at MAX_LANES 8). The receive path to the sequencer and the transmit path
 // up to the flit mux have no bound in the specification, so each gets the 12
 // core cycles of the clean receive latency target.
 uint64_t allowance_bound_ps(int width) {

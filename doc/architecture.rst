@@ -153,6 +153,16 @@ the go-back-N after the retrain. The sequencer takes the acks and NAKs of
 received flits straight from the reorder engine's registered feedback
 output.
 
+The replay count takes a resend of the oldest flit only while a registered
+flag is open. The flag closes at each counted resend and opens again once a
+16-bit age counter reaches ``renak_interval``, or at once when the ack moves.
+Timer replays count whatever the flag. Because the flag is a register, the
+limit compare sees nothing new on the issue path. The rule matters at a
+REORDER_DEPTH 32 receiver facing a 128-flit window. There the go-back-N after
+a reorder overflow can make the receiver NAK its missing flit on nearly every
+outgoing flit, and in the errors test at seed 1 nine NAKs of one flit arrived
+within 150 ns, enough to reach the default limit of 8 without the rule.
+
 The CRC generator and the FEC encoder take each beat from stage B side by
 side, the encoder reading the still empty CRC bytes as zero. The control fill stage
 (``cll_tx_ctrl_fill``) then writes the ack, NAK and credit fields into the last

@@ -924,7 +924,7 @@ moves, at resume and at a partner restart. With renak_interval at zero it
 stands until E moves, and a lost go-back-N NAK is then recovered by idle flits
 and the replay timer. A NAK taken by a flit that a flush then drops counts as
 sent. Without this rule every dropped flit restarts the sender's go-back-N and
-counts a resend of its oldest flit toward the replay limit.
+resends its oldest flit.
 
 The sender's replay timer (register REPLAY_TIMEOUT, in core cycles) counts
 while the link is active and any flit is unacknowledged. It restarts when the
@@ -936,11 +936,23 @@ Zero turns the timer off. The timer is the backstop for a link on which
 nothing comes back.
 
 The sender counts the resends of the oldest unacknowledged flit, whatever
-their cause. The count is cleared when the ack moves and at resume. A resend
-made while the count equals register ``replay_limit`` still goes out, clears
-the count and starts a retrain, and the replay buffer and sequence state are
-kept across it. At the default limit of 8, the ninth resend of one flit starts
-the retrain.
+their cause, but at most one per re-NAK interval. A resend counts when it is a
+timer replay, or when at least ``renak_interval`` core cycles have passed
+since the last resend that counted. The count is cleared when the ack moves
+and at resume, and the first resend after that counts. A counted resend made
+while the count equals register ``replay_limit`` still goes out, clears the
+count and starts a retrain, and the replay buffer and sequence state are kept
+across it. At the default limit of 8, the ninth counted resend of one flit
+starts the retrain. With ``renak_interval`` at zero every resend counts.
+
+The interval keeps a go-back-N from using up the limit. When a receiver that
+misses flit X sees a go-back-N pass, as after a reorder overflow, every copy
+above X is a resend below S and makes the NAK of X due again (see above), so
+X can be NAKed on every outgoing flit while the go-back-N lasts. These NAKs
+come within one round trip of each other, and none of them shows that a copy
+of X failed. A flit that keeps failing is still NAKed by the re-NAK counter
+once every one to two intervals and resent by the timer, so it reaches the
+limit.
 
 Retrain and resume
 ------------------
@@ -1596,7 +1608,7 @@ A variant that sends a go-back-N NAK for every dropped flit, without the
 record, found no error in the first 60 s of its search, which was not run to
 the end. The model does not count resends toward a retrain as a fault. The
 record is kept because each such NAK restarts the sender's go-back-N and
-counts toward the replay limit (reorder unit test ``gbn_once_per_e``,
+resends its oldest flit (reorder unit test ``gbn_once_per_e``,
 top-level reorder_overflow).
 
 Four more variants passed, and the rules they touch were settled as follows:

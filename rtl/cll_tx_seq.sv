@@ -90,6 +90,10 @@ module cll_tx_seq
   logic [15:0] timer_d;
   logic [7:0] replay_count_q;
   logic [7:0] replay_count_d;
+  logic [15:0] count_age_q;
+  logic [15:0] count_age_d;
+  logic count_open_q;
+  logic count_open_d;
 
   // Stage A: one beat a cycle, RAM access
   logic a_valid_q;
@@ -177,11 +181,31 @@ module cll_tx_seq
   logic nak_pop;
   logic timer_expired;
   logic replay_limit_hit;
+  logic count_resend;
   logic proto_error;
   logic [7:0] discard_count;
 
   assign timer_expired = (cfg_i.replay_timeout != '0) && (outstanding != '0) &&
       link_ctrl_i.active && (timer_q >= cfg_i.replay_timeout - 16'd1);
+
+  // Resends of the oldest flit count toward the limit at most once per re-NAK
+  // interval, except timer replays. While a go-back-N passes a receiver that
+  // misses the oldest flit, every copy above it renews that NAK, and those
+  // repeats within one round trip say nothing about a failed copy.
+  assign count_resend = issue_oldest && (count_open_q || (!nak_head_live && timer_replay));
+
+  always_comb begin
+    count_age_d  = (count_age_q == '1) ? count_age_q : count_age_q + 16'd1;
+    count_open_d = count_open_q || (count_age_q >= cfg_i.renak_interval);
+    if (count_resend) begin
+      count_age_d  = '0;
+      count_open_d = (cfg_i.renak_interval == '0);
+    end
+    if (ack_moves || link_ctrl_i.resume) begin
+      count_age_d  = '1;
+      count_open_d = 1'b1;
+    end
+  end
 
   always_comb begin
     next_seq_d = next_seq_q;
@@ -206,7 +230,7 @@ module cll_tx_seq
       gbn_ptr_d = gbn_ptr_q + SEQ_W'(1);
       gbn_d = (gbn_ptr_d != next_seq_q);
     end
-    if (issue_oldest) begin
+    if (count_resend) begin
       if (replay_count_q >= cfg_i.replay_limit) begin
         replay_limit_hit = 1'b1;
         replay_count_d   = '0;
@@ -410,6 +434,8 @@ module cll_tx_seq
       timeout_pending_q <= 1'b0;
       timer_q           <= '0;
       replay_count_q    <= '0;
+      count_age_q       <= '1;
+      count_open_q      <= 1'b1;
       a_valid_q         <= 1'b0;
       a_kind_q          <= KIND_IDLE;
       a_beat_q          <= '0;
@@ -432,6 +458,8 @@ module cll_tx_seq
       timeout_pending_q <= timeout_pending_d;
       timer_q           <= timer_d;
       replay_count_q    <= replay_count_d;
+      count_age_q       <= count_age_d;
+      count_open_q      <= count_open_d;
 
       // Stage A; a new flit that is flushed still finishes its RAM writes
       if (can_issue) begin
@@ -497,5 +525,7 @@ module cll_tx_seq
       clk_i, rst_ni)
   `CLL_ASSERT(beats_back_to_back_a, !(mid_flit_q && !link_ctrl_i.flush) || b_send, clk_i, rst_ni)
   `CLL_ASSERT(nak_fifo_bound_a, nak_count_q <= NAK_PTR_W'(NAK_FIFO_DEPTH), clk_i, rst_ni)
+  `CLL_ASSERT(count_rise_needs_resend_a, (replay_count_d <= replay_count_q) || count_resend, clk_i,
+              rst_ni)
 
 endmodule

@@ -376,6 +376,48 @@ module tb_cll_tx_seq
     if (n != 1) fail($sformatf("%0d retrain requests, expected 1", n));
     check("timer_and_replay_limit", e0);
 
+    // NAKs of the oldest flit closer together than the re-NAK interval count once
+    // toward the replay limit, and spaced ones count each
+    e0 = errors;
+    send_fb(10, 10, 1'b0);
+    cycles(4 * BEATS_PER_FLIT);
+    flits.delete();
+    cfg.replay_limit = 8'd2;
+    cfg.renak_interval = 16'd300;
+    n = 0;
+    fork
+      begin
+        repeat (6) begin
+          send_fb(10, 11, 1'b0);
+          cycles(2 * BEATS_PER_FLIT);
+        end
+        if (n != 0) fail($sformatf("%0d retrain requests from one burst of NAKs", n));
+        cycles(320);
+        send_fb(10, 11, 1'b0);
+        cycles(320);
+        send_fb(10, 11, 1'b0);
+        cycles(4 * BEATS_PER_FLIT);
+      end
+      begin
+        repeat (6 * (2 * BEATS_PER_FLIT + 1) + 650 + 6 * BEATS_PER_FLIT) begin
+          @(negedge clk);
+          n += retrain_req;
+        end
+      end
+    join
+    cfg.renak_interval = '0;
+    begin
+      automatic int unsigned resends = 0;
+      foreach (flits[i])
+      if (flits[i].is_data) begin
+        resends++;
+        if (flits[i].seq != 11 || flits[i].tag != tag_of_seq[11]) fail("NAK resent the wrong flit");
+      end
+      if (resends != 8) fail($sformatf("%0d resends for 8 NAKs", resends));
+    end
+    if (n != 1) fail($sformatf("%0d retrain requests, expected 1", n));
+    check("replay_limit_spacing", e0);
+
     // Resume frees everything below the partner's E and goes back N from it
     e0 = errors;
     retrain(30, 1'b0);

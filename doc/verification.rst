@@ -804,10 +804,12 @@ link_reorder_overflow, with both ends at REORDER_DEPTH 32, gave the same
 counts. The errors test fails its bound on correctable errors. A replayed
 1,061 of 20,834 flits, where the test allows one in 200, because each reorder
 overflow at B's 32-flit buffer is recovered by go-back-N and the bound
-assumes selective replay. A also reached its replay limit twice and B once,
-and each side retrained twice. Why the replay limit is still reached has not
-been traced. The uncorrectable phase passed (B counted 40 uncorrectable flits
-against 23 damaged on purpose). The errors test logs each side's replay limit
+assumes selective replay. Neither side reached its replay limit and the link
+did not retrain. Before the replay count took at most one resend per re-NAK
+interval, A reached its limit twice and B once, because B NAKed its missing
+flit on nearly every outgoing flit while A's go-back-N passed (see `Known
+issues and weaknesses`_). The uncorrectable phase passed (B counted 35
+uncorrectable flits against 17 damaged on purpose). The errors test logs each side's replay limit
 and retrain counters. The case is listed in ``dv/known_failures.list``.
 
 Measurements
@@ -1456,11 +1458,21 @@ from reading the code.
    * - A receiver smaller than the partner's window fails the errors test
        (link_unequal)
      - In the unequal pair each reorder overflow at B's 32-flit buffer is
-       recovered by go-back-N, so A replayed 1,061 of 20,834 flits against
-       the test's bound of one in 200, which assumes selective replay. A
-       still reached its replay limit twice and the link retrained. Nothing
-       is lost or repeated, and reorder_overflow passes in the same pair
-       without reaching the replay limit (see `Builds`_). Open
+       recovered by go-back-N, so A replayed 1,061 of 20,834 flits in the
+       correctable-error phase against the test's bound of one in 200. The
+       bound assumes selective replay and is the only check that fails.
+       Nothing is lost or repeated, neither side reaches its replay limit
+       and the link does not retrain. reorder_overflow passes in the same
+       pair (see `Builds`_). Open as a limit of the test
+   * - NAK renewal during a go-back-N
+     - While a go-back-N passes a receiver that misses flit X, every copy
+       above X is a resend below S and renews the NAK of X, so X is NAKed on
+       nearly every outgoing flit and resent for each NAK. In the unequal
+       pair's errors test at seed 1, nine NAKs of one flit arrived within
+       150 ns (seen with a debug print on a copy of the RTL). The replay
+       count takes one of them per re-NAK interval, so no retrain follows,
+       but the extra resends take flit slots. The receiver cannot tell a
+       go-back-N copy from a selective resend. Open
    * - The window binds at x8 over the default channel (link_lanes8_rate)
      - With every channel backlogged at x8 over the default channel (least
        round trip 451.5 ns), new data flits leave in 92.95% and 93.45% of

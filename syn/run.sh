@@ -127,7 +127,7 @@ for unit in "${units[@]}"; do
   export CLL_TOP_PARAMS=${CLL_TOP_PARAMS_GIVEN-${UNIT_PARAMS[$unit]:-}}
   echo "pnr: $unit, build \"${CLL_DEFINES:-default}\"${CLL_TOP_PARAMS:+, parameters \"$CLL_TOP_PARAMS\"}, log in $log"
 
-  # Past 40,000 cells a unit must be given a reduced build (CLL_DEFINES, CLL_TOP_PARAMS)
+  # Past 40,000 cells a unit needs a reduced build or a split
   if ! flow "$unit" synth > "$log" 2>&1; then
     echo "pnr: $unit FAILED in synthesis (see $log)"
     failed=1
@@ -141,7 +141,7 @@ for unit in "${units[@]}"; do
     continue
   fi
   if ((cells > 40000)); then
-    echo "pnr: $unit FAILED: $cells cells, past 40,000, needs a reduced build"
+    echo "pnr: $unit FAILED: $cells cells, past 40,000, needs a reduced build or a split"
     failed=1
     continue
   fi

@@ -137,6 +137,8 @@ LinkPair::LinkPair(Checks& checks_in, const PairOptions& options_in)
   insert(&wire_cover.fresh_ack, __LINE__, "cp_fresh_ack");
   insert(&wire_cover.corrected_then_clean, __LINE__, "cp_corrected_then_clean");
   insert(&wire_cover.renak_several, __LINE__, "cp_renak_several");
+  insert(&wire_cover.stale_replay_old, __LINE__, "cp_stale_replay_old");
+  insert(&wire_cover.ack_behind_resume, __LINE__, "cp_ack_behind_resume");
 #endif
 
   // Known inputs before the first evaluation

@@ -96,6 +96,8 @@ class LinkPair {
     uint32_t fresh_ack = 0;
     uint32_t corrected_then_clean = 0;  // counted by the tests that place the damage
     uint32_t renak_several = 0;         // counted by the tests that drop the NAKs
+    uint32_t stale_replay_old = 0;      // counted by the tests that force the replay
+    uint32_t ack_behind_resume = 0;
   } wire_cover;
 
   uint64_t delivered_words[kSides] = {};  // at the master ports of each side

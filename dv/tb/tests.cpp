@@ -13,6 +13,13 @@
 
 namespace tb {
 int test_window_wrap(Checks& checks, uint64_t seed, bool trace);
+int test_lost_flit_run(Checks& checks, uint64_t seed, bool trace);
+int test_credit_start(Checks& checks, uint64_t seed, bool trace);
+int test_empty_tlast(Checks& checks, uint64_t seed, bool trace);
+int test_nak_train_lost(Checks& checks, uint64_t seed, bool trace);
+int test_configure_race(Checks& checks, uint64_t seed, bool trace);
+int test_stale_replay_wrap(Checks& checks, uint64_t seed, bool trace);
+int test_ack_behind_resume(Checks& checks, uint64_t seed, bool trace);
 namespace {
 
 constexpr uint64_t kTrainCycles = 300000;  // core cycles allowed for one training
@@ -795,6 +802,13 @@ const std::vector<TestEntry>& registry() {
       {"first_cycle_core_b", [](Checks& c, uint64_t s, bool t) { return test_first_cycle(c, s, t, 1, true); }},
       {"first_cycle_lane_a", [](Checks& c, uint64_t s, bool t) { return test_first_cycle(c, s, t, 0, false); }},
       {"first_cycle_lane_b", [](Checks& c, uint64_t s, bool t) { return test_first_cycle(c, s, t, 1, false); }},
+      {"lost_flit_run", test_lost_flit_run},
+      {"credit_start", test_credit_start},
+      {"empty_tlast", test_empty_tlast},
+      {"nak_train_lost", test_nak_train_lost},
+      {"configure_race", test_configure_race},
+      {"stale_replay_wrap", test_stale_replay_wrap},
+      {"ack_behind_resume", test_ack_behind_resume},
       {"regs_top", test_regs_top},
       {"regs_top_down", test_regs_top_down},
       {"regs_top_skew", test_regs_top_skew},

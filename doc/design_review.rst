@@ -40,7 +40,8 @@ planned are listed in the verification plan.
        RX_VC_SLOTS is at least 32
      - Packer bench credit checks (start-up credit, credit after a drain,
        1024-slot wrap on every channel, at RX_VC_SLOTS 512 and 32) in make
-       test (packer). Top-level credit_start planned
+       test (packer). Top-level credit_start at RX_VC_SLOTS 512 and 32
+       (make test, link_plan and link_depth32)
    * - DR-3
      - A message sent as one word of four slots without TLAST, then after a
        pause a word with no kept slot and TLAST. The flit with the four slots
@@ -54,7 +55,8 @@ planned are listed in the verification plan.
        messages (make test, packer). At the top level, the mixed traffic of
        clean_x4, errors, the reset tests, lane_loss, lane_fail_replay,
        training_payload and reversal ends some messages with an empty TLAST
-       word after a pause, and these tests pass. empty_tlast planned
+       word after a pause, and these tests pass. Top-level empty_tlast (make
+       test, link_plan)
    * - DR-4
      - Channel 0 carrying 16-byte messages (one slot per word) and channels 1
        to 3 carrying 256-byte messages. A central packer reading two words a
@@ -79,7 +81,9 @@ planned are listed in the verification plan.
      - Reorder bench cases nak_list_and_renak and random_lost_naks (make
        test, reorder). Top-level goodput on seeds 1 to 5 (make test,
        link_goodput and link_goodput_s2 to link_goodput_s5), after the
-       shortened recovery loop of LR-1 to LR-12 below. nak_train_lost planned
+       shortened recovery loop of LR-1 to LR-12 below. Top-level
+       nak_train_lost, this case with the replay timer off (make test,
+       link_plan)
    * - DR-6
      - A's core resets while B holds 400 undelivered slots and a
        half-delivered message. A restarts with nothing sent and a 512-slot

@@ -1549,25 +1549,27 @@ Each counterexample has a directed test.
      - Pass-through only when R = E with nothing stored and no release in
        flight. Otherwise the flit is stored and E moves past every stored
        successor
-     - reorder unit test ``dr1_gap_then_replay``. Top-level lost_tail, and
-       lost_flit_run (planned)
+     - reorder unit test ``dr1_gap_then_replay``. Top-level lost_tail and
+       lost_flit_run
    * - A window of 4 at 3-bit numbers, half the space. The receiver took a
        stale replay for a new number
      - The window is at most REPLAY_DEPTH and below 512, and the receiver
        treats a number as ahead of E only when it is 1 to 511 ahead
-     - Top-level window_wrap with REPLAY_DEPTH 256 and a stalled ack
+     - Top-level stale_replay_wrap, a replay behind E across 1023 to 0
+       discarded as old. window_wrap with REPLAY_DEPTH 256 and a stalled ack
        (planned)
    * - Neither replay timer nor re-NAK. After a lost NAK the flit stayed
        missing forever
      - Both are kept. Re-NAK alone recovers every loss while flits flow, and
        the timer is the backstop for a link that returns nothing
      - reorder unit tests ``nak_list_and_renak`` and ``random_lost_naks``.
-       Top-level replay_timer, and nak_train_lost (planned)
+       Top-level replay_timer and nak_train_lost
    * - A stale ack behind the window counted as an error. After a retrain
        the partner's ack lags the E it advertised, so such acks are normal
      - An ack or NAK 1 to 512 behind the window is ignored without a count
-     - Top-level retrain_stored with flits stored but not released,
-       expecting no protocol error (planned)
+     - Top-level ack_behind_resume at MAX_LANES 2 with REORDER_DEPTH 256,
+       where B's first ack after resume is behind the E it advertised and no
+       protocol error is counted
    * - A flit s = E stored while E - R = REORDER_DEPTH. It overwrote flit R,
        which was still waiting, and a flit was delivered out of order
      - s = E is stored only while it is less than REORDER_DEPTH ahead of R,

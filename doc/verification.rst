@@ -351,7 +351,11 @@ seed 1, and goodput also at seeds 2 to 5. The first tests of the table run in
 the entries link, link_resets, link_reorder_overflow and link_goodput to
 link_goodput_s5. The later ones run in link_cases and link_fresh_retry in the
 default build, and in link_lanes8_cases, link_lanes8_rate and
-link_lanes2_rate in the MAX_LANES 8 and 2 builds. rate_rt400 runs in
+link_lanes2_rate in the MAX_LANES 8 and 2 builds. lost_flit_run,
+credit_start, empty_tlast, nak_train_lost and stale_replay_wrap run in
+link_plan, configure_race alone in link_configure_race, credit_start also in
+link_depth32 and ack_behind_resume in link_lanes2_d256, a build at MAX_LANES 2
+with REPLAY_DEPTH and REORDER_DEPTH 256. rate_rt400 runs in
 link_rate_rt400, link_lanes2_rate_rt400 and link_lanes8_rate_rt400. The tests
 rate, rate_rt400, degrade and the first_cycle tests take the width from the
 build they run in. The entries link_regs and link_regs_renak run the register
@@ -359,7 +363,10 @@ tests (see `Register tests`_), and the other builds run a subset in entries
 of their own (see `Builds`_).
 
 Each status is the result at seed 1 in the last full ``make test`` run, with
-the entry that ran it. Some tests were also run at seeds 2 and 3 outside
+the entry that ran it. lost_flit_run, credit_start, empty_tlast,
+nak_train_lost, configure_race, stale_replay_wrap and ack_behind_resume are
+newer than that run, and their status is from their entries' commands run
+alone at seed 1. Some tests were also run at seeds 2 and 3 outside
 ``make test`` on earlier versions of the design. Those runs have not been
 repeated on this version and are not given here.
 
@@ -465,9 +472,15 @@ repeated on this version and are not given here.
      - Reversal detected at x4 and after a degrade
      - passes (link)
    * - lost_flit_run
-     - Flit 100 lost and 101 to 140 good, then the replay
+     - Backlog from start-up. The first copy of A's flit 100 is lost and 101
+       to 140 and the flits after them arrive good, then the replay. B's first
+       NAK for 100 must be selective, no ack of B may cover 100 before the
+       replay reaches B, and the ack must then move over the whole stored run
+       in no more flit times than the run has flits plus two. Flit 100 must
+       be resent exactly once, no other flit resent and B must count no
+       duplicate
      - Release of a stored run
-     - planned
+     - passes (link_plan)
    * - window_wrap
      - Backlog. The first copy of A's flit 960 and its first replay are lost,
        so B stores what follows and its ack stays at 959 while A fills its
@@ -477,7 +490,7 @@ repeated on this version and are not given here.
        idle flits while it is full, B's acks must then land on both sides of
        the wrap, and the protocol error counters of both ends must stay at
        zero. Scoreboard and wire monitor
-     - Full window across the wrap. Stale replay taken as old (not hit)
+     - Full window across the wrap
      - passes (link)
    * - retrain_stored
      - Flit X from A lost with every copy of it, until B holds at least 40
@@ -496,20 +509,67 @@ repeated on this version and are not given here.
        was not kept
      - passes (link_cases)
    * - credit_start
-     - Start-up at RX_VC_SLOTS 512 and 32, a full drain, and more than 1024
-       slots on one channel
+     - Start-up at RX_VC_SLOTS 512 (default build) and 32 (depth32 build).
+       A offers whole words on every channel from reset while B's master
+       ports take nothing. The first credit field of every channel in each
+       direction must be RX_VC_SLOTS / 4, and A must take no word on a
+       channel before that field could have reached it. A must then take
+       exactly RX_VC_SLOTS slots on every channel, and again after a full
+       drain and after channel 0 alone has sent more than 1024 slots past
+       the drain. After each drain B's last credit field of each channel must
+       equal (RX_VC_SLOTS + slots sent) / 4 modulo 256, and B must count no
+       channel buffer overflow
      - Available credit 512. Sent counter wrap
-     - planned
+     - passes at RX_VC_SLOTS 512 (link_plan) and 32 (link_depth32)
    * - empty_tlast
-     - Messages ended by a word with no kept slot and TLAST, after pauses of
-       several flit times, and messages with no kept slot at all
+     - Mixed traffic both ways, half of the messages ended by a word with no
+       kept slot and TLAST after a pause of 24 to 64 cycles, and 24 empty
+       messages per side between them. No last slot of a message closed
+       that way may reach A's PHY port before its closing word was taken.
+       TX_EMPTY_MESSAGES must equal the cycles in which empty messages were
+       taken, the oldest log entry must be the empty message code with
+       IRQ_STATUS.ERROR set, and RX_MESSAGES at the partner must equal the
+       messages delivered
      - Held-back slot closed by an empty word. Empty message dropped and
        counted
-     - planned
+     - passes (link_plan)
    * - nak_train_lost
-     - Four flits lost forward and their NAKs lost backward
+     - Backlog from start-up with A's replay timer off. A's flits 200 to 203
+       are lost and so is the first NAK of each on its way back (design
+       review DR-5). Each number must be NAKed again one to two re-NAK
+       intervals after its first NAK (within 16 cycles either way), all four
+       within one interval, RX_RENAKS must move by 4, each flit must be sent
+       exactly twice and B must count no duplicate
      - Re-NAK of several numbers in one interval
-     - planned
+     - passes (link_plan)
+   * - configure_race
+     - TRAIN_TIMEOUT 20000 at both ends and a retrain requested at B under
+       traffic. A's training words are lost until A has sent TS_CONFIG for
+       3,000 cycles, so B reaches configure that much later, and B's are lost
+       from A's first TS_CONFIG until A's training fails, so A's configure
+       step times out alone and A returns with a cap of x2 while B stays in
+       configure. The link must then train within one step timeout of A's
+       return, at x2 both ways, with one training failure at A, none at B and
+       no link down
+     - Partner back from a failed configure step with a lower cap
+     - fails (link_configure_race), known issue. A and B time out again and the link comes up at x1
+   * - stale_replay_wrap
+     - Backlog until A's flit 990, then A stops and sends idle flits. Eight
+       idle flits fail, so B NAKs A's next number X from its NAK front, and A
+       starts sending again as the last of them leaves. A must resend X after
+       the NAK arrives, B's E must then be past the wrap, so the replay is 1
+       to 512 behind E across 1023 to 0, and B's duplicate count must move
+       by exactly the replays A sent, with no retrain
+     - Stale replay taken as old
+     - passes (link_plan)
+   * - ack_behind_resume
+     - Backlog. A's first new flit is lost with every copy until B holds a
+       full reorder buffer behind it, then let through, and 6 cycles after it
+       reaches B one of B's receive lanes loses lock for 40 lane cycles. B
+       must advertise E past the whole run, and its first ack after resume
+       must be behind that E, with no protocol error
+     - Ack behind the window after resume
+     - passes at MAX_LANES 2 with REPLAY_DEPTH and REORDER_DEPTH 256 (link_lanes2_d256). Not reached in the default build
    * - rate
      - Full width of the build over the default channel. Channel 0 alone
        with a word offered every cycle, then all channels. In each phase a
@@ -746,7 +806,10 @@ Each shipped build other than the default runs three tests in its own
 the master ports, which trains at the build's full width despite its name),
 errors, and reset_lane_a, which retrains the link under traffic. Each of them
 ends with the scoreboard drain and the wire and reset checks. The unequal pair
-also runs reorder_overflow. A is the sender and B the receiver there, so A's
+also runs reorder_overflow, and link_depth32 also runs credit_start at
+RX_VC_SLOTS 32, which is newer than the figures below (all 32 checks pass, and
+the entry took 286 s with a full rebuild of its harness on the loaded
+machine). A is the sender and B the receiver there, so A's
 128-flit window meets B's 32-flit reorder buffer.
 
 .. list-table::
@@ -1106,9 +1169,10 @@ its cover property, or says why it has none. Most are cover properties on the
 design. Those that are plain to see at the ports or on the wire are counted by
 the harness itself (``cp_span_every_channel``, ``cp_nak_from_idle``,
 ``cp_credit_lost_at_zero``, ``cp_empty_word_close``, ``cp_stored_run_release``,
-``cp_credit_512``, ``cp_sent_wrap``, ``cp_fresh_ack``) or by the register
-tests that place the damage and drop the NAKs (``cp_corrected_then_clean``,
-``cp_renak_several``), and written with the design's counts. A cover point
+``cp_credit_512``, ``cp_sent_wrap``, ``cp_fresh_ack``) or by the tests that
+place the damage and drop the NAKs (``cp_corrected_then_clean``,
+``cp_renak_several``, ``cp_stale_replay_old``, ``cp_ack_behind_resume``), and
+written with the design's counts. A cover point
 is listed under the test that hits it, which is not always the test the point
 was planned for. The unit benches are not part of the coverage run.
 
@@ -1170,11 +1234,16 @@ window across the wrap has a cover property so far, and
        window_wrap, which hit it 822 times in a coverage build at seed 1
        (see above). Not yet measured by ``make coverage``
    * - Stale replay taken as old
-     - window_wrap exists but never forces a replay behind E, so the point is
-       not hit. It has no cover property
+     - Hit by stale_replay_wrap (link_plan), which counts it in the harness
+       counter ``cp_stale_replay_old`` when a replay 1 to 512 behind B's E
+       across the wrap is discarded. No cover property yet, and not yet
+       measured by ``make coverage``
    * - Ack behind the window after resume
-     - retrain_stored exists but does not reach it (see the retrain_stored
-       row), and it has no cover property
+     - Hit by ack_behind_resume at MAX_LANES 2 with REORDER_DEPTH 256
+       (link_lanes2_d256), which counts it in the harness counter
+       ``cp_ack_behind_resume``. Not reached in the default build (see
+       `Known issues and weaknesses`_). No cover property yet, and not yet
+       measured by ``make coverage``
    * - Reorder release while new flits arrive every 1.44 cycles
      - Planned as rate_x8, now run as rate at MAX_LANES 8
        (link_lanes8_rate), which releases 127 stored flits at that rate. It
@@ -1438,7 +1507,8 @@ core cycles of the run in 1,378 s with a peak of 2.7 GB.
 Known issues and weaknesses
 ===========================
 
-``dv/known_failures.list`` names link_unequal and link_lanes8_rate. The other rows below are known from the runs above or
+``dv/known_failures.list`` names link_unequal, link_lanes8_rate and
+link_configure_race. The other rows below are known from the runs above or
 from reading the code.
 
 .. list-table::
@@ -1469,10 +1539,6 @@ from reading the code.
        message at its slave ports, but no master port raises TVALID. X
        pessimism of the gate models and our RAM macro models are not ruled
        out. Open
-   * - Top-level tests still planned
-     - lost_flit_run, credit_start, empty_tlast and nak_train_lost are not
-       written. Their cover points are counted by the harness in other tests
-       (see `Coverage`_)
    * - Coverage is not in CI
      - ``make coverage`` fails on the test plan's cover points that are
        missed or have no cover property, so it stays out of ``make ci``. Its
@@ -1483,23 +1549,31 @@ from reading the code.
        once the NAK front and the sent bound were added, so its ordering and
        NAK properties hold only for the first 8 cycles from reset (see
        `Formal`_)
-   * - Stale width in configure (a race between the two sides)
-     - Found by reading the training rules, not by a test. A side that stays
-       in configure keeps the width it chose on the first partner TS_CONFIG,
-       and the partner's TS_LOCK only restarts its timeout. A partner that
-       failed a configure step and comes back with a lower cap then cannot
-       match widths until this side also times out, and with equal timeouts
-       the two sides can step each other down to x1 and down
-   * - Ack behind the window after a retrain not reached
-     - retrain_stored holds stored flits across the retrain, but B releases a
-       stored run far faster than training takes, so its first ack after
-       resume is never behind the E it advertised. The rule is not checked
-       at the top level
+   * - Stale width in configure (a race between the two sides,
+       link_configure_race)
+     - A side that stays in configure keeps the width it chose on the first
+       partner TS_CONFIG, and the partner's TS_LOCK only restarts its
+       timeout. A partner that failed a configure step and comes back with a
+       lower cap then cannot match widths until this side also times out.
+       configure_race makes it at the top level with equal timeouts of 20000
+       cycles: A returns at a cap of x2, B keeps x4, both time out again and
+       the link comes up at x1 about 56 us later, with two training failures
+       at A and one at B. Open, a fix in link training is under way
+   * - Ack behind the window after a retrain reached only at MAX_LANES 2
+       with REORDER_DEPTH 256
+     - B's ack after resume lags its advertised E only while B is still
+       releasing a stored run when training ends. At MAX_LANES 4 B releases
+       a full 127-flit run in about 700 ns, and a retrain over the default
+       channel takes about 1.8 us, so ack_behind_resume does not reach it in
+       the default build (first ack E - 1). At MAX_LANES 2 a flit takes four
+       core beats, and 255 stored flits outlast the retrain, so the test runs
+       in its own build (link_lanes2_d256), which adds one harness build to
+       ``make test``
    * - window_wrap runs in the default build only
      - It fills the window with full flits under backlog. At REPLAY_DEPTH 256
        the four 512-slot channel buffers hold about 146 full flits, so the
        window could only fill with partly filled flits, which the test does
-       not make. The cover point for a stale replay taken as old is not hit
+       not make
    * - The goodput round trip is set per run
      - The error-free and the errored run of one seed can run at channel
        delays a few ns apart, because the design's turnaround settles
@@ -1529,8 +1603,9 @@ from reading the code.
    * - Harness limits
      - The builds other than the default run only clean_x4, errors and
        reset_lane_a at seed 1, apart from the rate, rate_rt400, degrade,
-       reset and first_cycle tests at MAX_LANES 8 and rate and rate_rt400 at
-       MAX_LANES 2. The two ends of a pair differ only in their top
+       reset and first_cycle tests at MAX_LANES 8, rate and rate_rt400 at
+       MAX_LANES 2, credit_start at RX_VC_SLOTS 32 and ack_behind_resume at
+       MAX_LANES 2 with REORDER_DEPTH 256. The two ends of a pair differ only in their top
        parameters. Latency is measured at B only, goodput in the A to B
        direction only
    * - Mutation rows are 20 control and 10 data
@@ -1554,10 +1629,12 @@ failing, and ``make formal`` passed. Its ``make mutants`` result is not yet
 recorded here.
 
 Harness builds are most of the cost of ``make test``. It builds the harness
-nine times: the default build, shared by every default-build link entry, the
+ten times: the default build, shared by every default-build link entry, the
 REORDER_DEPTH 32 build of link_reorder_overflow, the six other shipped builds
-(each shared by the entries of that build) and the unequal pair, which builds
-two models. In the last full ``make test`` run the seven build entries took
+(each shared by the entries of that build), the unequal pair, which builds
+two models, and the MAX_LANES 2 build with REPLAY_DEPTH and REORDER_DEPTH 256
+of link_lanes2_d256. That last build took 4 to 5 minutes at ``-j 2`` on the
+loaded machine and is not part of the 1,377 s below. In the last full ``make test`` run the seven build entries took
 1,377 s of wall time between them, with several entries running at once (see
 `Builds`_). A full ``make test`` or ``bash .ci/run`` has not been timed on
 this version.

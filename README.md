@@ -161,10 +161,10 @@ protocol model, netlist simulation, synthesis and layout run outside CI.
 - By reading the training rules only: a side that stays in configure keeps
   the width it chose from the partner's first TS_CONFIG, so when the partner
   fails a configure step and returns with a lower cap, both sides can step
-  each other down the widths. No test shows it yet.
+  each other down the widths. The top-level test configure_race shows it
+  and is listed as a known failure.
 - The builds other than the default run only three top-level tests each
   (clean traffic, errors and a retrain under traffic) at seed 1, apart from
   the rate, degrade and reset tests at MAX_LANES 8 and the rate tests at
   MAX_LANES 2. Latency is measured at B only and goodput in the A to B
-  direction only. The top-level tests lost_flit_run, credit_start,
-  empty_tlast and nak_train_lost are still planned.
+  direction only.

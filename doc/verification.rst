@@ -961,10 +961,21 @@ window from the ack that opened the window to the new data flit it let out,
 plus one core cycle and one lane cycle, because the ack crosses into the core
 clock and the flit crosses back. The delay is never taken above a bound made
 of the transmit queue that Flit issue in the interface specification allows
-(7 lane words a lane and TX_FLIT_CREDITS flits) and 12 core cycles each for
-the receive path to the sequencer and the transmit path up to the flit mux,
-which the specification does not bound. The bound is 142.7 ns at x2,
-118.7 ns at x4 and 114.7 ns at x8.
+(the flit's own lane words and TX_LOOP_WORDS more on each lane, 8 words at
+x4) and 12 core cycles each for the receive path to the sequencer and the
+transmit path up to the flit mux, which the specification does not bound. The
+bound is 114.7 ns at x2 (MAX_LANES 2), 98.7 ns at x4 and 94.7 ns at x8.
+
+The bound was 142.7 ns, 118.7 ns and 114.7 ns while the test still counted
+the queue as 7 lane words and TX_FLIT_CREDITS flits, which the specification
+no longer allows. With the tighter bound rate and rate_rt400 were run again at
+seed 1 at every width, each entry's command alone (link_cases' rate,
+link_rate_rt400, link_lanes2_rate, link_lanes2_rate_rt400, link_lanes8_rate
+and link_lanes8_rate_rt400), with the same results as in the table below.
+At x2 and x4 the window was never full, so the bound did not matter, and at
+x8 the measured delay (54.8 ns over the default channel, 66.8 ns at the
+400 ns round trip) stayed under it. link_lanes8_rate still fails in the
+B->A direction with no eligible flit time.
 
 A flit time is eligible when the window was not full at that date and
 TX_CREDIT_STALLS, read back to back on both sides through the window, did not

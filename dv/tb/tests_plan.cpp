@@ -118,7 +118,8 @@ int test_lost_flit_run(Checks& checks, uint64_t seed, bool trace) {
                "flits 101 to 140 before the replay",
                text_of("A's newest flit was %u when the replay of 100 left", newest_at_replay));
   checks.check(first_nak_gbn == 0, "selective NAK for 100",
-               first_nak_gbn < 0 ? "no NAK for 100 from B" : text_of("first NAK for 100 has nak_gbn %d", first_nak_gbn));
+               first_nak_gbn < 0 ? "no NAK for 100 from B"
+                                 : text_of("first NAK for 100 has nak_gbn %d", first_nak_gbn));
   checks.check(!early_ack_seen, "ack held below the gap",
                early_ack_seen ? text_of("B sent ack %u before the replay of 100 reached it", early_ack)
                               : "B's acks stayed at or below 99 until the replay arrived");
@@ -188,7 +189,8 @@ int test_credit_start(Checks& checks, uint64_t seed, bool trace) {
     bool ok = true;
     for (int vc = 0; vc < kChannels; vc++) {
       ok = ok && field_seen[side][vc] && first_field[side][vc] == start_field;
-      text += " ch" + std::to_string(vc) + " " + (field_seen[side][vc] ? std::to_string(first_field[side][vc]) : "none");
+      text += " ch" + std::to_string(vc) + " " +
+              (field_seen[side][vc] ? std::to_string(first_field[side][vc]) : "none");
     }
     checks.check(ok, "first credit field from " + side_name(side),
                  "expected " + std::to_string(start_field) + " on every channel, seen" + text);
@@ -300,7 +302,8 @@ int test_empty_tlast(Checks& checks, uint64_t seed, bool trace) {
     if (info.side != 0 || !info.is_new || !info.lcw.is_data) return;
     for (int slot = 0; slot < info.lcw.slot_count; slot++) {
       if (!((info.lcw.slot_last >> slot) & 1)) continue;
-      auto found = last_slot.find(std::string(reinterpret_cast<const char*>(info.flit + slot * kSlotBytes), kSlotBytes));
+      std::string bytes(reinterpret_cast<const char*>(info.flit + slot * kSlotBytes), kSlotBytes);
+      auto found = last_slot.find(bytes);
       if (found != last_slot.end()) on_wire.emplace(found->second, info.first_time);
     }
   };
@@ -356,8 +359,8 @@ int test_empty_tlast(Checks& checks, uint64_t seed, bool trace) {
   uint64_t empty_closes = 0;
   for (int vc = 0; vc < kChannels; vc++) empty_closes += pair.source[0][vc].empty_closes;
   checks.check(checked > 20 && checked == empty_closes && early == 0, "held-back slot waits for the empty word",
-               text_of("%llu messages of A closed by an empty word, %llu last slots found on the wire, %llu sent before "
-                       "their closing word%s",
+               text_of("%llu messages of A closed by an empty word, %llu last slots found on the wire, %llu sent "
+                       "before their closing word%s",
                        (unsigned long long)empty_closes, (unsigned long long)checked, (unsigned long long)early,
                        early_text.c_str()));
 
@@ -550,7 +553,8 @@ int test_configure_race(Checks& checks, uint64_t seed, bool trace) {
                text_of("%s %llu core cycles after A's lower cap first showed", up ? "link up" : "link not up",
                        (unsigned long long)((pair.now() - a_failed_at) / kCorePeriod)));
   int expected = kLanes / 2;
-  checks.check(up && pair.monitor[0].width() == expected && pair.monitor[1].width() == expected && lowest_cap >= expected,
+  checks.check(up && pair.monitor[0].width() == expected && pair.monitor[1].width() == expected &&
+                   lowest_cap >= expected,
                "width one step down",
                text_of("A->B x%d, B->A x%d, lowest cap in TS_LOCK x%d, expected x%d", pair.monitor[0].width(),
                        pair.monitor[1].width(), lowest_cap, expected));
@@ -634,7 +638,8 @@ int test_stale_replay_wrap(Checks& checks, uint64_t seed, bool trace) {
   for (const Replay& replay : replays) {
     int behind = cll_ref::seq_diff(replay.expected, replay.seq);
     bool across = replay.seq > replay.expected;
-    if (detail.size() < 200) detail += text_of("replay of %u with B's E at %u (%d behind); ", replay.seq, replay.expected, behind);
+    if (detail.size() < 200)
+      detail += text_of("replay of %u with B's E at %u (%d behind); ", replay.seq, replay.expected, behind);
     stale = stale || (replay.seq == idle_seq && behind >= 1 && behind <= cll_ref::kSeqHalf && across);
   }
   checks.check(replayed && stale, "replay behind E across the wrap", detail);
@@ -721,7 +726,8 @@ int test_ack_behind_resume(Checks& checks, uint64_t seed, bool trace) {
                                       (unsigned long long)training_ns));
   bool behind = advertised >= 0 && resume_ack >= 0 &&
                 ahead_of(cll_ref::seq_add(uint16_t(advertised), 1023), uint16_t(resume_ack));
-  checks.check(up && advertised == cll_ref::seq_add(uint16_t(target), uint16_t(stored + 1)), "E advertised past the run",
+  checks.check(up && advertised == cll_ref::seq_add(uint16_t(target), uint16_t(stored + 1)),
+               "E advertised past the run",
                text_of("B advertised E %d, missing flit %d with %d stored after it", advertised, target, stored));
   checks.check(up && behind, "first ack after resume behind the advertised E",
                text_of("B's first ack after resume %d, advertised E %d", resume_ack, advertised));

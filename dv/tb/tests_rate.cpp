@@ -25,14 +25,15 @@ void backlog(LinkPair& pair, unsigned channel_mask) {
 }
 
 // Longest time we allow from an ack reaching a sender's receive port to a flit
-// decided on it leaving the transmit port. The transmit queue after the flit
-// mux holds at most 7 lane words a lane (28 ns at any width) and
-// TX_FLIT_CREDITS flits. The receive path to the sequencer and the transmit path
-// up to the flit mux have no bound in the specification, so each gets the 12
-// core cycles of the clean receive latency target.
+// decided on it leaving the transmit port. The queue between the flit mux and
+// the PHY holds at most the flit's own lane words and TX_LOOP_WORDS more on each
+// lane (8 words, 32 ns, at x4). The receive path to the sequencer and the
+// transmit path up to the flit mux have no bound in the specification, so each
+// gets the 12 core cycles of the clean receive latency target.
 uint64_t allowance_bound_ps(int width) {
-  int flit_credits = kLanes == 8 ? 5 : 3;
-  return 7 * kLanePeriod + uint64_t(flit_credits) * flit_time_ps(width) + 2 * 12 * kCorePeriod;
+  int loop_words = kLanes == 2 ? 8 : 6;
+  int flit_words = cll_ref::kSegments / std::max(width, 1);
+  return uint64_t(flit_words + loop_words) * kLanePeriod + 2 * 12 * kCorePeriod;
 }
 
 struct RateFigures {

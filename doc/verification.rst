@@ -241,7 +241,11 @@ reorder_d32_l8 and 1 for the others), and tx_seq runs at seed 1.
        reversal seen, fresh handshake at the first training, transmit lanes
        never idle under backlog, flits delivered in order, retrain and
        degrade after lane loss, core reset of one end with partner_fresh at
-       the other, and lane reset of one end
+       the other, lane reset of one end, a configure timeout at one end,
+       and the configure race (one end times out in configure alone and
+       comes back with a lower cap, with the other end's timeout equal to
+       or twice its own, and the link must come up one width narrower
+       without link down)
      - training, training_lanes2, training_lanes8
    * - ``dv/unit/unpacker``
      - cll_rx_unpacker
@@ -307,8 +311,7 @@ The sequencer bench is the thinnest. It runs at one size only, and its only
 random stimulus is the lane room it withholds in lane_room. NAKs reach it as
 feedback fields written by the bench. The path from the reorder engine's NAK
 output through the transmit control fill is in no bench and is exercised only
-at the top level. ``dv/unit/fecsmoke`` is an older smoke test
-of the decode section against Python vectors and is not part of ``make test``.
+at the top level.
 
 The benches that use ``--timing`` drive their inputs with blocking writes on
 the falling clock edge. With two nonblocking writes to one signal in one time
@@ -329,8 +332,9 @@ leaves out and the rules its counterexamples led to are in the Protocol model
 section of the interface specification, together with the directed test for
 each counterexample.
 
-The model sends four data items. With five items a run passed the five-minute
-limit, so the model was cut to four.
+The model sends three data items. With four, once the NAK of a failed flit
+was added, a run passed the five-minute limit on two threads, so the model
+was cut to three.
 
 .. list-table::
    :header-rows: 1
@@ -338,9 +342,9 @@ limit, so the model was cut to four.
 
    * - Run
      - Result
-   * - make model
-     - 5,648,666 states and 30,794,459 rules in 131 s, with no invariant,
-       assertion or liveness failure
+   * - make model, MODEL_THREADS=2
+     - 4,596,955 states in 287 s, with no invariant, assertion or liveness
+       failure
 
 Top-level tests
 ===============
@@ -552,7 +556,8 @@ repeated on this version and are not given here.
        return, at x2 both ways, with one training failure at A, none at B and
        no link down
      - Partner back from a failed configure step with a lower cap
-     - fails (link_configure_race), known issue. A and B time out again and the link comes up at x1
+     - fails (link_configure_race), known issue. A and B time out again and the
+       link comes up at x1
    * - stale_replay_wrap
      - Backlog until A's flit 990, then A stops and sends idle flits. Eight
        idle flits fail, so B NAKs A's next number X from its NAK front, and A
@@ -569,7 +574,8 @@ repeated on this version and are not given here.
        must advertise E past the whole run, and its first ack after resume
        must be behind that E, with no protocol error
      - Ack behind the window after resume
-     - passes at MAX_LANES 2 with REPLAY_DEPTH and REORDER_DEPTH 256 (link_lanes2_d256). Not reached in the default build
+     - passes at MAX_LANES 2 with REPLAY_DEPTH and REORDER_DEPTH 256
+       (link_lanes2_d256). Not reached in the default build
    * - rate
      - Full width of the build over the default channel. Channel 0 alone
        with a word offered every cycle, then all channels. In each phase a
@@ -863,10 +869,12 @@ link_reorder_overflow, with both ends at REORDER_DEPTH 32, gave the same
 counts. The errors test fails its bound on correctable errors. A replayed
 1,061 of 20,834 flits, where the test allows one in 200, because each reorder
 overflow at B's 32-flit buffer is recovered by go-back-N and the bound
-assumes selective replay. A also reached its replay limit twice and B once,
-and each side retrained twice. Why the replay limit is still reached has not
-been traced. The uncorrectable phase passed (B counted 40 uncorrectable flits
-against 23 damaged on purpose). The errors test logs each side's replay limit
+assumes selective replay. Neither side reached its replay limit and the link
+did not retrain. Before the replay count took at most one resend per re-NAK
+interval, A reached its limit twice and B once, because B NAKed its missing
+flit on nearly every outgoing flit while A's go-back-N passed (see `Known
+issues and weaknesses`_). The uncorrectable phase passed (B counted 35
+uncorrectable flits against 17 damaged on purpose). The errors test logs each side's replay limit
 and retrain counters. The case is listed in ``dv/known_failures.list``.
 
 Measurements
@@ -967,9 +975,10 @@ transmit path up to the flit mux, which the specification does not bound. The
 bound is 114.7 ns at x2 (MAX_LANES 2), 98.7 ns at x4 and 94.7 ns at x8.
 
 The bound was 142.7 ns, 118.7 ns and 114.7 ns while the test still counted
-the queue as 7 lane words and TX_FLIT_CREDITS flits, which the specification
-no longer allows. With the tighter bound rate and rate_rt400 were run again at
-seed 1 at every width, each entry's command alone (link_cases' rate,
+the queue as 7 lane words and 3 flits (5 at MAX_LANES 8), the queue before
+the recovery loop was shortened, which the specification no longer allows.
+With the tighter bound rate and rate_rt400 were run again at seed 1 at every
+width, each entry's command alone (link_cases' rate,
 link_rate_rt400, link_lanes2_rate, link_lanes2_rate_rt400, link_lanes8_rate
 and link_lanes8_rate_rt400), with the same results as in the table below.
 At x2 and x4 the window was never full, so the bound did not matter, and at
@@ -1531,11 +1540,21 @@ from reading the code.
    * - A receiver smaller than the partner's window fails the errors test
        (link_unequal)
      - In the unequal pair each reorder overflow at B's 32-flit buffer is
-       recovered by go-back-N, so A replayed 1,061 of 20,834 flits against
-       the test's bound of one in 200, which assumes selective replay. A
-       still reached its replay limit twice and the link retrained. Nothing
-       is lost or repeated, and reorder_overflow passes in the same pair
-       without reaching the replay limit (see `Builds`_). Open
+       recovered by go-back-N, so A replayed 1,061 of 20,834 flits in the
+       correctable-error phase against the test's bound of one in 200. The
+       bound assumes selective replay and is the only check that fails.
+       Nothing is lost or repeated, neither side reaches its replay limit
+       and the link does not retrain. reorder_overflow passes in the same
+       pair (see `Builds`_). Open as a limit of the test
+   * - NAK renewal during a go-back-N
+     - While a go-back-N passes a receiver that misses flit X, every copy
+       above X is a resend below S and renews the NAK of X, so X is NAKed on
+       nearly every outgoing flit and resent for each NAK. In the unequal
+       pair's errors test at seed 1, nine NAKs of one flit arrived within
+       150 ns (seen with a debug print on a copy of the RTL). The replay
+       count takes one of them per re-NAK interval, so no retrain follows,
+       but the extra resends take flit slots. The receiver cannot tell a
+       go-back-N copy from a selective resend. Open
    * - The window binds at x8 over the default channel (link_lanes8_rate)
      - With every channel backlogged at x8 over the default channel (least
        round trip 451.5 ns), new data flits leave in 92.95% and 93.45% of
@@ -1579,7 +1598,8 @@ from reading the code.
        the default build (first ack E - 1). At MAX_LANES 2 a flit takes four
        core beats, and 255 stored flits outlast the retrain, so the test runs
        in its own build (link_lanes2_d256), which adds one harness build to
-       ``make test``
+       ``make test``. The rule that such an ack is ignored without a count
+       is also checked with an ack forged 100 behind in regs_top
    * - window_wrap runs in the default build only
      - It fills the window with full flits under backlog. At REPLAY_DEPTH 256
        the four 512-slot channel buffers hold about 146 full flits, so the
@@ -1616,9 +1636,17 @@ from reading the code.
        reset_lane_a at seed 1, apart from the rate, rate_rt400, degrade,
        reset and first_cycle tests at MAX_LANES 8, rate and rate_rt400 at
        MAX_LANES 2, credit_start at RX_VC_SLOTS 32 and ack_behind_resume at
-       MAX_LANES 2 with REORDER_DEPTH 256. The two ends of a pair differ only in their top
-       parameters. Latency is measured at B only, goodput in the A to B
-       direction only
+       MAX_LANES 2 with REORDER_DEPTH 256. The two ends of a pair differ
+       only in their top parameters. Latency is measured at B only, goodput
+       in the A to B direction only
+   * - The receive latency has no margin
+     - latency measures at most 12 core cycles against a target of at most
+       12 (see `Measurements`_)
+   * - Timing and layout are not closed everywhere
+     - Synthesized alone at MAX_LANES 8, the reorder engine misses the core
+       clock by 141.3 ps, and the unpacker and decode section are not timed
+       at that width. ``make pnr`` has laid out four units. The Synthesis
+       and layout README gives the figures and the units not yet run
    * - Mutation rows are 20 control and 10 data
      - The requirement is half in control logic. The per-unit draw rounds an
        odd share toward control
@@ -1632,12 +1660,15 @@ CI and sign-off targets
 =======================
 
 The CI runs ``bash .ci/run``, which installs ``dv/requirements.txt`` and runs
-``make ci`` (lint, elab, test, formal and mutants). In the last such run on
-this version, ``make lint`` found every shipped build clean under Verilator
+``make ci`` (lint, elab, test, formal and mutants). In the last such run,
+``make lint`` found every shipped build clean under Verilator
 and slang, ``make elab`` found no latch, loop, undriven or multiply driven
-net, ``make test`` passed 41 entries with the three listed known failures
-failing, and ``make formal`` passed. Its ``make mutants`` result is not yet
-recorded here.
+net, and ``make formal`` passed. ``make test`` passed 41 of its 44 entries,
+and the other three were the known failures listed at the time
+(link_unequal, link_lanes8_rate and link_regs_renak). That run was made
+before the RX_RENAKS fix in the reorder engine, after which link_regs_renak
+passed alone and left the list. The ``make mutants`` result of that run is
+not recorded here.
 
 Harness builds are most of the cost of ``make test``. It builds the harness
 ten times: the default build, shared by every default-build link entry, the
@@ -1645,9 +1676,9 @@ REORDER_DEPTH 32 build of link_reorder_overflow, the six other shipped builds
 (each shared by the entries of that build), the unequal pair, which builds
 two models, and the MAX_LANES 2 build with REPLAY_DEPTH and REORDER_DEPTH 256
 of link_lanes2_d256. That last build took 4 to 5 minutes at ``-j 2`` on the
-loaded machine and is not part of the 1,377 s below. In the last full ``make test`` run the seven build entries took
-1,377 s of wall time between them, with several entries running at once (see
-`Builds`_). A full ``make test`` or ``bash .ci/run`` has not been timed on
+loaded machine and is not part of the 1,377 s below. In the last full
+``make test`` run the seven build entries took 1,377 s of wall time between
+them, with several entries running at once (see `Builds`_). A full ``make test`` or ``bash .ci/run`` has not been timed on
 this version.
 
 .. list-table::

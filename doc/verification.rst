@@ -356,10 +356,10 @@ the entries link, link_resets, link_reorder_overflow and link_goodput to
 link_goodput_s5. The later ones run in link_cases and link_fresh_retry in the
 default build, and in link_lanes8_cases, link_lanes8_rate and
 link_lanes2_rate in the MAX_LANES 8 and 2 builds. lost_flit_run,
-credit_start, empty_tlast, nak_train_lost and stale_replay_wrap run in
-link_plan, configure_race alone in link_configure_race, credit_start also in
-link_depth32 and ack_behind_resume in link_lanes2_d256, a build at MAX_LANES 2
-with REPLAY_DEPTH and REORDER_DEPTH 256. rate_rt400 runs in
+credit_start, empty_tlast, nak_train_lost, configure_race and
+stale_replay_wrap run in link_plan, credit_start also in link_depth32, and
+ack_behind_resume in link_lanes2_d256, a build at MAX_LANES 2 with
+REPLAY_DEPTH and REORDER_DEPTH 256. rate_rt400 runs in
 link_rate_rt400, link_lanes2_rate_rt400 and link_lanes8_rate_rt400. The tests
 rate, rate_rt400, degrade and the first_cycle tests take the width from the
 build they run in. The entries link_regs and link_regs_renak run the register
@@ -556,8 +556,9 @@ repeated on this version and are not given here.
        return, at x2 both ways, with one training failure at A, none at B and
        no link down
      - Partner back from a failed configure step with a lower cap
-     - fails (link_configure_race), known issue. A and B time out again and the
-       link comes up at x1
+     - passes (link_plan). Before the configure rule that follows the
+       partner's latest width byte, A and B timed out again and the link
+       came up at x1
    * - stale_replay_wrap
      - Backlog until A's flit 990, then A stops and sends idle flits. Eight
        idle flits fail, so B NAKs A's next number X from its NAK front, and A
@@ -1527,9 +1528,8 @@ core cycles of the run in 1,378 s with a peak of 2.7 GB.
 Known issues and weaknesses
 ===========================
 
-``dv/known_failures.list`` names link_unequal, link_lanes8_rate and
-link_configure_race. The other rows below are known from the runs above or
-from reading the code.
+``dv/known_failures.list`` names link_unequal and link_lanes8_rate. The other
+rows below are known from the runs above or from reading the code.
 
 .. list-table::
    :header-rows: 1
@@ -1579,16 +1579,6 @@ from reading the code.
        once the NAK front and the sent bound were added, so its ordering and
        NAK properties hold only for the first 8 cycles from reset (see
        `Formal`_)
-   * - Stale width in configure (a race between the two sides,
-       link_configure_race)
-     - A side that stays in configure keeps the width it chose on the first
-       partner TS_CONFIG, and the partner's TS_LOCK only restarts its
-       timeout. A partner that failed a configure step and comes back with a
-       lower cap then cannot match widths until this side also times out.
-       configure_race makes it at the top level with equal timeouts of 20000
-       cycles: A returns at a cap of x2, B keeps x4, both time out again and
-       the link comes up at x1 about 56 us later, with two training failures
-       at A and one at B. Open, a fix in link training is under way
    * - Ack behind the window after a retrain reached only at MAX_LANES 2
        with REORDER_DEPTH 256
      - B's ack after resume lags its advertised E only while B is still

@@ -203,10 +203,6 @@ Not run, or run only in part:
   by 141.3 ps before placement, on the update of the NAK front. The default
   build meets timing.
 - `make pnr` has not laid out every unit (see above).
-- A side that stays in configure keeps the width it chose from the partner's
-  first TS_CONFIG, so after the partner fails a configure step and returns
-  with a lower cap, both sides can step each other down to x1 and down. This
-  was found by reading the training rules, and no test shows it yet.
 - A receiver with REORDER_DEPTH 32 facing a 128-flit window falls back to
   go-back-N at every reorder overflow. Nothing is lost or repeated, but the
   replays exceed the errors test's bound and the sender reaches its replay

@@ -813,11 +813,11 @@ Each shipped build other than the default runs three tests in its own
 the master ports, which trains at the build's full width despite its name),
 errors, and reset_lane_a, which retrains the link under traffic. Each of them
 ends with the scoreboard drain and the wire and reset checks. The unequal pair
-also runs reorder_overflow, and link_depth32 also runs credit_start at
-RX_VC_SLOTS 32, which is newer than the figures below (all 32 checks pass, and
-the entry took 286 s with a full rebuild of its harness on the loaded
-machine). A is the sender and B the receiver there, so A's
-128-flit window meets B's 32-flit reorder buffer.
+also runs reorder_overflow. A is the sender and B the receiver there, so A's
+128-flit window meets B's 32-flit reorder buffer. link_depth32 also runs
+credit_start at RX_VC_SLOTS 32, which is newer than the figures below (all 32
+of its checks pass, and the entry took 173 s with a rebuild of its harness
+on the loaded machine).
 
 .. list-table::
    :header-rows: 1
@@ -1193,9 +1193,8 @@ the harness itself (``cp_span_every_channel``, ``cp_nak_from_idle``,
 ``cp_credit_512``, ``cp_sent_wrap``, ``cp_fresh_ack``) or by the tests that
 place the damage and drop the NAKs (``cp_corrected_then_clean``,
 ``cp_renak_several``, ``cp_stale_replay_old``, ``cp_ack_behind_resume``), and
-written with the design's counts. A cover point
-is listed under the test that hits it, which is not always the test the point
-was planned for. The unit benches are not part of the coverage run.
+written with the design's counts. A cover point is listed under the test that
+hits it, which is not always the test the point was planned for. The unit benches are not part of the coverage run.
 
 The figures below were taken before the last merges into this version, and
 ``make coverage`` has not been rerun on it. They come from the link,

@@ -978,8 +978,8 @@ bound is 114.7 ns at x2 (MAX_LANES 2), 98.7 ns at x4 and 94.7 ns at x8.
 The bound was 142.7 ns, 118.7 ns and 114.7 ns while the test still counted
 the queue as 7 lane words and 3 flits (5 at MAX_LANES 8), the queue before
 the recovery loop was shortened, which the specification no longer allows.
-With the tighter bound rate and rate_rt400 were run again at seed 1 at every
-width, each entry's command alone (link_cases' rate,
+With the tighter bound, rate and rate_rt400 were run again on this version at
+seed 1 at every width, each entry's command alone (link_cases' rate,
 link_rate_rt400, link_lanes2_rate, link_lanes2_rate_rt400, link_lanes8_rate
 and link_lanes8_rate_rt400), with the same results as in the table below.
 At x2 and x4 the window was never full, so the bound did not matter, and at

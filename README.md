@@ -203,10 +203,6 @@ Not run, or run only in part:
   by 141.3 ps before placement, on the update of the NAK front. The default
   build meets timing.
 - `make pnr` has not laid out every unit (see above).
-- A side that stays in configure keeps the width it chose from the partner's
-  first TS_CONFIG, so after the partner fails a configure step and returns
-  with a lower cap, both sides can step each other down to x1 and down. This
-  was found by reading the training rules, and no test shows it yet.
 - A receiver with REORDER_DEPTH 32 facing a 128-flit window falls back to
   go-back-N at every reorder overflow. Nothing is lost or repeated, but the
   replays exceed the errors test's bound and the sender reaches its replay
@@ -220,8 +216,7 @@ Not run, or run only in part:
 - The receive latency reaches 12 core cycles, the target, with no cycle to
   spare.
 - `make coverage` misses 7 of the 43 cover points and fails, so it is not in
-  CI. The top-level tests lost_flit_run, credit_start, empty_tlast and
-  nak_train_lost are not written yet.
+  CI.
 - The mutation table has 20 rows in control logic and 10 in data paths,
   against half in control logic, and the two waived mutants (m10 and m16)
   rest on bench assertions, not on an equivalence proof.

@@ -4,7 +4,7 @@ module cll_rx_reorder_sva_tb
   import cll_pkg::*;
 ;
 
-  localparam int unsigned PROPS = 12;
+  localparam int unsigned PROPS = 16;
   localparam string NAMES[PROPS] = '{
       "released_in_order_a",
       "released_good_data_a",
@@ -17,7 +17,11 @@ module cll_rx_reorder_sva_tb
       "window_a",
       "monotonic_a",
       "release_progress_a",
-      "expected_not_held_a"
+      "expected_not_held_a",
+      "released_once_a",
+      "held_until_released_a",
+      "nak_first_a",
+      "renak_progress_a"
   };
 
   logic clk = 1'b0;
@@ -32,41 +36,71 @@ module cll_rx_reorder_sva_tb
   logic fresh_raw;
   logic nak_pop_raw;
   logic [15:0] renak_interval = 16'd40;
+  logic [SEQ_W-1:0] watched_pick = '0;
 
   int unsigned cycles = 200000;
   int unsigned seed = 1;
 
   cll_rx_reorder_props u_props (
-      .clk_i           (clk),
-      .in_valid_raw_i  (in_valid_raw),
-      .good_raw_i      (good_raw),
-      .is_data_raw_i   (is_data_raw),
-      .seq_raw_i       (seq_raw),
-      .lcw_raw_i       (lcw_raw),
-      .data_raw_i      (data_raw),
-      .flush_raw_i     (flush_raw),
-      .resume_raw_i    (resume_raw),
-      .fresh_raw_i     (fresh_raw),
-      .nak_pop_raw_i   (nak_pop_raw),
-      .renak_interval_i(renak_interval)
+      .clk_i              (clk),
+      .in_valid_raw_i     (in_valid_raw),
+      .good_raw_i         (good_raw),
+      .is_data_raw_i      (is_data_raw),
+      .seq_raw_i          (seq_raw),
+      .lcw_raw_i          (lcw_raw),
+      .data_raw_i         (data_raw),
+      .flush_raw_i        (flush_raw),
+      .resume_raw_i       (resume_raw),
+      .fresh_raw_i        (fresh_raw),
+      .nak_pop_raw_i      (nak_pop_raw),
+      .renak_interval_i   (renak_interval),
+      .watched_pick_i     (watched_pick),
+      .watched_data_pick_i(16'($urandom))
   );
 
   always #1 clk = !clk;
 
   // A sender model: sends the next number most of the time, resends what a
-  // NAK names, and sometimes jumps ahead or back to make gaps and duplicates
+  // NAK names, and sometimes jumps ahead or back to make gaps and duplicates.
+  // A NAK is answered only once taken, after a round trip of 8 to 40 cycles,
+  // and one in four is lost, so the re-NAK has work to do.
+  localparam int unsigned ANSWERS = 8;
+
   logic [SEQ_W-1:0] send_next = '0;
+  logic [SEQ_W-1:0] answer_seq[ANSWERS];
+  int unsigned answer_due[ANSWERS];
+  int unsigned answer_count = 0;
+  int unsigned now = 0;
+
+  logic taken = 1'b0;
+  logic [SEQ_W-1:0] taken_seq;
+
+  always @(posedge clk) begin
+    taken <= u_props.nak_pop;
+    taken_seq <= u_props.nak.seq;
+  end
 
   always @(negedge clk) begin
     int unsigned pick;
     pick = $urandom % 100;
+    now++;
+    if (taken && ($urandom % 4) != 0 && answer_count < ANSWERS) begin
+      answer_seq[answer_count] = taken_seq;
+      answer_due[answer_count] = now + 8 + ($urandom % 33);
+      answer_count++;
+    end
     in_valid_raw <= ($urandom % 4) != 0;
     good_raw <= ($urandom % 8) != 0;
     is_data_raw <= ($urandom % 6) != 0;
     lcw_raw <= cll_lcw_t'({$urandom, $urandom});
     data_raw <= 16'($urandom);
-    if (u_props.nak_valid && pick < 30) begin
-      seq_raw <= u_props.nak.seq;
+    if (answer_count != 0 && answer_due[0] <= now && pick < 60) begin
+      seq_raw <= answer_seq[0];
+      for (int i = 0; i + 1 < ANSWERS; i++) begin
+        answer_seq[i] = answer_seq[i+1];
+        answer_due[i] = answer_due[i+1];
+      end
+      answer_count--;
     end else if (pick < 80) begin
       seq_raw   <= send_next;
       send_next <= send_next + 1'b1;
@@ -80,10 +114,11 @@ module cll_rx_reorder_sva_tb
     if (send_next - u_props.expected > SEQ_W'(60)) begin
       send_next <= u_props.expected;
     end
-    flush_raw   <= ($urandom % 500) == 0;
-    resume_raw  <= ($urandom % 300) == 0;
-    fresh_raw   <= ($urandom % 4) == 0;
+    flush_raw <= ($urandom % 500) == 0;
+    resume_raw <= ($urandom % 300) == 0;
+    fresh_raw <= ($urandom % 4) == 0;
     nak_pop_raw <= ($urandom % 3) == 0;
+    watched_pick <= SEQ_W'($urandom % 64);
     if (u_props.fresh) begin
       send_next <= '0;
     end
@@ -94,6 +129,7 @@ module cll_rx_reorder_sva_tb
     int unsigned failed;
     void'($value$plusargs("cycles=%d", cycles));
     void'($value$plusargs("seed=%d", seed));
+    void'($value$plusargs("renak_interval=%d", renak_interval));
     void'($urandom(seed));
     repeat (cycles) @(posedge clk);
     passed = 0;

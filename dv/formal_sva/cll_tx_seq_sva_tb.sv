@@ -4,7 +4,7 @@ module cll_tx_seq_sva_tb
   import cll_pkg::*;
 ;
 
-  localparam int unsigned PROPS = 9;
+  localparam int unsigned PROPS = 11;
   localparam string NAMES[PROPS] = '{
       "window_bound_a",
       "ack_from_partner_a",
@@ -14,7 +14,9 @@ module cll_tx_seq_sva_tb
       "next_seq_step_a",
       "fields_left_zero_a",
       "issued_with_room_a",
-      "sent_while_active_a"
+      "sent_while_active_a",
+      "freed_by_covering_ack_a",
+      "nak_replay_bound_a"
   };
 
   localparam int unsigned REPLAY_DEPTH = 32;
@@ -39,23 +41,23 @@ module cll_tx_seq_sva_tb
   int unsigned seed = 1;
 
   cll_tx_seq_props u_props (
-      .clk_i            (clk),
-      .flit_valid_i     (flit_valid),
-      .payload_raw_i    (payload_raw),
-      .slot_count_i     (slot_count),
-      .slot_vc_i        (slot_vc),
-      .slot_last_i      (slot_last),
-      .fb_valid_i       (fb_valid),
-      .fb_ack_i         (fb_ack),
-      .fb_nak_seq_i     (fb_nak_seq),
-      .fb_nak_gbn_i     (fb_nak_gbn),
-      .lane_room_i      (lane_room),
-      .retrain_raw_i    (retrain_raw),
-      .resume_raw_i     (resume_raw),
-      .fresh_raw_i      (fresh_raw),
-      .resume_seq_i     (resume_seq),
-      .replay_timeout_i (6'd50),
-      .replay_limit_i   (3'd7)
+      .clk_i           (clk),
+      .flit_valid_i    (flit_valid),
+      .payload_raw_i   (payload_raw),
+      .slot_count_i    (slot_count),
+      .slot_vc_i       (slot_vc),
+      .slot_last_i     (slot_last),
+      .fb_valid_i      (fb_valid),
+      .fb_ack_i        (fb_ack),
+      .fb_nak_seq_i    (fb_nak_seq),
+      .fb_nak_gbn_i    (fb_nak_gbn),
+      .lane_room_i     (lane_room),
+      .retrain_raw_i   (retrain_raw),
+      .resume_raw_i    (resume_raw),
+      .fresh_raw_i     (fresh_raw),
+      .resume_seq_i    (resume_seq),
+      .replay_timeout_i(6'd50),
+      .replay_limit_i  (3'd7)
   );
 
   always #1 clk = !clk;

@@ -4,7 +4,7 @@ set -e
 cd "$(dirname "$0")/../.."
 unit=$1
 shift
-rtl=rtl
+rtl=${RTL_DIR:-rtl}
 props=$unit
 params=
 out=${BUILD_DIR:-build/formal/sva}/$unit

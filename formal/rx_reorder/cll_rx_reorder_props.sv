@@ -19,11 +19,20 @@ module cll_rx_reorder_props
     input logic                  resume_raw_i,
     input logic                  fresh_raw_i,
     input logic                  nak_pop_raw_i,
-    input logic     [      15:0] renak_interval_i
+    input logic     [      15:0] renak_interval_i,
+    input logic     [ SEQ_W-1:0] watched_pick_i,
+    input logic     [DATA_W-1:0] watched_data_pick_i
 );
 
   localparam logic [SEQ_W-1:0] HALF = SEQ_W'(SEQ_HALF);
   localparam logic [SEQ_W-1:0] DEPTH_SEQ = SEQ_W'(REORDER_DEPTH);
+
+  // Cycles a missing E may wait for its NAK on nak_o. The head register takes
+  // the priority tree's result a cycle after the due bit, unless the new mark
+  // is loaded straight into it. A re-NAK is due at the second tick after the
+  // pop, and the head may then be held back a cycle after another pop.
+  localparam logic [7:0] NAK_FIRST_WAIT = 8'd1;
+  localparam logic [7:0] RENAK_EXTRA_WAIT = 8'd2;
 
   // One flit is one beat, so every beat is both first and last
   logic started_q = 1'b0;
@@ -38,15 +47,10 @@ module cll_rx_reorder_props
   // Watched sequence number and the payload every copy of it carries. The
   // payload is DATA_W free bits, placed in the last bytes of the beat so a
   // row or beat mix-up shows, and the rest is zero to keep the RAM small.
-  logic [ SEQ_W-1:0] watched_q;
+  logic [SEQ_W-1:0] watched_q;
   logic [DATA_W-1:0] watched_data_q;
   logic [DATA_W-1:0] in_payload;
   logic [DATA_W-1:0] out_payload;
-
-  always_ff @(posedge clk_i) begin
-    watched_q <= watched_q;
-    watched_data_q <= watched_data_q;
-  end
 
   // Stimulus
   cll_cfg_t cfg;
@@ -64,6 +68,13 @@ module cll_rx_reorder_props
   logic nak_pop;
   cll_ro_events_t events;
   logic fresh;
+
+  // A partner restart clears every watched flag, so a new number may be
+  // watched from there on
+  always_ff @(posedge clk_i) begin
+    watched_q <= fresh ? watched_pick_i : watched_q;
+    watched_data_q <= fresh ? watched_data_pick_i : watched_data_q;
+  end
 
   always_comb begin
     cfg = '0;
@@ -124,8 +135,18 @@ module cll_rx_reorder_props
   logic [SEQ_W-1:0] last_ack_q = '1;
   logic [SEQ_W-1:0] last_expected_q = '0;
   logic watched_accepted_q = 1'b0;
+  logic watched_released_q = 1'b0;
   logic fresh_q = 1'b0;
   logic [2:0] stall_q = '0;
+
+  // NAK progress: E is owed a NAK once a flit is stored ahead of it. The wait
+  // counts from the gap or from the last NAK taken for E, whichever is later.
+  logic gap_known_q = 1'b0;
+  logic [SEQ_W-1:0] gap_expected_q = '0;
+  logic watched_nak_taken_q = 1'b0;
+  logic [15:0] taken_interval_q = '0;
+  logic interval_stable_q = 1'b0;
+  logic [7:0] nak_wait_q = '0;
 
   logic [SEQ_W-1:0] oldest;
   logic [SEQ_W-1:0] in_ahead;
@@ -135,6 +156,11 @@ module cll_rx_reorder_props
   logic [SEQ_W-1:0] ack_lead;
   logic [SEQ_W-1:0] nak_from_expected;
   logic [SEQ_W-1:0] nak_from_release;
+  logic watched_held;
+  logic expected_offered;
+  logic nak_owed;
+  logic renak_owed;
+  logic [7:0] renak_limit;
 
   assign oldest = ack + 1'b1;
   assign in_ahead = seq_raw_i - expected;
@@ -152,6 +178,18 @@ module cll_rx_reorder_props
   assign nak_from_expected = nak.seq - expected;
   assign nak_from_release = nak.seq - next_release_q;
 
+  // Numbers from the release port up to E have been received and not released
+  assign watched_held = (watched_q - next_release_q) < (expected - next_release_q);
+
+  // A NAK for E, selective or go-back-N, leaves first because E is the lowest
+  // missing number. Its first NAK is due at once, and a NAK taken for it is
+  // repeated after one to two re-NAK intervals.
+  assign expected_offered = nak_valid && nak.seq == expected;
+  assign nak_owed = gap_known_q && expected == gap_expected_q && expected == watched_q && !fresh;
+  assign renak_owed = nak_owed && watched_nak_taken_q && interval_stable_q &&
+      taken_interval_q != '0 && taken_interval_q < 16'd64;
+  assign renak_limit = 8'(taken_interval_q) * 8'd2 + RENAK_EXTRA_WAIT;
+
   always_ff @(posedge clk_i) begin
     fresh_q <= fresh;
     if (rst_n) begin
@@ -161,14 +199,48 @@ module cll_rx_reorder_props
         next_release_q <= next_release_q + 1'b1;
         if (out_beat.lcw.seq == watched_q) begin
           watched_accepted_q <= 1'b0;
+          watched_released_q <= 1'b1;
         end
       end
       if (accepted_now && seq_raw_i == watched_q) begin
         watched_accepted_q <= 1'b1;
       end
+
+      // A number is new again once the ack is half the space past it
+      if (ack == watched_q + HALF) begin
+        watched_released_q <= 1'b0;
+      end
+
+      // NAK progress for the watched number while it is E
+      if (accepted_now && in_ahead != '0) begin
+        gap_known_q <= 1'b1;
+        gap_expected_q <= expected;
+      end else if (expected != gap_expected_q) begin
+        gap_known_q <= 1'b0;
+      end
+      if (nak_pop && nak.seq == watched_q) begin
+        watched_nak_taken_q <= 1'b1;
+        taken_interval_q <= renak_interval_i;
+        interval_stable_q <= 1'b1;
+      end else if (renak_interval_i != taken_interval_q) begin
+        interval_stable_q <= 1'b0;
+      end
+      if (accepted_now && seq_raw_i == watched_q) begin
+        watched_nak_taken_q <= 1'b0;
+      end
+      if (nak_owed && !expected_offered && nak_wait_q != '1) begin
+        nak_wait_q <= nak_wait_q + 1'b1;
+      end else if (!nak_owed || expected_offered) begin
+        nak_wait_q <= '0;
+      end
+
       if (fresh) begin
         next_release_q <= '0;
         watched_accepted_q <= 1'b0;
+        watched_released_q <= 1'b0;
+        gap_known_q <= 1'b0;
+        watched_nak_taken_q <= 1'b0;
+        nak_wait_q <= '0;
       end
       if (expected != oldest && ack == last_ack_q && !fresh) begin
         stall_q <= stall_q + 1'b1;
@@ -223,13 +295,31 @@ module cll_rx_reorder_props
 
       // Once E is past the oldest unreleased number, the ack moves within three cycles
       release_progress_a : assert (stall_q <= 3'd3);
+
+      // Exactly once: no number is released twice, and every number from the
+      // release port up to E has been received and waits for release
+      if (release_now && out_beat.lcw.seq == watched_q) begin
+        released_once_a : assert (!watched_released_q);
+      end
+      if (!fresh_q && watched_held) begin
+        held_until_released_a : assert (watched_accepted_q);
+      end
+
+      // A missing E is NAKed at once, and again within two re-NAK intervals of
+      // the last NAK taken for it
+      if (nak_owed && !watched_nak_taken_q) begin
+        nak_first_a : assert (nak_wait_q <= NAK_FIRST_WAIT);
+      end
+      if (renak_owed) begin
+        renak_progress_a : assert (nak_wait_q <= renak_limit);
+      end
     end
   end
 
 `else
 
-  int unsigned fail_count[12];
-  int unsigned hit_count [12];
+  int unsigned fail_count[16];
+  int unsigned hit_count [16];
 
   released_in_order_a :
   assert property (@(posedge clk_i) disable iff (!rst_n)
@@ -294,6 +384,25 @@ module cll_rx_reorder_props
       watched_accepted_q |-> expected != watched_q)
   else fail_count[11]++;
 
+  released_once_a :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+      release_now && out_beat.lcw.seq == watched_q |-> !watched_released_q)
+  else fail_count[12]++;
+
+  held_until_released_a :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+      !fresh_q && watched_held |-> watched_accepted_q)
+  else fail_count[13]++;
+
+  nak_first_a :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+      nak_owed && !watched_nak_taken_q |-> nak_wait_q <= NAK_FIRST_WAIT)
+  else fail_count[14]++;
+
+  renak_progress_a :
+  assert property (@(posedge clk_i) disable iff (!rst_n) renak_owed |-> nak_wait_q <= renak_limit)
+  else fail_count[15]++;
+
   always_ff @(posedge clk_i) begin
     if (rst_n) begin
       if (release_now) hit_count[0]++;
@@ -308,6 +417,10 @@ module cll_rx_reorder_props
       if (ack != last_ack_q) hit_count[9]++;
       if (expected != oldest) hit_count[10]++;
       if (watched_accepted_q) hit_count[11]++;
+      if (release_now && out_beat.lcw.seq == watched_q) hit_count[12]++;
+      if (!fresh_q && watched_held && watched_q != next_release_q) hit_count[13]++;
+      if (nak_owed && !watched_nak_taken_q) hit_count[14]++;
+      if (renak_owed && nak_wait_q > 8'(taken_interval_q)) hit_count[15]++;
     end
   end
 

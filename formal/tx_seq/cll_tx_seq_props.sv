@@ -8,22 +8,22 @@ module cll_tx_seq_props
 ) (
     input logic clk_i,
 
-    input logic                               flit_valid_i,
-    input logic              [    DATA_W-1:0] payload_raw_i,
-    input logic              [SLOT_CNT_W-1:0] slot_count_i,
-    input logic              [           2:0] slot_vc_i,
-    input logic              [FLIT_SLOTS-1:0] slot_last_i,
-    input logic                               fb_valid_i,
-    input logic              [     SEQ_W-1:0] fb_ack_i,
-    input logic              [     SEQ_W-1:0] fb_nak_seq_i,
-    input logic                               fb_nak_gbn_i,
-    input logic                               lane_room_i,
-    input logic                               retrain_raw_i,
-    input logic                               resume_raw_i,
-    input logic                               fresh_raw_i,
-    input logic              [     SEQ_W-1:0] resume_seq_i,
-    input logic              [           5:0] replay_timeout_i,
-    input logic              [           2:0] replay_limit_i
+    input logic                  flit_valid_i,
+    input logic [    DATA_W-1:0] payload_raw_i,
+    input logic [SLOT_CNT_W-1:0] slot_count_i,
+    input logic [           2:0] slot_vc_i,
+    input logic [FLIT_SLOTS-1:0] slot_last_i,
+    input logic                  fb_valid_i,
+    input logic [     SEQ_W-1:0] fb_ack_i,
+    input logic [     SEQ_W-1:0] fb_nak_seq_i,
+    input logic                  fb_nak_gbn_i,
+    input logic                  lane_room_i,
+    input logic                  retrain_raw_i,
+    input logic                  resume_raw_i,
+    input logic                  fresh_raw_i,
+    input logic [     SEQ_W-1:0] resume_seq_i,
+    input logic [           5:0] replay_timeout_i,
+    input logic [           2:0] replay_limit_i
 );
 
   localparam logic [SEQ_W-1:0] DEPTH_SEQ = SEQ_W'(REPLAY_DEPTH);
@@ -127,13 +127,13 @@ module cll_tx_seq_props
   cll_tx_seq #(
       .REPLAY_DEPTH(REPLAY_DEPTH)
   ) u_seq (
-      .clk_i              (clk_i),
-      .rst_ni             (rst_n),
-      .cfg_i              (cfg),
-      .link_ctrl_i        (link_ctrl),
-      .flit_valid_i       (flit_valid_i),
-      .flit_i             (flit),
-      .flit_ready_o       (flit_ready),
+      .clk_i        (clk_i),
+      .rst_ni       (rst_n),
+      .cfg_i        (cfg),
+      .link_ctrl_i  (link_ctrl),
+      .flit_valid_i (flit_valid_i),
+      .flit_i       (flit),
+      .flit_ready_o (flit_ready),
       .fb_valid_i   (fb_valid_i),
       .fb_i         (fb),
       .lane_room_i  (lane_room_i),
@@ -173,31 +173,19 @@ module cll_tx_seq_props
   logic watched_taken_q = 1'b0;
   cll_tx_flit_t watched_flit_q;
 
-  // Tracking starts once the unit has been reset
-  always_ff @(posedge clk_i) begin
-    if (rst_n) begin
-      acked_pipe_q <= {acked_pipe_q[LAG-2:0], acked};
-      next_pipe_q <= {next_pipe_q[LAG-2:0], next_seq};
-      issued_pipe_q <= {issued_pipe_q[LAG-2:0], issue && lane_room_i};
-      last_fb_valid_q <= fb_valid_i;
-      last_fb_ack_q <= fb_ack_i;
-      last_acked_q <= acked;
-      last_next_q <= next_seq;
-      last_take_q <= take;
-      last_flush_q <= flush;
-      last_resume_q <= resume;
-      last_fresh_q <= fresh;
-      last_resume_seq_q <= resume_seq_i;
+  // Acks seen for the watched number since it was last taken
+  logic watched_covered_q = 1'b0;
 
-      if (take && next_seq == watched_q) begin
-        watched_taken_q <= 1'b1;
-        watched_flit_q  <= flit;
-      end
-      if (fresh) begin
-        watched_taken_q <= 1'b0;
-      end
-    end
-  end
+  // Selective NAK for the watched number waiting in the NAK FIFO. The FIFO
+  // count follows the rules of the interface: one entry leaves at every flit
+  // slot, a NAK is pushed after that pop and dropped when the FIFO is full.
+  localparam int unsigned NAK_FIFO_DEPTH = 4;
+  localparam logic [2:0] NAK_SLOTS = 3'(NAK_FIFO_DEPTH);
+
+  logic [2:0] nak_fill_q = '0;
+  logic watched_nak_q = 1'b0;
+  logic [2:0] nak_slots_q = '0;
+  logic [2:0] nak_slots_last_q = '0;
 
   // Derived window checks
   logic [SEQ_W-1:0] outstanding;
@@ -219,8 +207,101 @@ module cll_tx_seq_props
   assign payload_match = beat.data[PAYLOAD_BITS-1:0] == watched_flit_q.payload &&
       out_lcw.slot_count == watched_flit_q.slot_count &&
       out_lcw.slot_vc == watched_flit_q.slot_vc && out_lcw.slot_last == watched_flit_q.slot_last;
+
+  // Window membership of the watched number, now and a cycle ago
+  logic [SEQ_W-1:0] watched_offset;
+  logic [SEQ_W-1:0] last_watched_offset;
+  logic watched_in_window;
+  logic last_watched_in_window;
+  logic watched_freed;
+  logic watched_acked_now;
+
+  assign watched_offset = watched_q - (acked + 1'b1);
+  assign last_watched_offset = watched_q - (last_acked_q + 1'b1);
+  assign watched_in_window = watched_offset < outstanding;
+  assign last_watched_in_window = last_watched_offset < (last_next_q - (last_acked_q + 1'b1));
+  assign watched_freed = last_watched_in_window && !watched_in_window && !last_fresh_q;
+
+  // An ack covers the watched number when it lies from that number up to the
+  // last number sent, and a resume point counts as an ack of the number below
+  assign watched_acked_now = watched_in_window && !fresh &&
+      ((fb_valid_i && (fb_ack_i - watched_q) < (next_seq - watched_q)) ||
+       (resume && (resume_seq_i - 1'b1 - watched_q) < (next_seq - watched_q)));
+
+  // NAK FIFO model, with the NAK measured against the window left after the ack
+  logic [SEQ_W-1:0] fb_step;
+  logic fb_ack_moves;
+  logic [SEQ_W-1:0] fb_oldest;
+  logic nak_taken;
+  logic [2:0] nak_fill_popped;
+  logic nak_pushed;
+  logic [2:0] nak_fill_next;
+  logic watched_nak_push;
+  logic watched_replayed;
+  logic nak_cancel;
+
+  assign fb_step = fb_ack_i - acked;
+  assign fb_ack_moves = fb_valid_i && fb_step != '0 && fb_step <= outstanding;
+  assign fb_oldest = (fb_ack_moves ? fb_ack_i : acked) + 1'b1;
+  assign nak_taken = fb_valid_i && !fb_nak_gbn_i && fb_nak_seq_i != fb_ack_i &&
+      (fb_nak_seq_i - fb_oldest) < (next_seq - fb_oldest) && !resume;
+  assign nak_fill_popped = nak_fill_q - 3'(issue && nak_fill_q != '0);
+  assign nak_pushed = nak_taken && nak_fill_popped < NAK_SLOTS;
+  assign nak_fill_next = resume ? '0 : nak_fill_popped + 3'(nak_pushed);
+  assign watched_nak_push = nak_pushed && fb_nak_seq_i == watched_q;
+  assign watched_replayed = out_data && out_lcw.seq == watched_q;
+  assign nak_cancel = flush || resume || !link_ctrl.active || !watched_in_window;
+
   assign fields_zero = out_lcw.ack == '0 && out_lcw.nak_seq == '0 && !out_lcw.nak_gbn &&
       out_lcw.credit == '0 && out_lcw.credit_vc == '0;
+
+  // Tracking starts once the unit has been reset
+  always_ff @(posedge clk_i) begin
+    if (rst_n) begin
+      acked_pipe_q <= {acked_pipe_q[LAG-2:0], acked};
+      next_pipe_q <= {next_pipe_q[LAG-2:0], next_seq};
+      issued_pipe_q <= {issued_pipe_q[LAG-2:0], issue && lane_room_i};
+      last_fb_valid_q <= fb_valid_i;
+      last_fb_ack_q <= fb_ack_i;
+      last_acked_q <= acked;
+      last_next_q <= next_seq;
+      last_take_q <= take;
+      last_flush_q <= flush;
+      last_resume_q <= resume;
+      last_fresh_q <= fresh;
+      last_resume_seq_q <= resume_seq_i;
+
+      if (take && next_seq == watched_q) begin
+        watched_taken_q <= 1'b1;
+        watched_flit_q  <= flit;
+      end
+
+      if (watched_acked_now) begin
+        watched_covered_q <= 1'b1;
+      end
+      if (take && next_seq == watched_q) begin
+        watched_covered_q <= 1'b0;
+      end
+
+      nak_fill_q <= nak_fill_next;
+      nak_slots_last_q <= nak_slots_q;
+      if (watched_nak_q && issue) begin
+        nak_slots_q <= (nak_slots_q == '1) ? nak_slots_q : nak_slots_q + 1'b1;
+      end
+      if (watched_nak_push && !watched_nak_q) begin
+        watched_nak_q <= 1'b1;
+        nak_slots_q   <= '0;
+      end
+      if (watched_nak_q && (watched_replayed || nak_cancel)) begin
+        watched_nak_q <= 1'b0;
+      end
+
+      if (fresh) begin
+        watched_taken_q   <= 1'b0;
+        watched_covered_q <= 1'b0;
+      end
+    end
+  end
 
 `ifdef FORMAL
 
@@ -265,13 +346,25 @@ module cll_tx_seq_props
       if (beat_valid) begin
         sent_while_active_a : assert (active_q);
       end
+
+      // An entry leaves the window only once an ack covering it has come
+      if (watched_freed) begin
+        freed_by_covering_ack_a : assert (watched_covered_q);
+      end
+
+      // A selective NAK that enters the FIFO is replayed within its four flit
+      // slots, the beat leaving two cycles after the slot, unless the link
+      // leaves active or an ack covers the flit first
+      if (watched_nak_q && nak_slots_last_q >= NAK_SLOTS) begin
+        nak_replay_bound_a : assert (watched_replayed);
+      end
     end
   end
 
 `else
 
-  int unsigned fail_count[9];
-  int unsigned hit_count [9];
+  int unsigned fail_count[11];
+  int unsigned hit_count [11];
 
   window_bound_a :
   assert property (@(posedge clk_i) disable iff (!rst_n) outstanding <= DEPTH_SEQ)
@@ -324,6 +417,16 @@ module cll_tx_seq_props
   assert property (@(posedge clk_i) disable iff (!rst_n) beat_valid |-> active_q)
   else fail_count[8]++;
 
+  freed_by_covering_ack_a :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+      watched_in_window && !fresh ##1 !watched_in_window |-> watched_covered_q)
+  else fail_count[9]++;
+
+  nak_replay_bound_a :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+      watched_nak_q && nak_slots_last_q >= NAK_SLOTS |-> watched_replayed)
+  else fail_count[10]++;
+
   always_ff @(posedge clk_i) begin
     if (rst_n) begin
       if (outstanding > SEQ_W'(REPLAY_DEPTH - 2)) hit_count[0]++;
@@ -335,6 +438,8 @@ module cll_tx_seq_props
       if (beat_valid) hit_count[6]++;
       if (beat_valid && !$past(lane_room_i)) hit_count[7]++;
       if (last_flush_q) hit_count[8]++;
+      if (watched_freed) hit_count[9]++;
+      if (watched_nak_q && watched_replayed && nak_slots_last_q != 0) hit_count[10]++;
     end
   end
 

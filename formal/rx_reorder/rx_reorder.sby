@@ -1,9 +1,17 @@
-# Reorder engine at REORDER_DEPTH 32 and MAX_LANES 8 (one beat per flit). With
-# the NAK front logic a depth of 9 did not finish within seven minutes, so the
-# proof stops at 8.
+# Reorder engine at REORDER_DEPTH 32 and MAX_LANES 8 (one beat per flit). Each
+# task keeps only its own assertions, because the solver time grows with every
+# assertion in the cone. The depths are where a further step would take more
+# than about two minutes on its own.
+[tasks]
+order
+nak
+unit
+
 [options]
 mode bmc
-depth 8
+order: depth 12
+nak: depth 10
+unit: depth 8
 
 [engines]
 abc bmc3
@@ -11,6 +19,9 @@ abc bmc3
 [script]
 read_slang --no-synthesis-define -D FORMAL -D CLL_MAX_LANES=8 -I . cll_pkg.sv cll_ram_1r1w.sv cll_rx_reorder_first.sv cll_rx_reorder_nak.sv cll_rx_reorder.sv cll_rx_reorder_props.sv --top cll_rx_reorder_props
 prep -top cll_rx_reorder_props
+order: chformal -assert -remove t:$check c:released_* c:held_* c:ack_lead_a c:window_a c:monotonic_a c:release_progress_a c:expected_not_held_a %u %u %u %u %u %u %d
+nak: chformal -assert -remove t:$check c:nak_* c:renak_* %u %d
+unit: chformal -assert -remove t:$check c:u_reorder.* %d
 
 [files]
 ../../rtl/cll_assert.svh

@@ -355,7 +355,7 @@ module cll_tx_seq_props
       // A selective NAK that enters the FIFO is replayed within its four flit
       // slots, the beat leaving two cycles after the slot, unless the link
       // leaves active or an ack covers the flit first
-      if (watched_nak_q && nak_slots_last_q >= NAK_SLOTS) begin
+      if (watched_nak_q && nak_slots_last_q >= NAK_SLOTS && !nak_cancel) begin
         nak_replay_bound_a : assert (watched_replayed);
       end
     end
@@ -424,7 +424,7 @@ module cll_tx_seq_props
 
   nak_replay_bound_a :
   assert property (@(posedge clk_i) disable iff (!rst_n)
-      watched_nak_q && nak_slots_last_q >= NAK_SLOTS |-> watched_replayed)
+      watched_nak_q && nak_slots_last_q >= NAK_SLOTS && !nak_cancel |-> watched_replayed)
   else fail_count[10]++;
 
   always_ff @(posedge clk_i) begin

@@ -1212,10 +1212,12 @@ same properties as concurrent SVA in Verilator (``dv/formal_sva``). A proof
 that ends with a counterexample and is listed in
 ``formal/known_failures.list`` is reported without failing the run. A proof
 error, an undecided result or a time-out always fails it. The results below
-are those of the last ``make formal`` run on this version, where every proof
-and every Verilator run passed, with no listed known failure. The times in
-parentheses are from the same run, and the seven Verilator runs took 0 to 8 s
-each.
+are those of the last ``make formal`` run on this version, which was made while the
+machine was shared with other jobs (load average about 15 on 8 cores). Every
+proof and every Verilator run passed except credit_mgr.fresh_field, which the
+420 s limit stopped at step 15 of 16, so that run of ``make formal`` failed.
+The times in parentheses are from the same run, which took 14 min 49 s in
+all, and the seven Verilator runs took 1 to 21 s each.
 
 .. list-table::
    :header-rows: 1
@@ -1230,18 +1232,18 @@ each.
        pushed, in order, none invented or repeated, no write into a full
        FIFO, and a pending word offered within three read clocks
      - bmc, 40
-     - pass (8 s)
+     - pass (14 s)
    * - async_fifo.flush
      - As traffic, with flushes on either side at any time. Across a clear
        words may be dropped but are never repeated or reordered
      - bmc, 44
-     - pass (22 s)
+     - pass (31 s)
    * - async_fifo.reset
      - As flush, with resets of either side at any time
      - bmc, 44
-     - pass (20 s). The first run found a reset-during-clear bug in the
-       lane FIFO, fixed by resetting both halves of the clear handshake when
-       either side is reset
+     - pass (33 s). The first run found a reset-during-clear bug in
+       the lane FIFO, fixed by resetting both halves of the clear handshake
+       when either side is reset
    * - credit_mgr.main
      - Two credit managers facing each other at NUM_VC 2 and RX_VC_SLOTS 32,
        with lost and delayed credit fields and a core reset of either side.
@@ -1250,32 +1252,204 @@ each.
        (``credit_within_space_a``), and nothing is offered after a restart
        before that channel's first field
      - k-induction, 8
-     - proved (9 s)
+     - proved (14 s)
    * - credit_mgr.main_512
      - As main at RX_VC_SLOTS 512, where the window is half the 1024-slot
        count space
      - k-induction, 8
-     - proved (26 s)
+     - proved (39 s)
    * - credit_mgr.fresh_field
      - As main, with a credit field meeting the partner_fresh pulse, which
        must be dropped
      - bmc, 16
-     - pass (173 s)
-   * - rx_reorder
+     - time-out at 420 s, at step 15 of 16 (see below)
+   * - rx_reorder.order
      - Reorder engine at REORDER_DEPTH 32 and MAX_LANES 8 under good, bad,
-       duplicate and out-of-window flits. Released numbers consecutive and
-       each carrying the payload it came with, NAKs only for numbers not
-       yet received, and the ack moving within three cycles
-     - bmc, 8 (depth 10 did not finish within 420 s after the NAK front and
-       sent bound were added)
-     - pass (69 s)
+       duplicate and out-of-window flits and partner restarts. Released
+       numbers consecutive, each released at most once per pass of the
+       sequence space and carrying the payload it came with, every number
+       from the release port up to E received, and the ack moving within
+       three cycles
+     - bmc, 12
+     - pass (249 s)
+   * - rx_reorder.nak
+     - As order. NAKs only for numbers not yet received, a go-back-N NAK
+       always for E, a missing E NAKed at once, and NAKed again after a NAK
+       for it was taken
+     - bmc, 10
+     - pass (291 s)
+   * - rx_reorder.unit
+     - As order, with the engine's own assertions in the RTL (such as
+       ``store_twice_a`` and ``due_and_naked_a``) in place of the wrapper's
+     - bmc, 8
+     - pass (168 s)
    * - tx_seq
      - Sequencer at REPLAY_DEPTH 32 and MAX_LANES 8 with retrains. The window
-       never exceeds REPLAY_DEPTH, every copy of a flit carries what the
-       packer gave for it, new flits take consecutive numbers, and nothing
-       leaves while the link is inactive
+       never exceeds REPLAY_DEPTH, an entry leaves the window only after an
+       ack that covers it, every copy of a flit carries what the packer gave
+       for it, new flits take consecutive numbers, a selective NAK is replayed
+       within four flit slots, and nothing leaves while the link is inactive
      - bmc, 14
-     - pass (121 s)
+     - pass (179 s)
+
+credit_mgr.fresh_field passed in 173 s in the ``make formal`` run before
+this one, with the same credit manager and proof. Its solver time grows by
+about a minute with each step from step 12 on, so on a loaded machine it
+needs more than the limit. Run alone afterwards, next to one other proof, it passed in 293 s. We changed neither its depth nor the
+limit.
+
+The bounded proofs hold only up to their depth, counted in core cycles from
+reset. The rx_reorder and tx_seq depths are where the run time became too
+long, as noted in their ``.sby`` files. Every property is checked on the
+unit's ports by its wrapper in ``formal/``, which watches one sequence number
+that the solver is free to choose (the Verilator runs pick it at random, and
+the reorder run picks a new one at every partner restart).
+
+The Verilator run of the reorder engine lasts 2,000,000 cycles at
+renak_interval 4. Its sender answers a NAK only once the NAK has been taken,
+after a round trip of 8 to 40 cycles, and loses one answer in four, so the
+re-NAK has work to do. The watched number is picked again among 0 to 63 at
+every partner restart, because the run reaches only a few hundred numbers
+between restarts.
+
+Sign-off properties
+-------------------
+
+The four rules that the requirements ask the formal runs to cover map onto
+the properties as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 22 50
+
+   * - Rule
+     - Proof
+     - Properties
+   * - In-order, exactly-once release
+     - rx_reorder.order
+     - ``released_in_order_a`` (numbers consecutive from zero after reset or
+       a restart), ``released_once_a`` (no number released twice before the
+       ack is half the sequence space past it), ``held_until_released_a``
+       (every number from the release port up to E has been received and is
+       still waiting, so none is skipped), ``released_was_accepted_a`` and
+       ``released_payload_a`` (each release carries the payload of a flit
+       received with that number)
+   * - No replay entry freed without a covering ack
+     - tx_seq
+     - ``freed_by_covering_ack_a``: when a number leaves the window, an ack
+       from that number up to the last number sent, or a resume point past
+       it, has been received since the number was last taken. A partner
+       restart, which discards the window, is excluded
+   * - Credits never exceeded
+     - credit_mgr.main, main_512
+     - ``credit_within_space_a``, proved without a depth bound
+   * - Progress after a loss
+     - rx_reorder.nak, rx_reorder.order, tx_seq
+     - ``nak_first_a``, ``renak_progress_a``, ``release_progress_a`` and
+       ``nak_replay_bound_a``, with the bounds given below
+
+The receiver knows that E is missing once a flit ahead of it is stored.
+``nak_first_a`` checks that a NAK for E is then on ``nak_o`` in the first
+or second cycle after that flit's beat, unless a NAK for E was already taken.
+The NAK tracker loads a new mark straight into its head register, and when a
+re-NAK tick meets the mark the priority tree takes one more cycle. E is the
+lowest missing number, so no other NAK can go ahead of it (the interface
+specification, Receiver and reorder buffer). ``renak_progress_a`` covers a
+lost NAK: once a NAK for E has been taken, another is offered within
+2 x renak_interval + 2 cycles. The re-NAK follows one to two intervals after
+the NAK (the interface specification, Re-NAK and replay timer), the due bit
+reaches the head register a cycle later, and the head may be held back one
+more cycle after a pop. The property applies while renak_interval stays the
+same and is below 64.
+
+On the sending side, ``nak_replay_bound_a`` checks that a selective NAK for
+an unacknowledged flit that enters the NAK FIFO has that flit's replay at the
+beat output by the end of the fourth flit slot with lane room that follows,
+plus two cycles. The FIFO holds four NAKs and sends its head first at every
+flit slot (the interface specification, NAK and replay), so at most three
+are ahead of it, and the flit leaves through stages A and B two cycles after
+its slot. At MAX_LANES 8 with lane room in every cycle this is 6 cycles from
+the feedback that carried the NAK. The wrapper counts the FIFO itself from
+the same rules. The bound is not required when the link leaves active, at a
+resume or partner restart, or when an ack covers the flit first, because the
+FIFO entry is then dropped.
+
+Deliberately broken copies
+--------------------------
+
+Each new property was run once against a copy of the RTL with one line
+changed, in the build folder. These are deliberate test bugs and never part
+of the product. The formal runs of these copies kept only the property under
+test and turned the other assertions off, because bmc stops at the first
+failing assertion.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 36 42
+
+   * - Property
+     - Change to the copy
+     - Result
+   * - released_once_a
+     - ``cll_rx_reorder.sv``: a flit one behind E is classified like E
+       (``ahead == '0 || ahead == '1``), so a duplicate of the last number
+       passes again
+     - formal (order task): fails at step 3 (50 s). Verilator: not
+       caught, because the watched number was never the duplicated one
+   * - held_until_released_a
+     - ``cll_rx_reorder.sv``: E moves one number too far when a run of
+       stored flits is joined (``expected_q + SEQ_W'(2) + ...``)
+     - formal (order task): fails at step 3 (87 s). Verilator: not
+       caught, for the same reason
+   * - nak_first_a
+     - ``cll_rx_reorder.sv``: a stored flit ahead of E marks nothing for a
+       NAK (``mark_valid = 1'b0``)
+     - formal (nak task): fails at step 4 (14 s). Verilator: 832 failures
+   * - renak_progress_a
+     - ``cll_rx_reorder_nak.sv``: an aged NAKed entry never becomes due again
+       at the tick
+     - formal (nak task): fails at step 8 (11 s). The single proof at
+       depth 8 had passed it, being too short for a pop and two ticks.
+       Verilator: 5 failures
+   * - freed_by_covering_ack_a
+     - ``cll_tx_seq.sv``: a moving ack frees one entry more than it covers
+       (``acked_d = fb_i.ack + SEQ_W'(1)``)
+     - formal: fails at step 8 (103 s). Verilator: 10 failures
+   * - nak_replay_bound_a
+     - ``cll_tx_seq.sv``: the NAK FIFO head is live only with two or more
+       entries, so a lone NAK is popped without a replay
+     - formal: fails at step 13 (59 s). Verilator: 43 failures
+
+The Verilator runs of the broken copies were made with
+``+verilator+error+limit`` raised, so that the unit's own assertions, which
+also fired on three of the copies, did not stop the run first.
+
+Depth of the reorder proof
+--------------------------
+
+Until this version the reorder engine was one bmc run of every assertion,
+and depth 10 did not finish within 420 s. The solver time of each step grows
+with every assertion in the cone, so the proof is now three tasks, and each
+keeps only its own assertions (``chformal -remove`` in the ``.sby`` file).
+The order task reaches depth 12 and the nak task depth 10. Each step took
+two to three times as long as the one before, and the last step took 68 s
+(order) and 74 s (nak) in a trial run with other jobs on the machine, so we
+stopped there. The unit task keeps the engine's own assertions at depth 8,
+as before. The re-NAK property needs a depth of at least 9, because a NAK,
+two re-NAK ticks at the shortest interval and a wait past the bound take
+until step 8 (where its broken copy fails).
+
+We tried two other ways at depth 8 first. A 2-bit payload in place of the
+16-bit one took as long (193 s against 156 s, both with other jobs on the
+machine), so the payload is not what makes the proof hard. The smtbmc engine
+with yices was slower than abc bmc3 from step 6 on. REORDER_DEPTH 16 or 8 is
+not possible, because the engine's own parameter check (``depth_range_a``)
+asks for 32 to 256. We did not try k-induction on the reorder engine. Its
+state includes the reorder RAM and four bits of NAK state per entry, and we
+have not written the helper invariants that an inductive proof would need.
+
+Notes on the credit and reorder proofs
+--------------------------------------
 
 The credit properties are proved without a depth bound, so they hold in
 every reachable state, across any number of wraps of the 1024-slot counters.
@@ -1292,10 +1466,6 @@ The first run of main_512 found that ``field_monotonic_a`` was too strict at
 RX_VC_SLOTS 512. A field can lead the previous one by exactly 512 slots once
 the sender has used all its credit and the receiver has then freed its whole
 buffer, so the bound is now RX_VC_SLOTS.
-
-The bounded proofs hold only up to their depth. The rx_reorder and tx_seq
-depths are where the run time became too long, as noted in their ``.sby``
-files.
 
 The reorder engine no longer reacts to a flush, because the decode section
 finishes any flit it has started to emit. Its assertion
@@ -1478,11 +1648,14 @@ from reading the code.
        missed or have no cover property, so it stays out of ``make ci``. Its
        figures were taken before the last merges and it has not been rerun on
        this version (see `Coverage`_)
-   * - The reorder proof is bounded at depth 8
-     - rx_reorder is a bounded proof. Depth 10 did not finish within 420 s
-       once the NAK front and the sent bound were added, so its ordering and
-       NAK properties hold only for the first 8 cycles from reset (see
-       `Formal`_)
+   * - The reorder proofs are bounded
+     - rx_reorder is three bounded proofs. The release and exactly-once
+       properties hold for the first 12 cycles from reset, the NAK properties
+       for 10 and the engine's own assertions for 8 (see `Formal`_)
+   * - credit_mgr.fresh_field is close to the time limit
+     - It passed in 173 s in an earlier run but was stopped by the 420 s
+       limit at step 15 of 16 in the last ``make formal`` run, with the
+       machine loaded (see `Formal`_)
    * - Stale width in configure (a race between the two sides)
      - Found by reading the training rules, not by a test. A side that stays
        in configure keeps the width it chose on the first partner TS_CONFIG,

@@ -1212,12 +1212,11 @@ same properties as concurrent SVA in Verilator (``dv/formal_sva``). A proof
 that ends with a counterexample and is listed in
 ``formal/known_failures.list`` is reported without failing the run. A proof
 error, an undecided result or a time-out always fails it. The results below
-are those of the last ``make formal`` run on this version, which was made while the
-machine was shared with other jobs (load average about 15 on 8 cores). Every
-proof and every Verilator run passed except credit_mgr.fresh_field, which the
-420 s limit stopped at step 15 of 16, so that run of ``make formal`` failed.
-The times in parentheses are from the same run, which took 14 min 49 s in
-all, and the seven Verilator runs took 1 to 21 s each.
+are those of the last ``make formal`` run on this version, where every proof
+and every Verilator run passed, with no listed known failure. It was made
+while the machine was shared with other jobs (load average 11 to 15 on 8
+cores). The times in parentheses are from the same run, which took 8 min
+52 s in all, and the seven Verilator runs took 0 to 6 s each.
 
 .. list-table::
    :header-rows: 1
@@ -1232,16 +1231,16 @@ all, and the seven Verilator runs took 1 to 21 s each.
        pushed, in order, none invented or repeated, no write into a full
        FIFO, and a pending word offered within three read clocks
      - bmc, 40
-     - pass (14 s)
+     - pass (21 s)
    * - async_fifo.flush
      - As traffic, with flushes on either side at any time. Across a clear
        words may be dropped but are never repeated or reordered
      - bmc, 44
-     - pass (31 s)
+     - pass (33 s)
    * - async_fifo.reset
      - As flush, with resets of either side at any time
      - bmc, 44
-     - pass (33 s). The first run found a reset-during-clear bug in
+     - pass (27 s). The first run found a reset-during-clear bug in
        the lane FIFO, fixed by resetting both halves of the clear handshake
        when either side is reset
    * - credit_mgr.main
@@ -1252,17 +1251,17 @@ all, and the seven Verilator runs took 1 to 21 s each.
        (``credit_within_space_a``), and nothing is offered after a restart
        before that channel's first field
      - k-induction, 8
-     - proved (14 s)
+     - proved (12 s)
    * - credit_mgr.main_512
      - As main at RX_VC_SLOTS 512, where the window is half the 1024-slot
        count space
      - k-induction, 8
-     - proved (39 s)
+     - proved (36 s)
    * - credit_mgr.fresh_field
      - As main, with a credit field meeting the partner_fresh pulse, which
        must be dropped
      - bmc, 16
-     - time-out at 420 s, at step 15 of 16 (see below)
+     - pass (269 s, see below)
    * - rx_reorder.order
      - Reorder engine at REORDER_DEPTH 32 and MAX_LANES 8 under good, bad,
        duplicate and out-of-window flits and partner restarts. Released
@@ -1271,18 +1270,18 @@ all, and the seven Verilator runs took 1 to 21 s each.
        from the release port up to E received, and the ack moving within
        three cycles
      - bmc, 12
-     - pass (249 s)
+     - pass (169 s)
    * - rx_reorder.nak
      - As order. NAKs only for numbers not yet received, a go-back-N NAK
        always for E, a missing E NAKed at once, and NAKed again after a NAK
        for it was taken
      - bmc, 10
-     - pass (291 s)
+     - pass (105 s)
    * - rx_reorder.unit
      - As order, with the engine's own assertions in the RTL (such as
        ``store_twice_a`` and ``due_and_naked_a``) in place of the wrapper's
      - bmc, 8
-     - pass (168 s)
+     - pass (88 s)
    * - tx_seq
      - Sequencer at REPLAY_DEPTH 32 and MAX_LANES 8 with retrains. The window
        never exceeds REPLAY_DEPTH, an entry leaves the window only after an
@@ -1290,19 +1289,20 @@ all, and the seven Verilator runs took 1 to 21 s each.
        for it, new flits take consecutive numbers, a selective NAK is replayed
        within four flit slots, and nothing leaves while the link is inactive
      - bmc, 14
-     - pass (179 s)
+     - pass (161 s)
 
-credit_mgr.fresh_field passed in 173 s in the ``make formal`` run before
-this one, with the same credit manager and proof. Its solver time grows by
-about a minute with each step from step 12 on, so on a loaded machine it
-needs more than the limit. Run alone afterwards, next to one other proof, it passed in 293 s. We changed neither its depth nor the
-limit.
+credit_mgr.fresh_field is close to the 420 s limit on a loaded machine. In
+the ``make formal`` run before this one, with a load average of about 16, the
+limit stopped it at step 15 of 16 and that run failed. Run alone afterwards,
+next to one other proof, it passed in 293 s, and an earlier run recorded
+173 s. Its solver time grows by about a minute with each step from step 12
+on. We changed neither its depth nor the limit.
 
 The bounded proofs hold only up to their depth, counted in core cycles from
 reset. The rx_reorder and tx_seq depths are where the run time became too
-long, as noted in their ``.sby`` files. Every property is checked on the
-unit's ports by its wrapper in ``formal/``, which watches one sequence number
-that the solver is free to choose (the Verilator runs pick it at random, and
+long, as noted in their ``.sby`` files. The wrappers in ``formal/`` check
+their properties on the unit's ports and watch one sequence number that the
+solver is free to choose (the Verilator runs pick it at random, and
 the reorder run picks a new one at every partner restart).
 
 The Verilator run of the reorder engine lasts 2,000,000 cycles at
@@ -1310,7 +1310,34 @@ renak_interval 4. Its sender answers a NAK only once the NAK has been taken,
 after a round trip of 8 to 40 cycles, and loses one answer in four, so the
 re-NAK has work to do. The watched number is picked again among 0 to 63 at
 every partner restart, because the run reaches only a few hundred numbers
-between restarts.
+between restarts. The sequencer run lasts 1,000,000 cycles. In the last
+runs the new properties were exercised as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 50 20
+
+   * - Property
+     - Counted when
+     - Count
+   * - released_once_a
+     - the watched number is released
+     - 1,114
+   * - held_until_released_a
+     - the watched number lies between the release port and E
+     - 6,546 cycles
+   * - nak_first_a
+     - E is owed its first NAK
+     - 97 cycles
+   * - renak_progress_a
+     - a NAK for E was taken more than one interval ago
+     - 213 cycles
+   * - freed_by_covering_ack_a
+     - the watched number leaves the window
+     - 432
+   * - nak_replay_bound_a
+     - the replay leaves after at least one flit slot of waiting
+     - 56
 
 Sign-off properties
 -------------------
@@ -1653,9 +1680,9 @@ from reading the code.
        properties hold for the first 12 cycles from reset, the NAK properties
        for 10 and the engine's own assertions for 8 (see `Formal`_)
    * - credit_mgr.fresh_field is close to the time limit
-     - It passed in 173 s in an earlier run but was stopped by the 420 s
-       limit at step 15 of 16 in the last ``make formal`` run, with the
-       machine loaded (see `Formal`_)
+     - It took 269 s in the last ``make formal`` run, but the 420 s limit
+       stopped it at step 15 of 16 in the run before, on a more loaded
+       machine (see `Formal`_)
    * - Stale width in configure (a race between the two sides)
      - Found by reading the training rules, not by a test. A side that stays
        in configure keeps the width it chose on the first partner TS_CONFIG,

@@ -1,7 +1,7 @@
 # Reorder engine at REORDER_DEPTH 32 and MAX_LANES 8 (one beat per flit). Each
 # task keeps only its own assertions, because the solver time grows with every
-# assertion in the cone. The depths are where a further step would take more
-# than about two minutes on its own.
+# assertion in the cone. Each step takes two to three times as long as the one
+# before, and the depths stop where the last step takes over a minute.
 [tasks]
 order
 nak

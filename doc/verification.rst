@@ -241,7 +241,11 @@ reorder_d32_l8 and 1 for the others), and tx_seq runs at seed 1.
        reversal seen, fresh handshake at the first training, transmit lanes
        never idle under backlog, flits delivered in order, retrain and
        degrade after lane loss, core reset of one end with partner_fresh at
-       the other, and lane reset of one end
+       the other, lane reset of one end, a configure timeout at one end,
+       and the configure race (one end times out in configure alone and
+       comes back with a lower cap, with the other end's timeout equal to
+       or twice its own, and the link must come up one width narrower
+       without link down)
      - training, training_lanes2, training_lanes8
    * - ``dv/unit/unpacker``
      - cll_rx_unpacker
@@ -307,8 +311,7 @@ The sequencer bench is the thinnest. It runs at one size only, and its only
 random stimulus is the lane room it withholds in lane_room. NAKs reach it as
 feedback fields written by the bench. The path from the reorder engine's NAK
 output through the transmit control fill is in no bench and is exercised only
-at the top level. ``dv/unit/fecsmoke`` is an older smoke test
-of the decode section against Python vectors and is not part of ``make test``.
+at the top level.
 
 The benches that use ``--timing`` drive their inputs with blocking writes on
 the falling clock edge. With two nonblocking writes to one signal in one time
@@ -329,8 +332,9 @@ leaves out and the rules its counterexamples led to are in the Protocol model
 section of the interface specification, together with the directed test for
 each counterexample.
 
-The model sends four data items. With five items a run passed the five-minute
-limit, so the model was cut to four.
+The model sends three data items. With four, once the NAK of a failed flit
+was added, a run passed the five-minute limit on two threads, so the model
+was cut to three.
 
 .. list-table::
    :header-rows: 1
@@ -338,9 +342,9 @@ limit, so the model was cut to four.
 
    * - Run
      - Result
-   * - make model
-     - 5,648,666 states and 30,794,459 rules in 131 s, with no invariant,
-       assertion or liveness failure
+   * - make model, MODEL_THREADS=2
+     - 4,596,955 states in 287 s, with no invariant, assertion or liveness
+       failure
 
 Top-level tests
 ===============
@@ -800,10 +804,12 @@ link_reorder_overflow, with both ends at REORDER_DEPTH 32, gave the same
 counts. The errors test fails its bound on correctable errors. A replayed
 1,061 of 20,834 flits, where the test allows one in 200, because each reorder
 overflow at B's 32-flit buffer is recovered by go-back-N and the bound
-assumes selective replay. A also reached its replay limit twice and B once,
-and each side retrained twice. Why the replay limit is still reached has not
-been traced. The uncorrectable phase passed (B counted 40 uncorrectable flits
-against 23 damaged on purpose). The errors test logs each side's replay limit
+assumes selective replay. Neither side reached its replay limit and the link
+did not retrain. Before the replay count took at most one resend per re-NAK
+interval, A reached its limit twice and B once, because B NAKed its missing
+flit on nearly every outgoing flit while A's go-back-N passed (see `Known
+issues and weaknesses`_). The uncorrectable phase passed (B counted 35
+uncorrectable flits against 17 damaged on purpose). The errors test logs each side's replay limit
 and retrain counters. The case is listed in ``dv/known_failures.list``.
 
 Measurements
@@ -897,11 +903,13 @@ to a flit issued on it. The test takes that delay as the shortest time in the
 window from the ack that opened the window to the new data flit it let out,
 plus one core cycle and one lane cycle, because the ack crosses into the core
 clock and the flit crosses back. The delay is never taken above a bound made
-of the transmit queue that Flit issue in the interface specification allows
-(7 lane words a lane and TX_FLIT_CREDITS flits) and 12 core cycles each for
-the receive path to the sequencer and the transmit path up to the flit mux,
-which the specification does not bound. The bound is 142.7 ns at x2,
-118.7 ns at x4 and 114.7 ns at x8.
+of a transmit queue of 7 lane words a lane and 3 flits (5 at MAX_LANES 8),
+and 12 core cycles each for the receive path to the sequencer and the
+transmit path up to the flit mux, which the specification does not bound.
+The bound is 142.7 ns at x2, 118.7 ns at x4 and 114.7 ns at x8. Its queue
+is that of the transmit path before the recovery loop was shortened, which
+is longer than what Flit issue in the interface specification now allows
+(see `Known issues and weaknesses`_).
 
 A flit time is eligible when the window was not full at that date and
 TX_CREDIT_STALLS, read back to back on both sides through the window, did not
@@ -1647,11 +1655,21 @@ from reading the code.
    * - A receiver smaller than the partner's window fails the errors test
        (link_unequal)
      - In the unequal pair each reorder overflow at B's 32-flit buffer is
-       recovered by go-back-N, so A replayed 1,061 of 20,834 flits against
-       the test's bound of one in 200, which assumes selective replay. A
-       still reached its replay limit twice and the link retrained. Nothing
-       is lost or repeated, and reorder_overflow passes in the same pair
-       without reaching the replay limit (see `Builds`_). Open
+       recovered by go-back-N, so A replayed 1,061 of 20,834 flits in the
+       correctable-error phase against the test's bound of one in 200. The
+       bound assumes selective replay and is the only check that fails.
+       Nothing is lost or repeated, neither side reaches its replay limit
+       and the link does not retrain. reorder_overflow passes in the same
+       pair (see `Builds`_). Open as a limit of the test
+   * - NAK renewal during a go-back-N
+     - While a go-back-N passes a receiver that misses flit X, every copy
+       above X is a resend below S and renews the NAK of X, so X is NAKed on
+       nearly every outgoing flit and resent for each NAK. In the unequal
+       pair's errors test at seed 1, nine NAKs of one flit arrived within
+       150 ns (seen with a debug print on a copy of the RTL). The replay
+       count takes one of them per re-NAK interval, so no retrain follows,
+       but the extra resends take flit slots. The receiver cannot tell a
+       go-back-N copy from a selective resend. Open
    * - The window binds at x8 over the default channel (link_lanes8_rate)
      - With every channel backlogged at x8 over the default channel (least
        round trip 451.5 ns), new data flits leave in 92.95% and 93.45% of
@@ -1683,18 +1701,12 @@ from reading the code.
      - It took 269 s in the last ``make formal`` run, but the 420 s limit
        stopped it at step 15 of 16 in the run before, on a more loaded
        machine (see `Formal`_)
-   * - Stale width in configure (a race between the two sides)
-     - Found by reading the training rules, not by a test. A side that stays
-       in configure keeps the width it chose on the first partner TS_CONFIG,
-       and the partner's TS_LOCK only restarts its timeout. A partner that
-       failed a configure step and comes back with a lower cap then cannot
-       match widths until this side also times out, and with equal timeouts
-       the two sides can step each other down to x1 and down
    * - Ack behind the window after a retrain not reached
      - retrain_stored holds stored flits across the retrain, but B releases a
        stored run far faster than training takes, so its first ack after
-       resume is never behind the E it advertised. The rule is not checked
-       at the top level
+       resume is never behind the E it advertised. The rule that such an ack
+       is ignored without a count is checked at the top level only with an
+       ack forged 100 behind in regs_top, not after a retrain
    * - window_wrap runs in the default build only
      - It fills the window with full flits under backlog. At REPLAY_DEPTH 256
        the four 512-slot channel buffers hold about 146 full flits, so the
@@ -1733,6 +1745,22 @@ from reading the code.
        MAX_LANES 2. The two ends of a pair differ only in their top
        parameters. Latency is measured at B only, goodput in the A to B
        direction only
+   * - The rate test's delay bound uses an older transmit queue
+     - The bound on a sender's delay in rate and rate_rt400 counts 3 flits
+       (5 at MAX_LANES 8) and 7 lane words of transmit queue, against the
+       TX_LOOP_WORDS limit of Flit issue in the interface specification
+       (8 lane words a lane at x4, 7 at x8 and 12 at x2). It allows 20 ns
+       more than that queue at x4 and x8 and 28 ns more at x2. It only caps
+       the delay measured in the window, so it matters only when the
+       measured delay exceeds the specification's queue
+   * - The receive latency has no margin
+     - latency measures at most 12 core cycles against a target of at most
+       12 (see `Measurements`_)
+   * - Timing and layout are not closed everywhere
+     - Synthesized alone at MAX_LANES 8, the reorder engine misses the core
+       clock by 141.3 ps, and the unpacker and decode section are not timed
+       at that width. ``make pnr`` has laid out four units. The Synthesis
+       and layout README gives the figures and the units not yet run
    * - Mutation rows are 20 control and 10 data
      - The requirement is half in control logic. The per-unit draw rounds an
        odd share toward control
@@ -1746,12 +1774,15 @@ CI and sign-off targets
 =======================
 
 The CI runs ``bash .ci/run``, which installs ``dv/requirements.txt`` and runs
-``make ci`` (lint, elab, test, formal and mutants). In the last such run on
-this version, ``make lint`` found every shipped build clean under Verilator
+``make ci`` (lint, elab, test, formal and mutants). In the last such run,
+``make lint`` found every shipped build clean under Verilator
 and slang, ``make elab`` found no latch, loop, undriven or multiply driven
-net, ``make test`` passed 41 entries with the three listed known failures
-failing, and ``make formal`` passed. Its ``make mutants`` result is not yet
-recorded here.
+net, and ``make formal`` passed. ``make test`` passed 41 of its 44 entries,
+and the other three were the known failures listed at the time
+(link_unequal, link_lanes8_rate and link_regs_renak). That run was made
+before the RX_RENAKS fix in the reorder engine, after which link_regs_renak
+passed alone and left the list. The ``make mutants`` result of that run is
+not recorded here.
 
 Harness builds are most of the cost of ``make test``. It builds the harness
 nine times: the default build, shared by every default-build link entry, the

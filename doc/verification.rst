@@ -1222,9 +1222,9 @@ that ends with a counterexample and is listed in
 error, an undecided result or a time-out always fails it. The results below
 are those of the last ``make formal`` run on this version, where every proof
 and every Verilator run passed, with no listed known failure. It was made
-while the machine was shared with other jobs (load average 11 to 15 on 8
-cores). The times in parentheses are from the same run, which took 8 min
-52 s in all, and the seven Verilator runs took 0 to 6 s each.
+while the machine was shared with other jobs (load average 10 to 14 on 8
+cores). The times in parentheses are from the same run, which took 11 min in
+all, and the seven Verilator runs took 1 to 15 s each.
 
 .. list-table::
    :header-rows: 1
@@ -1239,16 +1239,16 @@ cores). The times in parentheses are from the same run, which took 8 min
        pushed, in order, none invented or repeated, no write into a full
        FIFO, and a pending word offered within three read clocks
      - bmc, 40
-     - pass (21 s)
+     - pass (10 s)
    * - async_fifo.flush
      - As traffic, with flushes on either side at any time. Across a clear
        words may be dropped but are never repeated or reordered
      - bmc, 44
-     - pass (33 s)
+     - pass (26 s)
    * - async_fifo.reset
      - As flush, with resets of either side at any time
      - bmc, 44
-     - pass (27 s). The first run found a reset-during-clear bug in
+     - pass (29 s). The first run found a reset-during-clear bug in
        the lane FIFO, fixed by resetting both halves of the clear handshake
        when either side is reset
    * - credit_mgr.main
@@ -1259,17 +1259,17 @@ cores). The times in parentheses are from the same run, which took 8 min
        (``credit_within_space_a``), and nothing is offered after a restart
        before that channel's first field
      - k-induction, 8
-     - proved (12 s)
+     - proved (14 s)
    * - credit_mgr.main_512
      - As main at RX_VC_SLOTS 512, where the window is half the 1024-slot
        count space
      - k-induction, 8
-     - proved (36 s)
+     - proved (40 s)
    * - credit_mgr.fresh_field
      - As main, with a credit field meeting the partner_fresh pulse, which
        must be dropped
      - bmc, 16
-     - pass (269 s, see below)
+     - pass (309 s, see below)
    * - rx_reorder.order
      - Reorder engine at REORDER_DEPTH 32 and MAX_LANES 8 under good, bad,
        duplicate and out-of-window flits and partner restarts. Released
@@ -1278,18 +1278,18 @@ cores). The times in parentheses are from the same run, which took 8 min
        from the release port up to E received, and the ack moving within
        three cycles
      - bmc, 12
-     - pass (169 s)
+     - pass (203 s)
    * - rx_reorder.nak
      - As order. NAKs only for numbers not yet received, a go-back-N NAK
        always for E, a missing E NAKed at once, and NAKed again after a NAK
        for it was taken
      - bmc, 10
-     - pass (105 s)
+     - pass (174 s)
    * - rx_reorder.unit
      - As order, with the engine's own assertions in the RTL (such as
        ``store_twice_a`` and ``due_and_naked_a``) in place of the wrapper's
      - bmc, 8
-     - pass (88 s)
+     - pass (130 s)
    * - tx_seq
      - Sequencer at REPLAY_DEPTH 32 and MAX_LANES 8 with retrains. The window
        never exceeds REPLAY_DEPTH, an entry leaves the window only after an
@@ -1297,14 +1297,14 @@ cores). The times in parentheses are from the same run, which took 8 min
        for it, new flits take consecutive numbers, a selective NAK is replayed
        within four flit slots, and nothing leaves while the link is inactive
      - bmc, 14
-     - pass (161 s)
+     - pass (145 s)
 
 credit_mgr.fresh_field is close to the 420 s limit on a loaded machine. In
-the ``make formal`` run before this one, with a load average of about 16, the
-limit stopped it at step 15 of 16 and that run failed. Run alone afterwards,
-next to one other proof, it passed in 293 s, and an earlier run recorded
-173 s. Its solver time grows by about a minute with each step from step 12
-on. We changed neither its depth nor the limit.
+an earlier ``make formal`` run, with a load average of about 16, the limit
+stopped it at step 15 of 16 and that run failed. Run alone afterwards, next
+to one other proof, it passed in 293 s, and an earlier run recorded 173 s.
+Its solver time grows by about a minute with each step from step 12 on. We
+changed neither its depth nor the limit.
 
 The bounded proofs hold only up to their depth, counted in core cycles from
 reset. The rx_reorder and tx_seq depths are where the run time became too
@@ -1449,15 +1449,18 @@ failing assertion.
    * - freed_by_covering_ack_a
      - ``cll_tx_seq.sv``: a moving ack frees one entry more than it covers
        (``acked_d = fb_i.ack + SEQ_W'(1)``)
-     - formal: fails at step 8 (103 s). Verilator: 10 failures
+     - formal: fails at step 8 (48 s). Verilator: 54 failures
    * - nak_replay_bound_a
      - ``cll_tx_seq.sv``: the NAK FIFO head is live only with two or more
        entries, so a lone NAK is popped without a replay
-     - formal: fails at step 13 (59 s). Verilator: 43 failures
+     - formal: fails at step 13 (46 s). Verilator: 174 failures
 
-The Verilator runs of the broken copies were made with
-``+verilator+error+limit`` raised, so that the unit's own assertions, which
-also fired on three of the copies, did not stop the run first.
+The Verilator runs of the broken copies used the arguments of
+``dv/formal_sva/runs.list`` with ``+verilator+error+limit`` raised, so that
+the unit's own assertions, which also fired on three of the copies, did not
+stop the run first. The sequencer copies were made from this version. The
+reorder copies were made before the last merge, which did not change the
+reorder engine.
 
 Depth of the reorder proof
 --------------------------
@@ -1698,8 +1701,8 @@ from reading the code.
        properties hold for the first 12 cycles from reset, the NAK properties
        for 10 and the engine's own assertions for 8 (see `Formal`_)
    * - credit_mgr.fresh_field is close to the time limit
-     - It took 269 s in the last ``make formal`` run, but the 420 s limit
-       stopped it at step 15 of 16 in the run before, on a more loaded
+     - It took 309 s in the last ``make formal`` run, but the 420 s limit
+       stopped it at step 15 of 16 in an earlier run, on a more loaded
        machine (see `Formal`_)
    * - Ack behind the window after a retrain not reached
      - retrain_stored holds stored flits across the retrain, but B releases a

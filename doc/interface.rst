@@ -1184,6 +1184,13 @@ synchronizer in its domain, so the logic behind it leaves reset two rising
 edges of its clock after the reset input rises. Each lane FIFO
 is emptied on both sides when either side is reset.
 
+Each reset input must be held low for at least two cycles of the slower
+clock (8 ns at the clocks above). The core samples the lane reset through a
+synchronizer to start the retrain, so a lane reset pulse shorter than a core
+clock period can fall between two core clock edges. The lane side then
+empties its FIFOs while the core never retrains, and the link stops carrying
+flits.
+
 No port accepts a transfer while the logic behind it is in reset:
 
 .. list-table::

@@ -7,7 +7,11 @@ BUILD ?= build
 
 all: lint elab test
 
-ci: lint elab test formal mutants
+# The tests run once, with coverage, and make coverage only merges their counts
+ci: lint elab
+	@$(MAKE) --no-print-directory test COVERAGE=1
+	@$(MAKE) --no-print-directory coverage
+	@$(MAKE) --no-print-directory formal mutants
 
 lint:
 	@bash scripts/lint.sh

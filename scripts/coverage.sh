@@ -11,8 +11,9 @@ data=$out/data
 for tool in verilator verilator_coverage python3; do
   command -v "$tool" >/dev/null || { echo "coverage: $tool not found"; exit 1; }
 done
-for file in dv/coverage/exclusions.txt dv/coverage/cover_points.txt dv/coverage/cll_cover_points.sv \
-  dv/coverage/coverage_hook.cpp dv/coverage/coverage_report.py dv/known_failures.list dv/tests.list; do
+for file in dv/coverage/exclusions.txt dv/coverage/cover_points.txt dv/coverage/known_missed.list \
+  dv/coverage/cll_cover_points.sv dv/coverage/coverage_hook.cpp dv/coverage/coverage_report.py \
+  dv/known_failures.list dv/tests.list; do
   [[ -f $file ]] || { echo "coverage: $file not found"; exit 1; }
 done
 
@@ -27,12 +28,14 @@ grep -v '^#' dv/tests.list | awk 'NF && /dv\/tb\/run\.sh/' >"$out/link.list"
 # They are used when that run had the same link entries and nothing it built
 # from has changed since. Otherwise the link entries run here, with harness
 # builds shared by configuration as in make test. Known failures add nothing to
-# the figures, so they are not run here.
+# the figures, so they are not run here. Either way run.sh records lines only in
+# the default top and its REORDER_DEPTH 32 variant, and cover points everywhere.
 start=$(date +%s)
 fresh=0
 if [[ -f $data/tests.list ]] &&
-  cmp -s "$out/link.list" <(grep -v '^#' "$data/tests.list" | awk 'NF && /dv\/tb\/run\.sh/') &&
-  [[ -z $(find rtl dv/tb dv/ref dv/coverage sw -newer "$data/tests.list" -type f -print -quit) ]]; then
+  cmp -s <(sort "$out/link.list") <(grep -v '^#' "$data/tests.list" | awk 'NF && /dv\/tb\/run\.sh/' | sort) &&
+  [[ -z $(find rtl dv/tb dv/ref sw dv/coverage/cll_cover_points.sv dv/coverage/coverage_hook.cpp scripts/builds.sh \
+    -newer "$data/tests.list" -type f -print -quit) ]]; then
   fresh=1
 fi
 if ((fresh)); then
@@ -70,7 +73,11 @@ while read -r entry command; do
       dats=("$data/$name".*.dat)
       if [[ -f ${dats[0]} ]]; then
         inputs+=("${dats[@]}")
-        echo "test $test ($entry): pass"
+        if grep -qa $'\001t\002line' "${dats[@]}"; then
+          echo "test $test ($entry): pass, lines and cover points"
+        else
+          echo "test $test ($entry): pass, cover points"
+        fi
       else
         echo "test $test ($entry): no coverage data written"
         status=1
@@ -91,6 +98,6 @@ verilator_coverage --annotate "$out/annotated" --annotate-min 1 "$out/merged.dat
   { echo "coverage: annotate failed"; exit 1; }
 echo
 python3 dv/coverage/coverage_report.py "$out/merged.dat" --exclusions dv/coverage/exclusions.txt \
-  --cover-points dv/coverage/cover_points.txt || status=1
+  --cover-points dv/coverage/cover_points.txt --known-missed dv/coverage/known_missed.list || status=1
 echo "$count test runs, annotated sources in $out/annotated, wall time $(($(date +%s) - start)) s"
 exit $status

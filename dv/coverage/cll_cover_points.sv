@@ -82,18 +82,37 @@ module cll_cover_tx_seq
     input logic [SEQ_W-1:0] outstanding,
     input logic [SEQ_W-1:0] depth,
     input logic             nak_head_live,
-    input logic             can_issue
+    input logic             can_issue,
+    input logic             fb_valid_i,
+    input cll_feedback_t    fb_i,
+    input logic [SEQ_W-1:0] acked_q,
+    input logic             ack_moves
 );
 
   logic selective_resend;
+  logic ack_behind;
+  logic resumed_q;
 
   assign selective_resend = nak_head_live && can_issue;
+  assign ack_behind = fb_valid_i && ((fb_i.ack - acked_q) >= SEQ_W'(SEQ_HALF));
+
+  // Resumed after a retrain, until the first ack that moves the window
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      resumed_q <= 1'b0;
+    end else if (link_ctrl_i.resume) begin
+      resumed_q <= !link_ctrl_i.partner_fresh;
+    end else if (ack_moves || link_ctrl_i.flush) begin
+      resumed_q <= 1'b0;
+    end
+  end
 
   `CLL_COVER(cp_window_full, flit_valid_i && outstanding == depth, clk_i, rst_ni)
   `CLL_COVER(cp_selective_replay, selective_resend, clk_i, rst_ni)
   `CLL_COVER(cp_selective_replay_wrap, selective_resend && next_seq_q < oldest, clk_i, rst_ni)
   `CLL_COVER(cp_window_full_wrap, flit_valid_i && outstanding == depth && next_seq_q < oldest, clk_i, rst_ni)
   `CLL_COVER(cp_retrain_outstanding, link_ctrl_i.flush && outstanding != '0, clk_i, rst_ni)
+  `CLL_COVER(cp_ack_behind_after_resume, resumed_q && ack_behind, clk_i, rst_ni)
 
 endmodule
 
@@ -118,13 +137,59 @@ module cll_cover_packer
 
 endmodule
 
-module cll_cover_reorder (
-    input logic clk_i,
-    input logic rst_ni,
-    input logic class_pass
+module cll_cover_reorder
+  import cll_pkg::*;
+(
+    input logic             clk_i,
+    input logic             rst_ni,
+    input cll_link_ctrl_t   link_ctrl_i,
+    input logic             in_beat_valid,
+    input cll_rx_beat_t     in_i,
+    input logic [SEQ_W-1:0] ahead,
+    input logic             is_ahead,
+    input logic             class_pass,
+    input logic             class_store,
+    input logic             read_enable
 );
 
+  logic arrival;
+  logic behind;
+  logic [1:0] since_arrival_q;
+
+  assign arrival = in_beat_valid && in_i.first && in_i.lcw.is_data;
+  assign behind = (ahead != '0) && !is_ahead;
+
+  // Core cycles since the last data flit arrived, saturating at 3
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      since_arrival_q <= 2'd3;
+    end else if (arrival) begin
+      since_arrival_q <= 2'd1;
+    end else if (since_arrival_q != 2'd3) begin
+      since_arrival_q <= since_arrival_q + 2'd1;
+    end
+  end
+
   `CLL_COVER(cp_reorder_pass, class_pass, clk_i, rst_ni)
+  `CLL_COVER(cp_stale_replay_old, arrival && behind, clk_i, rst_ni)
+  // A flit every 1.44 cycles at x8 comes one or two cycles after the last
+  `CLL_COVER(cp_release_x8_arrivals,
+             read_enable && arrival && class_store && since_arrival_q <= 2'd2 &&
+                 int'(link_ctrl_i.width_log2) == 3, clk_i, rst_ni)
+
+endmodule
+
+module cll_cover_ltssm
+  import cll_pkg::*;
+(
+    input logic           clk_i,
+    input logic           rst_ni,
+    input logic           fresh_q,
+    input cll_lt_events_t events_q
+);
+
+  `CLL_COVER(cp_fresh_over_failed_training, events_q.train_fail && fresh_q && $past(fresh_q), clk_i,
+             rst_ni)
 
 endmodule
 
@@ -166,7 +231,11 @@ bind cll_tx_seq cll_cover_tx_seq cover_tx_seq (
     .outstanding  (outstanding),
     .depth        (DEPTH_SEQ),
     .nak_head_live(nak_head_live),
-    .can_issue    (can_issue)
+    .can_issue    (can_issue),
+    .fb_valid_i   (fb_valid_i),
+    .fb_i         (fb_i),
+    .acked_q      (acked_q),
+    .ack_moves    (ack_moves)
 );
 
 bind cll_tx_packer cll_cover_packer cover_packer (
@@ -180,9 +249,23 @@ bind cll_tx_packer cll_cover_packer cover_packer (
 );
 
 bind cll_rx_reorder cll_cover_reorder cover_reorder (
-    .clk_i     (clk_i),
-    .rst_ni    (rst_ni),
-    .class_pass(class_pass)
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .link_ctrl_i  (link_ctrl_i),
+    .in_beat_valid(in_beat_valid),
+    .in_i         (in_i),
+    .ahead        (ahead),
+    .is_ahead     (is_ahead),
+    .class_pass   (class_pass),
+    .class_store  (class_store),
+    .read_enable  (read_enable)
+);
+
+bind cll_ltssm cll_cover_ltssm cover_ltssm (
+    .clk_i   (clk_i),
+    .rst_ni  (rst_ni),
+    .fresh_q (fresh_q),
+    .events_q(events_q)
 );
 
 bind cll_rx_unpack_vc cll_cover_unpack_vc cover_unpack_vc (

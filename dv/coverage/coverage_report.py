@@ -90,9 +90,24 @@ def read_cover_points(path):
                 continue
             parts = line.split("\t")
             if len(parts) != 3:
-                raise SystemExit(f"{path}:{number}: expected test, cover point and cover name")
+                raise SystemExit(f"{path}:{number}: expected test, cover point and cover names")
             rows.append(tuple(part.strip() for part in parts))
     return rows
+
+
+def read_known_missed(path):
+    """Cover points that no test hits today: cover name, then the reason."""
+    known = {}
+    with open(path, encoding="utf-8") as lines:
+        for number, line in enumerate(lines, 1):
+            line = line.strip()
+            if not line or line.startswith("#"):
+                continue
+            name, _, reason = line.partition(" ")
+            if not reason.strip():
+                raise SystemExit(f"{path}:{number}: expected a cover name and its reason")
+            known[name] = number
+    return known
 
 
 def main():
@@ -100,6 +115,7 @@ def main():
     parser.add_argument("merged")
     parser.add_argument("--exclusions", required=True)
     parser.add_argument("--cover-points", required=True)
+    parser.add_argument("--known-missed")
     args = parser.parse_args()
 
     points = parse_points(args.merged)
@@ -144,20 +160,48 @@ def main():
     for label, places in sorted(user_lines.items()):
         if len(places) > 1:
             errors.append(f"cover label {label} is used by {len(places)} properties")
-    missed = 0
+    known = read_known_missed(args.known_missed) if args.known_missed else {}
+    rows = read_cover_points(args.cover_points)
+    names = {name for _test, _text, field in rows for name in field.split(",")}
+    for name, number in sorted(known.items()):
+        if name not in names:
+            errors.append(f"{args.known_missed}:{number}: {name} is not a cover point of the plan")
+
+    # A row with several names, one per build, is hit when each of them is
+    hit_rows = 0
+    known_rows = []
+    unlisted = []
+    listed_hit = []
     print()
-    print(f"{'test':18} {'cover point':58} {'property':26} {'count':>8}")
-    for test, text, name in read_cover_points(args.cover_points):
-        if name.startswith("missing"):
-            status = "missing"
-        elif name not in user_hits:
-            status = "absent"
-        else:
-            status = str(user_hits[name]) if user_hits[name] else "not hit"
-        if status in ("missing", "absent", "not hit"):
-            missed += 1
-        print(f"{test:18} {text[:58]:58} {name[:26]:26} {status:>8}")
-    print(f"cover points missed: {missed}")
+    print(f"{'test':18} {'cover point':58} {'property':30} {'count':>8}")
+    for test, text, field in rows:
+        if field.startswith("missing"):
+            errors.append(f"cover point '{text}' has no cover property")
+            continue
+        for name in field.split(","):
+            if name not in user_hits:
+                status = "absent"
+            else:
+                status = str(user_hits[name]) if user_hits[name] else "not hit"
+            if status in ("absent", "not hit"):
+                if name in known:
+                    status += ", known"
+                    known_rows.append(name)
+                else:
+                    unlisted.append(name)
+            elif name in known:
+                listed_hit.append(name)
+            print(f"{test:18} {text[:58]:58} {name[:30]:30} {status:>8}")
+        if all(user_hits.get(name, 0) for name in field.split(",")):
+            hit_rows += 1
+    print(f"cover points hit: {hit_rows} of {len(rows)}")
+    for name in known_rows:
+        print(f"known miss: {name}, listed in {args.known_missed}")
+    for name in listed_hit:
+        print(f"listed as a known miss but hit: {name}, take it off {args.known_missed}")
+    for name in unlisted:
+        print(f"missed and not listed as known: {name}")
+    missed = len(unlisted)
 
     for error in errors:
         print(f"error: {error}")

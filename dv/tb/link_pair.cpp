@@ -137,6 +137,12 @@ LinkPair::LinkPair(Checks& checks_in, const PairOptions& options_in)
   insert(&wire_cover.fresh_ack, __LINE__, "cp_fresh_ack");
   insert(&wire_cover.corrected_then_clean, __LINE__, "cp_corrected_then_clean");
   insert(&wire_cover.renak_several, __LINE__, "cp_renak_several");
+#ifdef TB_BUILD_NAME
+  // One point per shipped build, which run.sh names when the configuration is one
+#define TB_STRING(name) #name
+#define TB_BUILD_LABEL(name) "cp_build_" TB_STRING(name)
+  insert(&wire_cover.build_passed, __LINE__, TB_BUILD_LABEL(TB_BUILD_NAME));
+#endif
 #endif
 
   // Known inputs before the first evaluation
@@ -810,6 +816,9 @@ void LinkPair::finish() {
   if (rtt_samples)
     checks.note("round trip A->B->A at the PHY ports: " + std::to_string(double(rtt_min) / 1000) + " to " +
                 std::to_string(double(rtt_max) / 1000) + " ns over " + std::to_string(rtt_samples) + " flits");
+
+  // Trained, carried traffic both ways and passed the scoreboard and every other check so far
+  if (checks.failed() == 0) wire_cover.build_passed++;
 }
 
 }  // namespace tb

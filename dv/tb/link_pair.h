@@ -96,6 +96,7 @@ class LinkPair {
     uint32_t fresh_ack = 0;
     uint32_t corrected_then_clean = 0;  // counted by the tests that place the damage
     uint32_t renak_several = 0;         // counted by the tests that drop the NAKs
+    uint32_t build_passed = 0;          // every check up to the end of finish() passed
   } wire_cover;
 
   uint64_t delivered_words[kSides] = {};  // at the master ports of each side

@@ -14,12 +14,13 @@ seed=${2:-1}
 trace=0
 [[ " $* " == *" --trace "* ]] && trace=1
 
-# A folder here builds with line and user coverage and writes each test's counts into it
+# A folder here builds with coverage and writes each test's counts into it. Line
+# coverage doubles build and run time, so by default only the default top and its
+# REORDER_DEPTH 32 variant record lines, and every other configuration records
+# the cover points alone. CLL_COVERAGE_LINES=all records lines everywhere.
 coverage=${CLL_COVERAGE:-}
-cover_args=()
-if [[ -n $coverage ]]; then
-  cover_args=(--coverage-line --coverage-user dv/coverage/cll_cover_points.sv)
-fi
+coverage_lines=${CLL_COVERAGE_LINES:-default}
+[[ $coverage_lines =~ ^(default|all)$ ]] || { echo "CLL_COVERAGE_LINES must be default or all"; echo "0 passed, 1 failed"; exit 1; }
 
 # Top parameters as NAME=VALUE lists: CLL_PARAMS for both ends, and
 # CLL_PARAMS_B for B alone, which then comes from a model of its own
@@ -27,8 +28,8 @@ read -r -a params <<<"${CLL_PARAMS:-}"
 read -r -a params_b <<<"${CLL_PARAMS_B:-}"
 
 # CLL_BUILD names one of the shipped builds instead
+source scripts/builds.sh
 if [[ -n ${CLL_BUILD:-} ]]; then
-  source scripts/builds.sh
   [[ -v BUILD_DEFINES[$CLL_BUILD] ]] || { echo "no build named $CLL_BUILD"; echo "0 passed, 1 failed"; exit 1; }
   for define in ${BUILD_DEFINES[$CLL_BUILD]}; do
     case $define in
@@ -58,9 +59,45 @@ param_args() {
   done
 }
 
+# The shipped build that a configuration is, if any
+shipped_name() {
+  ((${#params_b[@]})) && return
+  local name define build_lanes build_channels
+  for name in "${BUILDS[@]}"; do
+    build_lanes=4
+    build_channels=4
+    for define in ${BUILD_DEFINES[$name]}; do
+      case $define in
+        CLL_MAX_LANES=*) build_lanes=${define#*=} ;;
+        CLL_NUM_VC=*) build_channels=${define#*=} ;;
+      esac
+    done
+    if [[ $lanes == "$build_lanes" && $channels == "$build_channels" && "$*" == "$(echo ${BUILD_PARAMS[$name]})" ]]; then
+      echo "$name"
+      return
+    fi
+  done
+}
+
+# Coverage options of a configuration
+cover_options() {
+  [[ -n $coverage ]] || return 0
+  local item lines=1
+  if [[ $coverage_lines == default ]]; then
+    [[ $lanes == 4 && $channels == 4 ]] && ((${#params_b[@]} == 0)) || lines=0
+    for item in "$@"; do
+      [[ $item == REORDER_DEPTH=32 ]] || lines=0
+    done
+  fi
+  ((lines)) && printf '%s\n' --coverage-line
+  printf '%s\n' --coverage-user dv/coverage/cll_cover_points.sv
+}
+
 # build <parameters of both ends...>, prints the binary
 build() {
   local list=("$@")
+  local cover_args=()
+  mapfile -t cover_args < <(cover_options "${list[@]}")
   local key="l${lanes}_vc$channels"
   local item
   for item in "${list[@]}"; do key+="_${item,,}"; done
@@ -72,6 +109,7 @@ build() {
   [[ $rtl != rtl ]] && key+="_$(printf '%s' "$rtl" | md5sum | cut -c1-8)"
   ((trace)) && key+="-trace"
   [[ -n $coverage ]] && key+="-cov"
+  [[ " ${cover_args[*]} " == *" --coverage-line "* ]] && key+="line"
   mkdir -p "$build_root"
   local dir
   dir=$(cd "$build_root" && pwd)/$key
@@ -101,7 +139,12 @@ build() {
       extra+=(-CFLAGS "-DTB_MODEL_B -I$dir/b" "$dir/b/Vcll_link_b__ALL.a")
     fi
     local hook=()
-    [[ -n $coverage ]] && hook=(-LDFLAGS "-Wl,--wrap=_ZN9Vcll_link5finalEv" "$root/dv/coverage/coverage_hook.cpp")
+    if [[ -n $coverage ]]; then
+      hook=(-LDFLAGS "-Wl,--wrap=_ZN9Vcll_link5finalEv" "$root/dv/coverage/coverage_hook.cpp")
+      local shipped
+      shipped=$(shipped_name "${list[@]}")
+      [[ -z $shipped ]] || hook+=(-CFLAGS "-DTB_BUILD_NAME=$shipped")
+    fi
     verilator --cc --exe --build -j "$jobs" "${common[@]}" "${cover_args[@]}" "${extra[@]}" --Mdir "$dir" -o tb_link \
       dv/tb/*.cpp dv/ref/*.cpp "${hook[@]}" \
       >"$dir/build.log" 2>&1 || { tail -40 "$dir/build.log" >&2; exit 1; }

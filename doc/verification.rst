@@ -477,7 +477,8 @@ repeated on this version and are not given here.
        idle flits while it is full, B's acks must then land on both sides of
        the wrap, and the protocol error counters of both ends must stay at
        zero. Scoreboard and wire monitor
-     - Full window across the wrap. Stale replay taken as old (not hit)
+     - Full window across the wrap. Stale replay taken as old (hit by
+       other tests, see `Coverage`_)
      - passes (link)
    * - retrain_stored
      - Flit X from A lost with every copy of it, until B holds at least 40
@@ -1084,43 +1085,64 @@ over the five seeds, just inside the 128-flit window. Each mean is taken over
 Coverage
 ========
 
-Coverage is measured on the link tests of ``dv/tests.list``, the entries
-that run ``dv/tb/run.sh``. With ``CLL_COVERAGE`` set to a folder, ``run.sh``
-builds the harness with Verilator line and user coverage, binds the cover
-properties of ``dv/coverage/cll_cover_points.sv`` and writes each test's
-counts into that folder with its exit status. ``make test COVERAGE=1`` sets it
-for every link entry, and ``make coverage`` afterwards only merges and
-reports, so the two share their builds and runs. Run alone, ``make coverage``
-runs the link entries itself through ``scripts/test.sh``, two at a time
-(``COVERAGE_JOBS``), with the harness builds shared by configuration. Entries
-listed as known failures are not run there, and only tests that pass count in
-the figures.
+Coverage is measured on the link tests, the entries of ``dv/tests.list`` that
+run ``dv/tb/run.sh``. With ``CLL_COVERAGE`` set to a folder, ``run.sh`` builds
+the harness with Verilator coverage, binds the cover properties of
+``dv/coverage/cll_cover_points.sv`` into the design and writes each test's
+counts into that folder with its exit status. ``make ci`` runs ``make test
+COVERAGE=1``, which sets the folder for every link entry, and then ``make
+coverage``, which only merges the counts and reports. The tests are built and
+run once, and every link entry counts.
 
-The cover point cp_window_full_wrap, added with window_wrap, was checked only
-in a coverage build running window_wrap alone at seed 1, where it was hit 822
-times.
+Line coverage slows a harness build and each of its runs (see `Cost`_), so
+``run.sh`` records lines and branches only in the default top and in its
+REORDER_DEPTH 32 variant, which reorder_overflow and regs_top_reorder use.
+Every other configuration (the six other shipped builds and the unequal pair)
+records the cover points alone, which adds only their counters. The lines of
+those builds are therefore not measured, and ``CLL_COVERAGE_LINES=all``
+records lines in every configuration for a run outside CI.
 
-Exclusions are listed in ``dv/coverage/exclusions.txt``, each with its reason.
-``dv/coverage/cover_points.txt`` maps each cover point of the tables above to
-its cover property, or says why it has none. Most are cover properties on the
-design. Those that are plain to see at the ports or on the wire are counted by
-the harness itself (``cp_span_every_channel``, ``cp_nak_from_idle``,
-``cp_credit_lost_at_zero``, ``cp_empty_word_close``, ``cp_stored_run_release``,
-``cp_credit_512``, ``cp_sent_wrap``, ``cp_fresh_ack``) or by the register
-tests that place the damage and drop the NAKs (``cp_corrected_then_clean``,
-``cp_renak_several``), and written with the design's counts. A cover point
-is listed under the test that hits it, which is not always the test the point
-was planned for. The unit benches are not part of the coverage run.
+Run alone, ``make coverage`` uses the counts of the last ``make test
+COVERAGE=1`` when that run had the same link entries and nothing it was built
+from has changed since. Otherwise it runs the link entries itself through
+``scripts/test.sh``, two at a time (``COVERAGE_JOBS``), and leaves out the
+entries listed as known failures. Only tests that pass count in the figures,
+so a passing test inside a known-failure entry still counts.
 
-The figures below were taken before the last merges into this version, and
-``make coverage`` has not been rerun on it. They come from the link,
-link_resets, link_reorder_overflow and link_regs entries of that time, run by
-``scripts/test.sh`` with ``CLL_COVERAGE`` set and one entry at a time (about
-16 minutes with their two coverage builds at ``-j 2``), and merged and
-reported by the same steps as ``make coverage``. All 23 tests of that run
-passed. The entries for the other builds and the later tests (link_cases,
-link_fresh_retry and the rate entries) were not part of it. Before the
-training fixes the same tests gave 97.39% and 35 cover points.
+``dv/coverage/cover_points.txt`` maps each cover point of the test plan to its
+cover properties. Most are cover properties on the design. Those that are
+plain to see at the ports or on the wire are counted by the harness
+(``cp_span_every_channel``, ``cp_nak_from_idle``, ``cp_credit_lost_at_zero``,
+``cp_empty_word_close``, ``cp_stored_run_release``, ``cp_credit_512``,
+``cp_sent_wrap``, ``cp_fresh_ack``), or by the register test that places the
+damage (``cp_corrected_then_clean``). The point that each build trains and passes the
+scoreboard has one property per shipped build, ``cp_build_<name>``, which the
+harness counts when a test reaches the end of its final checks with every
+check passed. ``run.sh`` names the build when a configuration matches one of
+``scripts/builds.sh``, and the point is hit only when all seven are.
+
+A cover point that no passing test hits fails ``make coverage`` unless it is
+listed in ``dv/coverage/known_missed.list`` with its reason. A listed miss is
+reported by name and left out of the count of hit points, and a listed point
+that is hit is reported so that the list can be cut. A point leaves the plan
+only when it is shown to be unreachable, with the reason given here. No point
+has left it. Exclusions of RTL lines are in ``dv/coverage/exclusions.txt``,
+each with its reason, and an exclusion that names no line or no coverage
+point fails the report.
+
+Results
+-------
+
+The figures below were measured on this version. All 25 link entries of
+``dv/tests.list`` were run by ``scripts/test.sh`` as ``make test COVERAGE=1``
+runs them, with ``TEST_LIST`` naming the link entries alone (``TEST_JOBS=2``,
+``VERILATOR_JOBS=2``). ``make coverage`` then found the counts up to date and
+merged them. Lines and branches come from the entries link, link_resets,
+link_reorder_overflow, link_cases, link_fresh_retry, link_regs,
+link_regs_renak, link_rate_rt400 and link_goodput to link_goodput_s5. The
+cover points come from all 25. Of the 74 test runs, 72 passed and count. The
+two that failed are errors in link_unequal and rate in link_lanes8_rate, both
+known failures, and their counts are left out.
 
 .. list-table::
    :header-rows: 1
@@ -1128,15 +1150,16 @@ training fixes the same tests gave 97.39% and 35 cover points.
 
    * - Measure
      - Required
-     - Result (make coverage, before the last merges)
+     - Result (make coverage)
    * - RTL line and branch points
      - 90%
-     - 98.20% (1,091 of 1,111, with 26 excluded)
+     - 98.44% (1,138 of 1,156, with 26 excluded)
    * - Test plan cover points
      - all 43
-     - 36 hit, 7 missed (see below)
+     - 42 hit. The ack behind the window after resume is missed and listed
+       as known
 
-The files with the lowest figures in that run were:
+The files with the lowest figures were:
 
 .. list-table::
    :header-rows: 1
@@ -1144,65 +1167,248 @@ The files with the lowest figures in that run were:
 
    * - File
      - Lines and branches hit
+   * - ``rtl/cll_ltssm_ts_crc.sv``
+     - 62.50% (5 of 8)
    * - ``rtl/cll_fec_err_beat.sv``
-     - 83.33%
-   * - ``rtl/cll_ltssm.sv``
-     - 92.78%
+     - 83.33% (5 of 6)
    * - ``rtl/cll_regs_log.sv``
-     - 92.86%
+     - 92.86% (39 of 42)
    * - ``rtl/cll_ltssm_lane_map.sv``
-     - 94.44%
+     - 94.44% (17 of 18)
+   * - ``rtl/cll_ltssm.sv``
+     - 94.85% (92 of 97, with 1 excluded)
 
-The table gives the seven cover points missed in that run and where each
-stands now. Four of their tests have been written since (window_wrap,
-retrain_stored, rate at MAX_LANES 8 and fresh_retry_hold). Only the full
-window across the wrap has a cover property so far, and
-``dv/coverage/cover_points.txt`` still marks the others as missing.
+The table gives every cover point with its hits summed over both instances
+and all counted tests, and the tests that hit it. A test named without an
+entry ran in the default build.
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 60
+   :widths: 32 26 12 30
 
    * - Cover point
-     - Status
+     - Property
+     - Hits
+     - Hit by
+   * - Training reaches active on both sides
+     - cp_active
+     - 6,573,093
+     - every test
+   * - Each channel carries messages spanning flits
+     - cp_span_every_channel
+     - 1,309,625
+     - every test
+   * - Flit granted because its port ran dry
+     - cp_grant_open
+     - 237,830
+     - every test
+   * - Flit granted full
+     - cp_grant_full
+     - 1,489,537
+     - every test
+   * - Pass-through in the reorder engine
+     - cp_reorder_pass
+     - 2,602,845
+     - every test
+   * - Pass-through in the unpacker
+     - cp_unpack_pass
+     - 531,820
+     - every test
+   * - Corrected flit followed by a clean flit waiting behind it
+     - cp_corrected_then_clean
+     - 394
+     - regs_top
+   * - Selective replay
+     - cp_selective_replay
+     - 5,719
+     - errors in every build, goodput, wrap_replay, window_wrap and others
+   * - Re-NAK
+     - cp_renak
+     - 1,696
+     - goodput, credit_corrupt, replay_timer, window_wrap and others
+   * - Window full
+     - cp_window_full
+     - 210,059
+     - goodput, window_wrap, rate and others
+   * - Replay of a flit with seq above the receiver's E across 1023 to 0
+     - cp_selective_replay_wrap
+     - 517
+     - wrap_replay, window_wrap, errors and others
+   * - Replay timeout with the flit then delivered
+     - cp_replay_timeout
+     - 75
+     - replay_timer, lane_fail_replay, degrade and others
+   * - Reorder overflow
+     - cp_reorder_overflow
+     - 164
+     - reorder_overflow (also in link_unequal), regs_top_reorder
+   * - The go-back-N that follows
+     - cp_go_back_n_rx
+     - 7
+     - reorder_overflow (also in link_unequal), regs_top_reorder, regs_top
    * - Full window across the wrap
-     - Now has the cover property cp_window_full_wrap and the test
-       window_wrap, which hit it 822 times in a coverage build at seed 1
-       (see above). Not yet measured by ``make coverage``
+     - cp_window_full_wrap
+     - 9,989
+     - window_wrap, wrap_replay, goodput and others
    * - Stale replay taken as old
-     - window_wrap exists but never forces a replay behind E, so the point is
-       not hit. It has no cover property
+     - cp_stale_replay_old
+     - 2,361
+     - credit_corrupt, errors, retrain_stored, reorder_overflow,
+       lane_fail_replay and others, but not window_wrap
    * - Ack behind the window after resume
-     - retrain_stored exists but does not reach it (see the retrain_stored
-       row), and it has no cover property
-   * - Reorder release while new flits arrive every 1.44 cycles
-     - Planned as rate_x8, now run as rate at MAX_LANES 8
-       (link_lanes8_rate), which releases 127 stored flits at that rate. It
-       has no cover property, and link_lanes8_rate fails (known issue)
-   * - fresh held over a failed training
-     - fresh_retry_hold now checks it on the wire and passes
-       (link_fresh_retry). It has no cover property
-   * - Each build trains and passes the scoreboard
-     - Planned as build_matrix. Not a cover property but the pass of each
-       build's entry, and every build passes except the unequal pair
-       (link_unequal, known issue)
+     - cp_ack_behind_after_resume
+     - 0
+     - none, known miss
+   * - Retrain with replay entries outstanding
+     - cp_retrain_outstanding
+     - 105
+     - lane_fail_replay, the reset tests and others
+   * - Degrade x4 to x2
+     - cp_degrade_x4_x2
+     - 13
+     - lane_fail_replay, lane_loss, degrade, regs_top_lanes and others
+   * - Corrupted flit with a credit field for a channel at zero credit
+     - cp_credit_lost_at_zero
+     - 31
+     - credit_corrupt, errors (link_depth32)
+   * - Release of a stored run
+     - cp_stored_run_release
+     - 862
+     - errors, lost_tail, rate, retrain_stored and others
+   * - NAK from an idle flit
+     - cp_nak_from_idle
+     - 9
+     - lost_tail
+   * - Available credit 512
+     - cp_credit_512
+     - 126,757
+     - nearly every test
+   * - Sent counter wrap
+     - cp_sent_wrap
+     - 19,513
+     - every test
+   * - Held-back slot closed by an empty word
+     - cp_empty_word_close
+     - 49,353
+     - clean_x4, errors and the reset tests in every build
+   * - Empty message dropped and counted
+     - cp_empty_message
+     - 13
+     - regs_top
    * - Re-NAK of several numbers in one interval
-     - Hit only by regs_top_renak, which failed in the coverage run and
-       passes since the RX_RENAKS fix. make coverage has not been rerun
+     - cp_renak_several
+     - 1
+     - regs_top_renak
+   * - Reorder release while new flits arrive every 1.44 cycles
+     - cp_release_x8_arrivals
+     - 288
+     - errors (link_lanes8)
+   * - Training word inside a good flit ignored
+     - cp_train_word_in_flit
+     - 10,859
+     - training_payload, the reset tests and others
+   * - Width x4
+     - cp_active_x4
+     - 5,122,573
+     - every test at x4
+   * - Width x2
+     - cp_active_x2
+     - 716,864
+     - degrade, lane_loss, the link_lanes2 entries and others
+   * - Width x1
+     - cp_active_x1
+     - 63,133
+     - degrade, regs_top_lanes
+   * - Link down interrupt
+     - cp_link_down
+     - 4
+     - regs_top_down, regs_top_skew
+   * - Reversal detected at x4
+     - cp_reversed_x4
+     - 120,796
+     - reversal, degrade (also at MAX_LANES 8), regs_top_lanes
+   * - Reversal detected after a degrade
+     - cp_reversed_degraded
+     - 88,517
+     - degrade, regs_top_lanes
+   * - fresh held over a failed training
+     - cp_fresh_over_failed_training
+     - 13
+     - fresh_retry_hold, regs_top_down, regs_top_skew
+   * - fresh_ack seen
+     - cp_fresh_ack
+     - 76,904
+     - every test
+   * - Each build trains and passes the scoreboard
+     - cp_build_default, cp_build_lanes2, cp_build_lanes8, cp_build_vc2,
+       cp_build_vc8, cp_build_depth32, cp_build_depth256
+     - 43, 5, 12, 3, 3, 3, 3
+     - the tests of each build's entries
+   * - PSLVERR
+     - cp_pslverr
+     - 125
+     - clean_x4 in every build, regs_top, regs_top_reorder
+   * - Interrupt raised and cleared
+     - cp_irq_cleared
+     - 19
+     - regs_top, regs_top_down, regs_top_skew, regs_top_reorder
+   * - Partner restart with a half-delivered message
+     - cp_message_truncated
+     - 11
+     - the core reset and first_cycle_core tests, fresh_retry_hold,
+       fresh_retry_marker, regs_top
+   * - Packer rest dropped
+     - cp_packer_rest_dropped
+     - 12
+     - as the row above
+   * - Retrain caused by a lane reset
+     - cp_lane_reset_retrain
+     - 14
+     - the lane reset and first_cycle_lane tests in every build
 
-None of them is unreachable, so all stay in the plan. ``make coverage``
-fails on them and is not part of ``make ci`` yet.
+The properties added with this version cover these points as follows. A stale
+replay is a good data flit whose number is 1 to 512 behind the receiver's E,
+which the reorder engine must drop as old. Many tests make one (see the
+table), but window_wrap does not. The ack behind the window is an ack 1 to
+512 behind the sender's window, taken after a resume from a retrain and
+before the first ack that moves the window. The reorder release at the x8
+rate is a read of the reorder RAM in the same cycle as a good data flit
+arriving one or two cycles after the last one and being stored, at width x8.
+It is hit by errors at MAX_LANES 8, and not by rate_rt400, which loses no
+flit. fresh held over a failed training is a training failure event while the
+side still shows fresh, as it has done since its reset. The re-NAK of several
+numbers in one interval is a re-NAK sent by the reorder engine for a number
+other than the one it last NAKed again, less than one re-NAK interval
+(RENAK_INTERVAL) later. It is counted in the design, so any test that makes
+one counts. regs_top_renak also counts it on the wire (``cp_renak_several``),
+which is kept as a cross-check and is not in the plan.
 
-Run alone, before the other builds joined, ``make coverage`` took 1,263 s of
-wall time with both coverage builds compiled from scratch (the REORDER_DEPTH
-32 one took 480 s at ``-j 2`` on a shared machine) and 21 test runs two at a
-time, and 307 s with the builds up to date. A coverage build of the default
-harness took 344 s against 134 s to 214 s for a plain one, and regs_top ran in
-about 85 s instead of about 40 s. After ``make test COVERAGE=1`` it takes
-about a second, because it only merges and reports. So that it can join ``make
-ci`` without a second set of builds and runs, the CI target would run ``make
-test COVERAGE=1`` and then ``make coverage``, at the cost of the slower
-coverage builds and runs inside ``make test``.
+The one missed point, the ack behind the window after resume, is reachable
+(see the interface specification, section "Acknowledgement"), so it stays in
+the plan and is listed in ``dv/coverage/known_missed.list``. retrain_stored holds
+stored flits across a retrain, but the receiver releases the stored run long
+before training ends, so its first ack after resume is E - 1 and never behind
+the window.
+
+Cost
+----
+
+The run above took 3,110 s of wall time for the 25 link entries, two entries
+at a time, on a machine shared with other jobs (load average 14 to 17 on 8
+cores). It made two line coverage builds, the default top in 582 s and its
+REORDER_DEPTH 32 variant in 620 s, and seven builds with cover points only,
+which took 202 s to 409 s each. To compare, the entries link,
+link_reorder_overflow and link_regs were run again without coverage in the
+same way and at the same load. There the two builds took 467 s and 463 s, the
+eleven tests of link took 112 s against 192 s with coverage, and the five of
+link_regs about 115 s against 267 s. Line coverage therefore costs about a
+quarter more build time and 1.7 to 2.3 times the run time of a test. The
+default-build link tests ran for about 1,470 s in total with coverage. At
+about twice the run time, ``make test COVERAGE=1`` should therefore take
+roughly 740 s more test time than ``make test``, spread over its parallel
+jobs, and about 2 minutes more for the default build. This is an estimate
+from the entries above. A full ``make ci`` with coverage has not been run yet. After
+``make test COVERAGE=1``, ``make coverage`` took 6 s.
 
 Formal
 ======
@@ -1438,8 +1644,9 @@ core cycles of the run in 1,378 s with a peak of 2.7 GB.
 Known issues and weaknesses
 ===========================
 
-``dv/known_failures.list`` names link_unequal and link_lanes8_rate. The other rows below are known from the runs above or
-from reading the code.
+``dv/known_failures.list`` names link_unequal and link_lanes8_rate, and
+``dv/coverage/known_missed.list`` names the one missed cover point. The other
+rows below are known from the runs above or from reading the code.
 
 .. list-table::
    :header-rows: 1
@@ -1473,11 +1680,6 @@ from reading the code.
      - lost_flit_run, credit_start, empty_tlast and nak_train_lost are not
        written. Their cover points are counted by the harness in other tests
        (see `Coverage`_)
-   * - Coverage is not in CI
-     - ``make coverage`` fails on the test plan's cover points that are
-       missed or have no cover property, so it stays out of ``make ci``. Its
-       figures were taken before the last merges and it has not been rerun on
-       this version (see `Coverage`_)
    * - The reorder proof is bounded at depth 8
      - rx_reorder is a bounded proof. Depth 10 did not finish within 420 s
        once the NAK front and the sent bound were added, so its ordering and
@@ -1494,12 +1696,14 @@ from reading the code.
      - retrain_stored holds stored flits across the retrain, but B releases a
        stored run far faster than training takes, so its first ack after
        resume is never behind the E it advertised. The rule is not checked
-       at the top level
+       at the top level, and its cover point (cp_ack_behind_after_resume) is listed as a known
+       miss
    * - window_wrap runs in the default build only
      - It fills the window with full flits under backlog. At REPLAY_DEPTH 256
        the four 512-slot channel buffers hold about 146 full flits, so the
        window could only fill with partly filled flits, which the test does
-       not make. The cover point for a stale replay taken as old is not hit
+       not make. window_wrap itself takes no stale replay as old, although
+       other tests do (see `Coverage`_)
    * - The goodput round trip is set per run
      - The error-free and the errored run of one seed can run at channel
        delays a few ns apart, because the design's turnaround settles
@@ -1546,12 +1750,13 @@ CI and sign-off targets
 =======================
 
 The CI runs ``bash .ci/run``, which installs ``dv/requirements.txt`` and runs
-``make ci`` (lint, elab, test, formal and mutants). In the last such run on
-this version, ``make lint`` found every shipped build clean under Verilator
-and slang, ``make elab`` found no latch, loop, undriven or multiply driven
-net, ``make test`` passed 41 entries with the three listed known failures
-failing, and ``make formal`` passed. Its ``make mutants`` result is not yet
-recorded here.
+``make ci``: lint, elab, ``make test COVERAGE=1``, coverage, formal and
+mutants. Coverage joined ``make ci`` after the last such run, which ran lint,
+elab, test, formal and mutants. In that run, ``make lint`` found every
+shipped build clean under Verilator and slang, ``make elab`` found no latch,
+loop, undriven or multiply driven net, ``make test`` passed 41 entries with
+the three listed known failures failing, and ``make formal`` passed. Its
+``make mutants`` result is not yet recorded here.
 
 Harness builds are most of the cost of ``make test``. It builds the harness
 nine times: the default build, shared by every default-build link entry, the
@@ -1559,7 +1764,9 @@ REORDER_DEPTH 32 build of link_reorder_overflow, the six other shipped builds
 (each shared by the entries of that build) and the unequal pair, which builds
 two models. In the last full ``make test`` run the seven build entries took
 1,377 s of wall time between them, with several entries running at once (see
-`Builds`_). A full ``make test`` or ``bash .ci/run`` has not been timed on
+`Builds`_). In ``make ci`` the default build and its REORDER_DEPTH 32
+variant are line coverage builds and the others carry the cover points (see
+`Coverage`_). A full ``make test`` or ``bash .ci/run`` has not been timed on
 this version.
 
 .. list-table::
@@ -1585,8 +1792,9 @@ this version.
    * - make coverage
      - Line and branch coverage of the RTL (90% required, each exclusion with
        a reason) and the test plan's cover points, from the runs of ``make
-       test COVERAGE=1`` or its own runs of the link tests
-     - not in ``make ci``, because it fails on the cover points
+       test COVERAGE=1`` or its own runs of the link tests. A missed point
+       fails it unless listed as a known miss
+     - CI, after ``make test COVERAGE=1``
    * - make formal
      - SymbiYosys proofs at small sizes, each property also run as SVA in
        Verilator. A bounded proof states its depth

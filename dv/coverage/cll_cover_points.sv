@@ -149,7 +149,10 @@ module cll_cover_reorder
     input logic             is_ahead,
     input logic             class_pass,
     input logic             class_store,
-    input logic             read_enable
+    input logic             read_enable,
+    input cll_cfg_t         cfg_i,
+    input cll_nak_t         nak_o,
+    input logic             renak
 );
 
   logic arrival;
@@ -158,6 +161,25 @@ module cll_cover_reorder
 
   assign arrival = in_beat_valid && in_i.first && in_i.lcw.is_data;
   assign behind = (ahead != '0) && !is_ahead;
+
+  logic renak_seen_q;
+  logic [SEQ_W-1:0] renak_seq_q;
+  logic [15:0] since_renak_q;
+
+  // The last number NAKed again, and core cycles since, saturating
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      renak_seen_q  <= 1'b0;
+      renak_seq_q   <= '0;
+      since_renak_q <= '0;
+    end else if (renak) begin
+      renak_seen_q  <= 1'b1;
+      renak_seq_q   <= nak_o.seq;
+      since_renak_q <= '0;
+    end else if (since_renak_q != '1) begin
+      since_renak_q <= since_renak_q + 16'd1;
+    end
+  end
 
   // Core cycles since the last data flit arrived, saturating at 3
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -176,6 +198,9 @@ module cll_cover_reorder
   `CLL_COVER(cp_release_x8_arrivals,
              read_enable && arrival && class_store && since_arrival_q <= 2'd2 &&
                  int'(link_ctrl_i.width_log2) == 3, clk_i, rst_ni)
+  `CLL_COVER(cp_renak_two_numbers,
+             renak && renak_seen_q && nak_o.seq != renak_seq_q &&
+                 since_renak_q < cfg_i.renak_interval, clk_i, rst_ni)
 
 endmodule
 
@@ -258,7 +283,10 @@ bind cll_rx_reorder cll_cover_reorder cover_reorder (
     .is_ahead     (is_ahead),
     .class_pass   (class_pass),
     .class_store  (class_store),
-    .read_enable  (read_enable)
+    .read_enable  (read_enable),
+    .cfg_i        (cfg_i),
+    .nak_o        (nak_o),
+    .renak        (renak)
 );
 
 bind cll_ltssm cll_cover_ltssm cover_ltssm (

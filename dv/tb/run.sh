@@ -15,8 +15,8 @@ trace=0
 [[ " $* " == *" --trace "* ]] && trace=1
 
 # A folder here builds with coverage and writes each test's counts into it. Line
-# coverage doubles build and run time, so by default only the default top and its
-# REORDER_DEPTH 32 variant record lines, and every other configuration records
+# coverage slows the build and each run, so by default only the default top and
+# its REORDER_DEPTH 32 variant record lines, and every other configuration records
 # the cover points alone. CLL_COVERAGE_LINES=all records lines everywhere.
 coverage=${CLL_COVERAGE:-}
 coverage_lines=${CLL_COVERAGE_LINES:-default}

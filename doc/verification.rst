@@ -1141,11 +1141,11 @@ point fails the report.
 Results
 -------
 
-The figures below were measured on this version. All 25 link entries of
-``dv/tests.list`` were run by ``scripts/test.sh`` as ``make test COVERAGE=1``
-runs them, with ``TEST_LIST`` naming the link entries alone (``TEST_JOBS=2``,
-``VERILATOR_JOBS=2``). ``make coverage`` then found the counts up to date and
-merged them. Lines and branches come from the entries link, link_resets,
+The figures below were measured on this version, with the release RTL. All
+25 link entries of ``dv/tests.list`` were run by ``scripts/test.sh`` as
+``make test COVERAGE=1`` runs them, with ``TEST_LIST`` naming the link
+entries alone (``TEST_JOBS=2``, ``VERILATOR_JOBS=2``). ``make coverage`` then
+found the counts up to date and merged them. Lines and branches come from the entries link, link_resets,
 link_reorder_overflow, link_cases, link_fresh_retry, link_regs,
 link_regs_renak, link_rate_rt400 and link_goodput to link_goodput_s5. The
 cover points come from all 25. Of the 74 test runs, 72 passed and count. The
@@ -1161,7 +1161,7 @@ known failures, and their counts are left out.
      - Result (make coverage)
    * - RTL line and branch points
      - 90%
-     - 98.44% (1,138 of 1,156, with 26 excluded)
+     - 98.28% (1,146 of 1,166, with 26 excluded)
    * - Test plan cover points
      - all 43
      - 42 hit. The ack behind the window after resume is missed and listed
@@ -1181,10 +1181,10 @@ The files with the lowest figures were:
      - 83.33% (5 of 6)
    * - ``rtl/cll_regs_log.sv``
      - 92.86% (39 of 42)
+   * - ``rtl/cll_ltssm.sv``
+     - 93.00% (93 of 100, with 1 excluded)
    * - ``rtl/cll_ltssm_lane_map.sv``
      - 94.44% (17 of 18)
-   * - ``rtl/cll_ltssm.sv``
-     - 94.85% (92 of 97, with 1 excluded)
 
 The table gives every cover point with its hits summed over both instances
 and all counted tests, and the tests that hit it. A test named without an
@@ -1200,27 +1200,27 @@ entry ran in the default build.
      - Hit by
    * - Training reaches active on both sides
      - cp_active
-     - 6,573,093
+     - 6,592,094
      - every test
    * - Each channel carries messages spanning flits
      - cp_span_every_channel
-     - 1,309,625
+     - 1,314,439
      - every test
    * - Flit granted because its port ran dry
      - cp_grant_open
-     - 237,830
+     - 238,661
      - every test
    * - Flit granted full
      - cp_grant_full
-     - 1,489,537
+     - 1,495,716
      - every test
    * - Pass-through in the reorder engine
      - cp_reorder_pass
-     - 2,602,845
+     - 2,611,799
      - every test
    * - Pass-through in the unpacker
      - cp_unpack_pass
-     - 531,820
+     - 532,604
      - every test
    * - Corrected flit followed by a clean flit waiting behind it
      - cp_corrected_then_clean
@@ -1228,19 +1228,19 @@ entry ran in the default build.
      - regs_top
    * - Selective replay
      - cp_selective_replay
-     - 5,719
+     - 7,839
      - errors in every build, goodput, wrap_replay, window_wrap and others
    * - Re-NAK
      - cp_renak
-     - 1,696
+     - 2,697
      - goodput, credit_corrupt, replay_timer, window_wrap and others
    * - Window full
      - cp_window_full
-     - 210,059
+     - 203,244
      - goodput, window_wrap, rate and others
    * - Replay of a flit with seq above the receiver's E across 1023 to 0
      - cp_selective_replay_wrap
-     - 517
+     - 790
      - wrap_replay, window_wrap, errors and others
    * - Replay timeout with the flit then delivered
      - cp_replay_timeout
@@ -1256,11 +1256,11 @@ entry ran in the default build.
      - reorder_overflow (also in link_unequal), regs_top_reorder, regs_top
    * - Full window across the wrap
      - cp_window_full_wrap
-     - 9,989
+     - 9,931
      - window_wrap, wrap_replay, goodput and others
    * - Stale replay taken as old
      - cp_stale_replay_old
-     - 2,361
+     - 2,485
      - credit_corrupt, errors, retrain_stored, reorder_overflow,
        lane_fail_replay and others, but not window_wrap
    * - Ack behind the window after resume
@@ -1269,7 +1269,7 @@ entry ran in the default build.
      - none, known miss
    * - Retrain with replay entries outstanding
      - cp_retrain_outstanding
-     - 105
+     - 63
      - lane_fail_replay, the reset tests and others
    * - Degrade x4 to x2
      - cp_degrade_x4_x2
@@ -1277,11 +1277,11 @@ entry ran in the default build.
      - lane_fail_replay, lane_loss, degrade, regs_top_lanes and others
    * - Corrupted flit with a credit field for a channel at zero credit
      - cp_credit_lost_at_zero
-     - 31
+     - 24
      - credit_corrupt, errors (link_depth32)
    * - Release of a stored run
      - cp_stored_run_release
-     - 862
+     - 860
      - errors, lost_tail, rate, retrain_stored and others
    * - NAK from an idle flit
      - cp_nak_from_idle
@@ -1289,11 +1289,11 @@ entry ran in the default build.
      - lost_tail
    * - Available credit 512
      - cp_credit_512
-     - 126,757
+     - 126,109
      - nearly every test
    * - Sent counter wrap
      - cp_sent_wrap
-     - 19,513
+     - 19,580
      - every test
    * - Held-back slot closed by an empty word
      - cp_empty_word_close
@@ -1304,24 +1304,24 @@ entry ran in the default build.
      - 13
      - regs_top
    * - Re-NAK of several numbers in one interval
-     - cp_renak_several
-     - 1
-     - regs_top_renak
+     - cp_renak_two_numbers
+     - 2,328
+     - regs_top_renak, goodput, credit_corrupt
    * - Reorder release while new flits arrive every 1.44 cycles
      - cp_release_x8_arrivals
      - 288
      - errors (link_lanes8)
    * - Training word inside a good flit ignored
      - cp_train_word_in_flit
-     - 10,859
+     - 10,519
      - training_payload, the reset tests and others
    * - Width x4
      - cp_active_x4
-     - 5,122,573
+     - 5,141,460
      - every test at x4
    * - Width x2
      - cp_active_x2
-     - 716,864
+     - 716,978
      - degrade, lane_loss, the link_lanes2 entries and others
    * - Width x1
      - cp_active_x1
@@ -1388,8 +1388,8 @@ side still shows fresh, as it has done since its reset. The re-NAK of several
 numbers in one interval is a re-NAK sent by the reorder engine for a number
 other than the one it last NAKed again, less than one re-NAK interval
 (RENAK_INTERVAL) later. It is counted in the design, so any test that makes
-one counts. regs_top_renak also counts it on the wire (``cp_renak_several``),
-which is kept as a cross-check and is not in the plan.
+one counts. regs_top_renak also counts it on the wire (``cp_renak_several``,
+hit once), which is kept as a cross-check and is not in the plan.
 
 The one missed point, the ack behind the window after resume, is reachable
 (see the interface specification, section "Acknowledgement"), so it stays in
@@ -1401,22 +1401,26 @@ the window.
 Cost
 ----
 
-The run above took 3,110 s of wall time for the 25 link entries, two entries
-at a time, on a machine shared with other jobs (load average 14 to 17 on 8
-cores). It made two line coverage builds, the default top in 582 s and its
+The run above took 1,569 s of wall time for the 25 link entries, two entries
+at a time, on a machine shared with other jobs (load average 7 to 13 on 8
+cores). Its two line coverage builds took 433 s and 442 s. The cost of line
+coverage was measured on the version before the release RTL, in a run of the
+same 25 entries that took 3,110 s at a load average of 14 to 17. That run
+made two line coverage builds, the default top in 582 s and its
 REORDER_DEPTH 32 variant in 620 s, and seven builds with cover points only,
 which took 202 s to 409 s each. To compare, the entries link,
 link_reorder_overflow and link_regs were run again without coverage in the
 same way and at the same load. There the two builds took 467 s and 463 s, the
 eleven tests of link took 112 s against 192 s with coverage, and the five of
 link_regs about 115 s against 267 s. Line coverage therefore costs about a
-quarter more build time and 1.7 to 2.3 times the run time of a test. The
-default-build link tests ran for about 1,470 s in total with coverage. At
-about twice the run time, ``make test COVERAGE=1`` should therefore take
-roughly 740 s more test time than ``make test``, spread over its parallel
-jobs, and about 2 minutes more for the default build. This is an estimate
-from the entries above. A full ``make ci`` with coverage has not been run yet. After
-``make test COVERAGE=1``, ``make coverage`` took 6 s.
+quarter more build time and 1.7 to 2.3 times the run time of a test. In that
+run the default-build link tests ran for about 1,470 s in total with
+coverage. At about twice the run time, ``make test COVERAGE=1`` should
+therefore take roughly 740 s more test time than ``make test``, spread over
+its parallel jobs, and about 2 minutes more for the default build. This is an
+estimate from the entries above, and a full ``make ci`` with coverage has not
+been run yet. After ``make test COVERAGE=1``, ``make coverage`` takes a few
+seconds.
 
 Formal
 ======

@@ -384,10 +384,16 @@ module cll_link_netlist_tb;
     // Lane reset ends first. The sources start with the core reset release,
     // and the ID register is read in the first cycle after it.
     lane_rst_n = '1;
-    repeat (3) @(negedge clk[0]);
+    repeat (2) @(negedge clk[0]);
+
+    // Set the start flag half a cycle early. Set at the falling edge itself, it
+    // raced the traffic blocks woken by that edge, and Icarus and Verilator
+    // then started the ready pattern one step apart.
+    @(posedge clk[0]);
+    released = '1;
+    @(negedge clk[0]);
     rst_n = '1;
     in_reset = 1'b0;
-    released = '1;
     apb_read(12'h000, id, slave_error);
     id_ok = id_done && id === ID_VALUE && slave_error === 1'b0;
     if (!id_ok) $display("FAIL ID register read %h with PSLVERR %b, expected %h", id, slave_error, ID_VALUE);

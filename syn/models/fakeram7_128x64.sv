@@ -12,13 +12,24 @@ module fakeram7_128x64 (
   logic [63:0] mem[128];
 
   // Only a read changes rd_out. The RAM wrappers rely on the output holding
-  // between reads, as the flop model does.
+  // between reads, as the flop model does. An unknown enable or address spoils
+  // whatever it might have touched, so that the netlist cannot pass on an
+  // optimistic model.
   always_ff @(posedge clk) begin
     if ($isunknown(ce_in) || (ce_in && $isunknown(we_in))) begin
       rd_out <= 'x;
+      if (we_in !== 1'b0 && $isunknown(addr_in)) begin
+        for (int row = 0; row < 128; row++) mem[row] <= 'x;
+      end else if (we_in !== 1'b0) begin
+        mem[addr_in] <= 'x;
+      end
     end else if (ce_in) begin
       if (we_in) begin
-        mem[addr_in] <= wd_in;
+        if ($isunknown(addr_in)) begin
+          for (int row = 0; row < 128; row++) mem[row] <= 'x;
+        end else begin
+          mem[addr_in] <= wd_in;
+        end
       end else begin
         rd_out <= mem[addr_in];
       end

@@ -14,9 +14,17 @@ module fakeregfile_128x64 (
 
   logic [63:0] mem[128];
 
+  // An unknown enable or address spoils whatever the write might have touched,
+  // so that the netlist cannot pass on an optimistic model
   always_ff @(posedge wclk) begin
-    if (wen_in) begin
-      mem[waddr_in] <= (wdata_in & wmask_in) | (mem[waddr_in] & ~wmask_in);
+    if (wen_in !== 1'b0) begin
+      if ($isunknown(waddr_in)) begin
+        for (int row = 0; row < 128; row++) mem[row] <= 'x;
+      end else if (wen_in === 1'b1) begin
+        mem[waddr_in] <= (wdata_in & wmask_in) | (mem[waddr_in] & ~wmask_in);
+      end else begin
+        mem[waddr_in] <= 'x;
+      end
     end
   end
 
@@ -26,7 +34,7 @@ module fakeregfile_128x64 (
     if ($isunknown(ren_in)) begin
       rdata_out <= 'x;
     end else if (ren_in) begin
-      if (wen_in && (waddr_in == raddr_in)) begin
+      if (wen_in !== 1'b0 && (waddr_in == raddr_in) !== 1'b0) begin
         rdata_out <= 'x;
       end else begin
         rdata_out <= mem[raddr_in];

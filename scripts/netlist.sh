@@ -29,17 +29,42 @@ for tool in iverilog vvp; do
 done
 mkdir -p "$out"
 
-# One instance with its lanes looped back, or with NETLIST_PAIR=1 two instances
-defines=()
-[[ ${NETLIST_PAIR:-0} == 1 ]] && defines=(-D CLL_PAIR)
+# Two netlist instances facing each other, or with NETLIST_PAIR=0 one
+# instance with its lanes looped back, which needs about half the memory
+defines=(CLL_PAIR)
+[[ ${NETLIST_PAIR:-1} == 0 ]] && defines=()
+# NETLIST_PROBE=1 also writes the unit ports of side 0 in every cycle
+[[ ${NETLIST_PROBE:-0} == 1 ]] && defines+=(CLL_PROBE)
 log=$out/netlist.log
 echo "netlist: $netlist"
+[[ " ${defines[*]} " == *" CLL_PAIR "* ]] && echo "netlist: two instances" || echo "netlist: one instance looped back"
+status=0
 /usr/bin/time -f "netlist: compiled in %e s, %M KB peak" \
-  iverilog -g2012 "${defines[@]}" -o "$out/netlist.vvp" -s cll_link_netlist_tb "$netlist" \
+  iverilog -g2012 "${defines[@]/#/-D}" -o "$out/netlist.vvp" -s cll_link_netlist_tb "$netlist" \
   "$cells"/*RVT*.v "$cells/empty.v" syn/models/fake*.sv dv/netlist/cll_link_netlist_tb.sv > "$log" 2>&1 ||
-  fail "the netlist did not compile (see $log)"
+  status=$?
+killed() { ((status == 137)) || grep -q 'terminated by signal 9' "$log"; }
+((status != 0)) && killed && fail "the compiler was killed, most likely out of memory (see $log)"
+((status == 0)) || fail "the netlist did not compile (see $log)"
 /usr/bin/time -f "netlist: simulated in %e s, %M KB peak" \
-  vvp -n "$out/netlist.vvp" +messages="$messages" >> "$log" 2>&1
+  vvp -n "$out/netlist.vvp" +messages="$messages" +probe="$out/probe_netlist.txt" >> "$log" 2>&1 || status=$?
+((status != 0)) && killed && fail "the simulator was killed, most likely out of memory (see $log)"
+
+# The same testbench on the RTL in Verilator, for the first unit port that differs
+if [[ ${NETLIST_PROBE:-0} == 1 ]]; then
+  verilator --binary --timing -j "${VERILATOR_JOBS:-2}" -Wno-fatal -Wno-lint -Wno-style \
+    "${defines[@]/#/+define+}" -Irtl rtl/lint.vlt rtl/cll_pkg.sv rtl/cll_gf_pkg.sv -y rtl rtl/cll_link.sv \
+    dv/netlist/cll_link_netlist_tb.sv --top-module cll_link_netlist_tb --Mdir "$out/rtl" -o tb_rtl \
+    > "$out/rtl.log" 2>&1 &&
+    "$out/rtl/tb_rtl" +messages="$messages" +probe="$out/probe_rtl.txt" >> "$out/rtl.log" 2>&1 ||
+    echo "probe: the RTL run failed (see $out/rtl.log)"
+  if cmp -s "$out/probe_rtl.txt" "$out/probe_netlist.txt"; then
+    echo "probe: unit ports of the netlist and the RTL equal in every cycle"
+  else
+    echo "probe: first differences, RTL (<) against netlist (>):"
+    diff "$out/probe_rtl.txt" "$out/probe_netlist.txt" | head -8 | cut -c1-160
+  fi
+fi
 
 # Both checks must report a pass; a missing line is a failure
 grep -E '^netlist: (compiled|simulated)|^(reset_from_x|traffic|side|FAIL)' "$log"

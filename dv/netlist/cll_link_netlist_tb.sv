@@ -332,6 +332,62 @@ module cll_link_netlist_tb;
     end
   end
 
+`ifdef CLL_PROBE
+  // Unit ports of side 0, one line per signal and core cycle from the reset
+  // release, so that a netlist run and an RTL run of this testbench can be
+  // compared line by line. Data is written only while its valid is set.
+  int probe_file;
+  int probe_cycle = 0;
+
+  `define CLL_PROBE_DUT g_side[0].u_dut
+  `define CLL_PROBE_SHOW(name, value) $fwrite(probe_file, "%0d %s %h\n", probe_cycle, name, value);
+  `define CLL_PROBE_BEAT(name, valid, value) \
+    if (valid !== 1'b0) $fwrite(probe_file, "%0d %s %b %h\n", probe_cycle, name, valid, value);
+
+  initial begin
+    string path;
+    if (!$value$plusargs("probe=%s", path)) path = "probe.txt";
+    probe_file = $fopen(path, "w");
+  end
+
+  always @(posedge clk[0]) begin
+    #(2 * CORE_HALF_PS - 2 * SETTLE_PS);
+    if (released[0] && !in_reset) begin
+      probe_cycle++;
+      `CLL_PROBE_SHOW("lt_state", `CLL_PROBE_DUT.u_ltssm.state_o)
+      `CLL_PROBE_SHOW("link_ctrl", `CLL_PROBE_DUT.u_ltssm.link_ctrl_o)
+      `CLL_PROBE_SHOW("s_tvalid", `CLL_PROBE_DUT.u_tx_packer.s_axis_tvalid_i)
+      `CLL_PROBE_SHOW("s_tready", `CLL_PROBE_DUT.u_tx_packer.s_axis_tready_o)
+      `CLL_PROBE_SHOW("credit_avail", `CLL_PROBE_DUT.u_tx_packer.credit_avail_i)
+      `CLL_PROBE_BEAT("packer_flit", `CLL_PROBE_DUT.u_tx_packer.flit_valid_o, `CLL_PROBE_DUT.u_tx_packer.flit_o)
+      `CLL_PROBE_SHOW("seq_ready", `CLL_PROBE_DUT.u_tx_seq.flit_ready_o)
+      `CLL_PROBE_SHOW("seq_next", `CLL_PROBE_DUT.u_tx_seq.next_seq_o)
+      `CLL_PROBE_SHOW("seq_acked", `CLL_PROBE_DUT.u_tx_seq.acked_o)
+      `CLL_PROBE_BEAT("seq_beat", `CLL_PROBE_DUT.u_tx_seq.beat_valid_o, `CLL_PROBE_DUT.u_tx_seq.beat_o)
+      `CLL_PROBE_BEAT("fill_beat", `CLL_PROBE_DUT.u_tx_ctrl_fill.beat_valid_o, `CLL_PROBE_DUT.u_tx_ctrl_fill.beat_o)
+      `CLL_PROBE_BEAT("rx_word", |`CLL_PROBE_DUT.u_lane_adapter_rx.word_valid_o, {
+                      `CLL_PROBE_DUT.u_lane_adapter_rx.word_valid_o, `CLL_PROBE_DUT.u_lane_adapter_rx.word_o})
+      `CLL_PROBE_SHOW("lane_locked", `CLL_PROBE_DUT.u_rx_aligner.lane_locked_o)
+      `CLL_PROBE_SHOW("deskewed", `CLL_PROBE_DUT.u_rx_aligner.deskewed_o)
+      `CLL_PROBE_BEAT("column", `CLL_PROBE_DUT.u_rx_aligner.col_valid_o, {
+                      `CLL_PROBE_DUT.u_rx_aligner.col_first_o, `CLL_PROBE_DUT.u_rx_aligner.col_words_o})
+      `CLL_PROBE_BEAT("rx_beat", `CLL_PROBE_DUT.u_lane_destripe.beat_valid_o, `CLL_PROBE_DUT.u_lane_destripe.beat_o)
+      `CLL_PROBE_BEAT("decoded", `CLL_PROBE_DUT.u_rx_decode.out_valid_o, `CLL_PROBE_DUT.u_rx_decode.out_o)
+      `CLL_PROBE_SHOW("decode_events", `CLL_PROBE_DUT.u_rx_decode.events_o)
+      `CLL_PROBE_BEAT("released", `CLL_PROBE_DUT.u_rx_reorder.out_valid_o, `CLL_PROBE_DUT.u_rx_reorder.out_o)
+      `CLL_PROBE_BEAT("feedback", `CLL_PROBE_DUT.u_rx_reorder.fb_valid_o, `CLL_PROBE_DUT.u_rx_reorder.fb_o)
+      `CLL_PROBE_SHOW("reorder_expected", `CLL_PROBE_DUT.u_rx_reorder.expected_o)
+      `CLL_PROBE_SHOW("reorder_events", `CLL_PROBE_DUT.u_rx_reorder.events_o)
+      `CLL_PROBE_BEAT("nak", `CLL_PROBE_DUT.u_rx_reorder.nak_valid_o, `CLL_PROBE_DUT.u_rx_reorder.nak_o)
+      `CLL_PROBE_SHOW("m_tvalid", `CLL_PROBE_DUT.u_rx_unpacker.m_axis_tvalid_o)
+      `CLL_PROBE_SHOW("m_tready", `CLL_PROBE_DUT.u_rx_unpacker.m_axis_tready_i)
+      `CLL_PROBE_SHOW("unpacker_freed", `CLL_PROBE_DUT.u_rx_unpacker.freed_o)
+      `CLL_PROBE_SHOW("unpacker_used", `CLL_PROBE_DUT.u_rx_unpacker.used_o)
+      $fflush(probe_file);
+    end
+  end
+`endif
+
   initial begin
     int cycles;
     logic id_ok;

@@ -1372,7 +1372,10 @@ netlist given in ``CLL_NETLIST``) in Icarus Verilog. The standard cells come
 from the PDK's own models (the ``*RVT*.v`` files and ``empty.v`` of the
 platform's ``verilog/stdcell`` folder, read through ``FLOW_HOME``) and the RAM
 macros from our models in ``syn/models``. The testbench
-``dv/netlist/cll_link_netlist_tb.sv`` makes two checks in one simulation.
+``dv/netlist/cll_link_netlist_tb.sv`` holds two instances of the netlist
+facing each other through a channel, and makes two checks in one simulation.
+With ``NETLIST_PAIR=0`` it holds one instance with its lanes looped back,
+which needs about half the memory.
 
 .. list-table::
    :header-rows: 1
@@ -1383,57 +1386,97 @@ macros from our models in ``syn/models``. The testbench
    * - reset_from_x
      - Every flop and RAM starts unknown. Both resets are asserted for 20
        core cycles, the lane reset ends first and the core reset three cycles
-       later. The control outputs (slave TREADY, master TVALID, PHY transmit
-       valid and reset request, PREADY, PSLVERR and the interrupt) are
-       sampled at every falling core edge and must be known in each of the
-       200 cycles after the reset. The ID register is read in the first cycle
-       after the reset and must return its value without PSLVERR
+       later. The control outputs of every instance (slave TREADY, master
+       TVALID, PHY transmit valid and reset request, PREADY, PSLVERR and the
+       interrupt) are sampled at every falling core edge and must be known in
+       each of the 200 cycles after the reset. The ID register of the first
+       instance is read in the first cycle after the reset and must return its
+       value without PSLVERR
    * - traffic
-     - The instance's four lanes are looped back through a channel of 10
-       lane cycles and a PHY model that acknowledges reset requests after 6
-       lane cycles and locks 20 lane cycles after a request ends, as the
-       harness's PHY does. Each slave port sends 12 messages of 16 to 256
-       bytes, and the master ports drop TREADY one cycle in 16. Every slot,
-       TKEEP and TLAST is compared with the message sent, control outputs
-       must stay known, and all messages must arrive within 2,000 core
+     - Each instance's lanes reach the partner through a channel of 10 lane
+       cycles and a PHY model that acknowledges reset requests after 6 lane
+       cycles and locks 20 lane cycles after a request ends, as the harness's
+       PHY does. The two core clocks run a third of a period apart. Each slave
+       port sends 12 messages of 16 to 256 bytes from the core reset release
+       on, and the master ports drop TREADY one cycle in 16. Every slot, TKEEP
+       and TLAST is compared with the message the partner sent, control
+       outputs must stay known, and all messages must arrive within 2,000 core
        cycles
 
-The traffic check runs one netlist instance against itself, not two
-instances as the two-instance harness does. We could not build either pairing
-the sign-off asks for on this machine. Verilator, which runs the harness,
+A netlist against an RTL instance does not run here. Icarus cannot read the
+RTL (packed array parameters and streaming concatenation), and Verilator,
+which runs the harness, cannot read the PDK's UDP flop models. Verilator
 needed 267 MB and 187 s to build the 12,289-cell netlist of cll_regs with flop
-models written for the purpose, because it cannot read the PDK's UDP flop
-models. At the same rate the 714,661 cells of the whole netlist need about
-13 GB and several hours. Icarus needed 7.4 GB and 483 s to compile one
-instance, so two do not fit beside the other jobs of the machine. Built with
-``NETLIST_PAIR=1``, the testbench takes two instances facing each other.
-We ran the loopback on the RTL in Verilator with this testbench (both checks
-pass), and the pair mode with an earlier version of it that had the same
-channel, PHY and traffic code (60 messages per channel each way, all
-delivered). The pair mode has not run on the netlist.
+models written for the purpose, and at that rate the 714,661 cells of the
+whole netlist would need about 13 GB and several hours. We did not try it.
 
-The netlist of the whole default build (``1_2_yosys.v``, 714,661 cells and
-127 RAM macros) gave these results. Icarus compiled it in 130 to 480 s with a
-peak of 7.4 GB, depending on the load of the machine, and simulated the 2,200
-core cycles of the run in 1,378 s with a peak of 2.7 GB.
+With ``NETLIST_PROBE=1`` the testbench also writes the ports of every unit of
+the first instance in every core cycle after the reset, and the script runs
+the same testbench on the RTL in Verilator and prints the first lines that
+differ. Synthesis keeps the units as modules, so this names the first unit
+whose netlist behaves differently from its RTL.
+
+Results
+-------
+
+The first row is the netlist of main as synthesized. For the other rows the
+de-striper was synthesized alone from the fixed RTL and put in place of its
+module in a copy of that netlist. The pair ran with the testbench and RAM
+models as they were before the last two changes to them (the sources now
+start half a cycle earlier in the simulation, and an unknown write enable or
+address now spoils the RAM rows).
 
 .. list-table::
    :header-rows: 1
-   :widths: 16 84
+   :widths: 22 16 62
 
-   * - Check
+   * - Netlist
+     - Check
      - Result (make netlist)
-   * - reset_from_x
-     - pass. None of the 16 samples of the control outputs in reset and none
-       in the 200 cycles after it had an unknown bit, and the ID register
-       read 0x434C4C01 without PSLVERR
-   * - traffic
-     - fails. The link trains at x4 (STATUS reads 0x00000F24, state 4 with
-       four lanes locked) and the slave port of channel 0 takes all 12 of its
-       messages within 40 core cycles, so credit fields come back through
-       the receive path, but no master port raises TVALID in 2,000 core
-       cycles. The same testbench delivers every message within 321 cycles
-       on the RTL. The cause is not known yet
+   * - main before the de-striper fix, looped back
+     - reset_from_x
+     - pass. No control output was unknown in the 16 samples in reset or in
+       the 200 cycles after it, and the ID register read 0x434C4C01 without
+       PSLVERR
+   * -
+     - traffic
+     - fails. The link trains at x4 and the slave ports take messages, but
+       no master port raises TVALID in 2,000 core cycles
+   * - the same with the de-striper re-synthesized from the fixed RTL, looped
+       back
+     - reset_from_x
+     - pass, as above
+   * -
+     - traffic
+     - pass. All 48 messages delivered intact in 312 core cycles after the
+       reset, the same count as the RTL, and every probed unit port equal to
+       the RTL's in every cycle
+   * - the same, two instances
+     - reset_from_x
+     - pass. No control output of either instance was unknown in the 32
+       samples in reset or in the 200 cycles after it
+   * -
+     - traffic
+     - pass. All 96 messages, 48 each way, delivered intact in 316 core
+       cycles after the reset, the same count as the RTL pair
+
+The first netlist delivered nothing because of a fault in the RTL that the
+RTL simulation cannot show. The unit port comparison found the first
+difference at the de-striper's output, where lane 2 of every beat carried
+lane 0's word, so every flit failed its CRC. The de-striper indexed the lane
+map with ``LANE_IDX_W'(j) & LANE_IDX_W'((1 << width_log2) - 1)`` for an
+``int`` loop variable ``j``. A size cast keeps the signedness of its operand,
+so the index was a signed 2-bit value, -2 for lane 2 and -1 for lane 3, and
+out of range. Slang elaborated it that way and Yosys treated the
+out-of-range read as don't care, while Verilator reads the same bits as an
+unsigned index. The loop variable is now ``int unsigned``. An elaboration of
+all seven shipped builds with the synthesis front end (read_slang, then
+proc) finds no other signed index.
+
+Icarus compiled one instance in 161 s with a peak of 7.4 GB and simulated the
+run in 236 s with a peak of 2.7 GB. Two instances took 245 s and 13.5 GB to
+compile, and 856 s with a peak of 5.3 GB to simulate, on a machine shared
+with other jobs.
 
 Known issues and weaknesses
 ===========================
@@ -1464,11 +1507,11 @@ from reading the code.
        128-flit window covers a 400 ns round trip at x4 (50 flits) but not
        the 100 flits of x8 plus the pipelines and skew. A larger
        REPLAY_DEPTH at x8 has not been run. Open
-   * - The synthesized netlist delivers no message (make netlist, traffic)
-     - With its lanes looped back the netlist trains at x4 and takes every
-       message at its slave ports, but no master port raises TVALID. X
-       pessimism of the gate models and our RAM macro models are not ruled
-       out. Open
+   * - The synthesized netlist delivered no message (make netlist, traffic)
+     - The de-striper's lane index was signed, which synthesis read as out of
+       range for lanes 2 and 3. Fixed in the RTL. The netlist with the
+       de-striper re-synthesized from the fix passes both checks. Open until
+       the whole design is re-synthesized and passes
    * - Top-level tests still planned
      - lost_flit_run, credit_start, empty_tlast and nak_train_lost are not
        written. Their cover points are counted by the harness in other tests
@@ -1538,9 +1581,11 @@ from reading the code.
        odd share toward control
    * - Mutation waivers not proved
      - m10 and m16 are waived on bench assertions, not on an eqy proof
-   * - The netlist traffic check runs one instance against itself
-     - Two instances, or a netlist against the RTL, did not fit the memory
-       of the machine (see `Netlist simulation`_)
+   * - The netlist runs against a second netlist, not against the RTL
+     - Icarus cannot read the RTL and Verilator cannot read the PDK's flop
+       models, and a Verilator build of the whole netlist was estimated at
+       13 GB and several hours. Only the default build and clean traffic are
+       run (see `Netlist simulation`_)
 
 CI and sign-off targets
 =======================

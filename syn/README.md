@@ -8,7 +8,7 @@ yosys and openroad must be on the path. Every run writes into `build/` only.
 |---|---|---|
 | `make synth` | Synthesizes the default build of `cll_link` and times it at the slow corner (WC) | no negative setup slack |
 | `make pnr` | Takes each unit alone through the flow to a routed layout | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC |
-| `make netlist` | Simulates the netlist of `make synth` in Icarus with the PDK's cell models and the RAM models in `models/` | control outputs known after a reset from an unknown state, and clean traffic delivered intact |
+| `make netlist` | Simulates two instances of the netlist of `make synth` facing each other in Icarus, with the PDK's cell models and the RAM models in `models/` | control outputs known after a reset from an unknown state, and clean traffic at x4 delivered intact |
 
 `make synth` and `make pnr` call `syn/run.sh`, which fails when a report line
 it looks for is missing, and `make netlist` calls `scripts/netlist.sh`. None of
@@ -40,7 +40,9 @@ macros have one write and one read port (the write mask is tied high). The PDK
 gives them no behaviour, so `syn/models/` holds our own simulation models for
 netlist simulation. They are kept out of `rtl/`. Their output changes only on a
 read, and the wrappers depend on that to hold read data between reads as the
-flop model does.
+flop model does. A write with an unknown enable or address makes every row it
+might have reached unknown, and a read of the row being written returns
+unknown data.
 
 ## Whole-design synthesis
 

@@ -1375,7 +1375,9 @@ macros from our models in ``syn/models``. The testbench
 ``dv/netlist/cll_link_netlist_tb.sv`` holds two instances of the netlist
 facing each other through a channel, and makes two checks in one simulation.
 With ``NETLIST_PAIR=0`` it holds one instance with its lanes looped back,
-which needs about half the memory.
+which needs about half the memory. The script fails before compiling when
+the machine has less memory available than the compile needs (14 GB for two
+instances, 8 GB for one).
 
 .. list-table::
    :header-rows: 1

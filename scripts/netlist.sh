@@ -31,13 +31,23 @@ mkdir -p "$out"
 
 # Two netlist instances facing each other, or with NETLIST_PAIR=0 one
 # instance with its lanes looped back, which needs about half the memory
+NETLIST_PAIR=${NETLIST_PAIR:-1}
 defines=(CLL_PAIR)
-[[ ${NETLIST_PAIR:-1} == 0 ]] && defines=()
+[[ $NETLIST_PAIR == 0 ]] && defines=()
 # NETLIST_PROBE=1 also writes the unit ports of side 0 in every cycle
 [[ ${NETLIST_PROBE:-0} == 1 ]] && defines+=(CLL_PROBE)
 log=$out/netlist.log
 echo "netlist: $netlist"
 [[ " ${defines[*]} " == *" CLL_PAIR "* ]] && echo "netlist: two instances" || echo "netlist: one instance looped back"
+# Icarus needs about 7.4 GB to compile one instance and 13.5 GB for two, so
+# stop here rather than have the compiler killed on a loaded machine
+need_kb=$((NETLIST_PAIR == 0 ? 8 : 14))
+need_kb=$((need_kb * 1024 * 1024))
+avail_kb=$(awk '/^MemAvailable:/ { print $2 }' /proc/meminfo 2> /dev/null)
+if [[ -n $avail_kb ]] && ((avail_kb < need_kb)); then
+  fail "the compile needs about $((need_kb / 1048576)) GB and $((avail_kb / 1048576)) GB is available"
+fi
+
 status=0
 /usr/bin/time -f "netlist: compiled in %e s, %M KB peak" \
   iverilog -g2012 "${defines[@]/#/-D}" -o "$out/netlist.vvp" -s cll_link_netlist_tb "$netlist" \

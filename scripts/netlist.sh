@@ -37,6 +37,7 @@ defines=(CLL_PAIR)
 # NETLIST_PROBE=1 also writes the unit ports of side 0 in every cycle
 [[ ${NETLIST_PROBE:-0} == 1 ]] && defines+=(CLL_PROBE)
 log=$out/netlist.log
+rm -f "$out"/probe_*.txt
 echo "netlist: $netlist"
 [[ " ${defines[*]} " == *" CLL_PAIR "* ]] && echo "netlist: two instances" || echo "netlist: one instance looped back"
 # Icarus needs about 7.4 GB to compile one instance and 13.5 GB for two, so

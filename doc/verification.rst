@@ -1440,7 +1440,8 @@ the testbench and RAM models of this version. It passes both checks.
    * -
      - traffic
      - pass. All 96 messages, 48 each way, delivered intact in 316 core
-       cycles after the reset, the same count as the RTL pair in Verilator
+       cycles after the reset, the same count as the same RTL and testbench
+       in Verilator
 
 The rows below are the earlier runs that found the fault. The first is the
 netlist of the RTL before the fix. For the others the de-striper was

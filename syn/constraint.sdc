@@ -38,7 +38,7 @@ foreach port [all_outputs] {
 # the lane inputs, so the minimum input delay adds the least insertion delay
 # measured after CTS on the units laid out (syn/README.md).
 set core_insertion 45
-set lane_insertion 140
+set lane_insertion 100
 if {[llength $core_inputs] > 0} {
   set_input_delay -clock core_clk -max [expr {0.2 * $clk_period}] $core_inputs
   set_input_delay -clock core_clk -min [expr {0.025 * $clk_period + $core_insertion}] $core_inputs

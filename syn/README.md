@@ -7,7 +7,7 @@ yosys and openroad must be on the path. Every run writes into `build/` only.
 | Target | What it does | Pass condition |
 |---|---|---|
 | `make synth` | Synthesizes the default build of `cll_link` and times it at the slow corner (WC) | no negative setup slack |
-| `make pnr` | Takes each unit alone through the flow to a routed layout | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC |
+| `make pnr` | Takes each unit alone, at the build or split that `run.sh` gives it, through the flow to a routed layout | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC |
 | `make netlist` | Simulates the netlist of `make synth` in Icarus with the PDK's cell models and the RAM models in `models/` | control outputs known after a reset from an unknown state, and clean traffic delivered intact |
 
 `make synth` and `make pnr` call `syn/run.sh`, which fails when a report line
@@ -159,8 +159,35 @@ for that table and for the check value assertion.
 
 PHY ports (`phy_*`) are timed against the lane clock and every other port
 against the core clock. Inputs and outputs get a maximum external delay of 20%
-of the period. The minimum input delay is 2.5% of the period and the minimum
-output delay is zero.
+of the period. The minimum output delay is zero. The minimum input delay is
+2.5% of the period plus an allowance for the clock tree's insertion delay,
+45 ps on the core clock and 100 ps on the lane clock.
+
+The allowance matters only to a unit laid out alone. Its inputs are launched at
+the ideal clock edge while its flops capture on the propagated tree, so every
+port-to-flop path starts with a hold deficit of the whole insertion delay.
+Inside `cll_link` a core input is launched by a flop of the neighbouring unit on
+the same tree, so both ends see that delay. For the lane inputs we assume the
+same of the PHY, which launches from the lane clock it supplies. The allowance
+is the least latency of any clock sink, at either corner, in the units laid out
+before the change, measured with `report_clock_latency` on propagated clocks
+and rounded down to 5 ps:
+
+| Clock | Least sink latency | Unit and stage | Allowance |
+|---|---|---|---|
+| `core_clk` | 49.0 ps at BC (106.0 ps at WC) | credit manager, routed | 45 ps |
+| `lane_clk` | 101.7 ps at BC (172.9 ps at WC) | receive lane adapter at MAX_LANES 2, routed | 100 ps |
+
+The other units measured gave a least core latency at BC of 63.0 ps (link
+training), 78.8 ps (receive lane adapter), 81.5 ps (de-striper) and 84.7 ps
+(registers). The control fill has no clocked sink. The receive lane adapter is
+the only unit with a lane clock laid out so far. Its lane clock reached
+143.4 ps at BC with the placement estimate right after CTS and 101.7 ps once
+routed, so we take the routed figure. The measurements come from
+`report_clock_latency` on the final database and parasitics of each run of
+`make pnr`, and the sign-off report (`signoff.log`) now prints them too.
+Synthesis does not check hold, so the figures of `make synth` do not depend on
+the allowance.
 
 The two clocks are asynchronous. Every crossing ends in a `cll_sync` first stage
 or is an async FIFO word guarded by Gray pointers, so we bound all crossing
@@ -178,14 +205,47 @@ removal are checked once placement has buffered the reset trees.
 ## Layout
 
 The whole design is well past 40,000 cells, so `make pnr` takes the units one
-at a time at the default build, each as its own top with the same
-configuration and constraints. The unit list is in `run.sh`.
+at a time, each as its own top with the same configuration and constraints.
+The unit list is in `run.sh`, with two tables for the units that are past
+40,000 cells at the default build. `UNIT_DEFINES` lays such a unit out at a
+reduced build, the smallest step down that the project tests (MAX_LANES 2 or
+NUM_VC 2). Where that still leaves it past 40,000 cells, `UNIT_SPLIT` lays out
+its largest submodules instead, each as a top of its own at the default build
+with the parameters its parent gives it (`UNIT_PARAMS`). The log of `make pnr`
+names the build or the parts of each unit. `CLL_DEFINES` or `CLL_TOP_PARAMS`
+set in the environment replaces the table for every unit named.
 
-A unit that is itself past 40,000 cells is laid out at a reduced build, set
-through the environment, for example
-`CLL_DEFINES="-D CLL_NUM_VC=2" bash syn/run.sh pnr build/pnr cll_tx_packer`.
-The packer needs this, because it synthesizes to 137,637 cells at the default
-build (`bash syn/run.sh synth build/synth_units cll_tx_packer`).
+| Unit | Cells at the default build | Laid out as | Reason |
+|---|---|---|---|
+| Receive lane adapter (`cll_lane_adapter_rx`) | 46,570 | MAX_LANES 2, 23,156 cells | four lane FIFOs of 11,086 cells |
+| Unpacker (`cll_rx_unpacker`) | about 66,100 | NUM_VC 2, 36,614 cells and 32 macros | four channel buffers of 13,373 cells and 12,588 cells of its own |
+| Packer (`cll_tx_packer`) | 137,637 | `cll_tx_pack_lane`, one channel lane, 34,134 cells | at NUM_VC 2 its two lanes alone are about 67,700 cells |
+| Decode section (`cll_rx_decode`) | about 82,600 | `cll_fec_dec` (TAG_W 67, about 28,700 cells) and `cll_crc64_chk` (16,037 cells) | the four codeword decoders (21,640 cells) do not shrink with MAX_LANES |
+| Transmit lane adapter (`cll_lane_adapter_tx`) | 120,532 | MAX_LANES 2, 72,562 cells, still past 40,000 | two lane FIFOs of 22,654 cells and the beat buffer |
+| Aligner (`cll_rx_aligner`) | 123,140 | MAX_LANES 2, 61,473 cells, still past 40,000 | deskew buffers of 20 words per lane |
+
+The counts of whole units come from synthesis alone (`bash syn/run.sh synth
+DIR UNIT`, with `CLL_DEFINES` set to the build for the reduced ones), and the
+receive lane adapter's reduced count from `make pnr`. The counts of
+submodules, and the sums marked "about", are the kept modules of `make synth`,
+and `make pnr` checks the real count of each part after its own synthesis. At
+the reduced builds the unpacker meets setup at WC by 1,605.3 ps after
+synthesis, the aligner by 1,118.7 ps and the transmit lane adapter by
+1,423.5 ps.
+
+A split leaves the parent's own logic out of the layout, which is 14,166
+cells of channel arbitration and flit assembly in the packer, and 16,606
+cells, the two error-beat modules (2,751 cells each) and the 23-macro beat
+buffer in the decode section. The packer's four lanes are the same module, as
+are the decode section's two CRC checkers apart from the seed (`SEEDED`).
+
+The transmit lane adapter and the aligner have no split that the flow can
+take. The aligner's only submodule is the training word CRC (1,675 cells per
+lane). The adapters' FIFOs (`cll_async_fifo`) name their clocks `wclk_i` and
+`rclk_i`, and the write side runs on the core clock in one adapter and on the
+lane clock in the other, so the one SDC cannot time a FIFO as a top. `make pnr`
+therefore stops both after synthesis at MAX_LANES 2 on the 40,000-cell check
+and reports them as failed. Both are listed in the known issues.
 
 Most units have far more port bits than their cells would give die edge at
 40% utilization, and the pin placer then stops (PPL-0024). After synthesis
@@ -196,19 +256,46 @@ unit, for example, has 3,312 port bits and is laid out at about 4%
 utilization. A unit timed alone also carries the port delays of the SDC on
 both sides of every feed-through path, which the whole design does not.
 
-Layout results so far (`make pnr` on the units named, each a separate run):
+The table gives the layouts with every check met. Each row comes from `make
+pnr` on the unit named (`bash syn/run.sh pnr DIR UNIT`, which applies the
+unit's build from `run.sh`), each a separate run, and its sign-off lines
+(`cll:` in `signoff.log`). The SDC column says whether the run had the
+insertion allowance of the Constraints section.
 
-| Unit | Cells after synthesis | DRC violations | Unrouted nets | Setup WC | Hold WC | Setup BC | Hold BC |
-|---|---|---|---|---|---|---|---|
-| Registers (`cll_regs`) | 12,289 | 0 | 0 | +985.7 ps | +29.4 ps | +1,627.4 ps | +30.7 ps |
-| De-striper (`cll_lane_destripe`) | 10,565 | 0 | 0 | +1,115.6 ps | +27.5 ps | +1,500.6 ps | +31.1 ps |
-| Link training (`cll_ltssm`) | 2,917 | 0 | 0 | +1,059.8 ps | +21.4 ps | +1,389.2 ps | +30.9 ps |
-| Credit manager (`cll_credit_mgr`) | 991 | 0 | 0 | +1,619.8 ps | +9.2 ps | +1,948.1 ps | +40.6 ps |
+| Unit | Build | SDC | Cells after synthesis | DRC violations | Unrouted nets | Setup WC | Hold WC | Setup BC | Hold BC |
+|---|---|---|---|---|---|---|---|---|---|
+| Registers (`cll_regs`) | default | before | 12,289 | 0 | 0 | +985.7 ps | +29.4 ps | +1,627.4 ps | +30.7 ps |
+| De-striper (`cll_lane_destripe`) | default | with | 12,276 | 0 | 0 | +1,131.2 ps | +39.1 ps | +1,500.8 ps | +37.9 ps |
+| Link training (`cll_ltssm`) | default | with | 2,874 | 0 | 0 | +983.5 ps | +42.1 ps | +1,346.9 ps | +37.8 ps |
+| Credit manager (`cll_credit_mgr`) | default | before | 991 | 0 | 0 | +1,619.8 ps | +9.2 ps | +1,948.1 ps | +40.6 ps |
+| Control fill (`cll_tx_ctrl_fill`) | default | before | 3,353 | 0 | 0 | +870.0 ps | +69.5 ps | +1,302.7 ps | +69.5 ps |
+| Receive lane adapter (`cll_lane_adapter_rx`) | MAX_LANES 2 | before | 23,156 | 0 | 0 | +1,650.0 ps | +35.9 ps | +2,055.4 ps | +27.3 ps |
 
-The first layout of the link training unit, before its training word CRC
-became a balanced tree, missed setup at WC by 726.9 ps on the feed-through
-from `lane_locked_i` to `train_word_o`. The other units have not been laid
-out yet: the aligner, the transmit lane adapter, the receive lane adapter,
-the decode section and the packer are past 40,000 cells and need a reduced
-build or a split, and the sequencer, reorder engine, unpacker, CRC, FEC
-encoder and control fill have not been run.
+The de-striper and link training figures are from the release RTL and SDC. The
+registers, credit manager, control fill and receive lane adapter were laid out
+with the SDC before the insertion allowance, which can only relax their input
+hold checks, and their RTL has not changed since.
+
+The other units are not laid out, or missed a check. These figures come from
+the same runs of `make pnr`, read from the flow's logs (the CTS log for the
+hold repair) where the run stopped early.
+
+| Unit | Build | Result | Figures |
+|---|---|---|---|
+| Sequencer (`cll_tx_seq`) | default | first attempt stopped at CTS | 15,529 cells. The hold repair reached the resizer's buffer limit (RSZ-0060) after 4,060 buffers, with the worst hold at WC moved from -381.2 ps to -320.0 ps. Every worst endpoint was a bit of `flit_q`, the input flit register that the ports feed directly |
+| Sequencer (`cll_tx_seq`) | default | second attempt, release RTL with the allowance, not finished | 15,557 cells, in placement at 22:31 UTC |
+| CRC-64 generator (`cll_crc64_gen`) | default | stopped in detail routing to free memory | 20,745 cells, router iteration 1 at 80% with 3,773 violations after 27 minutes |
+| Unpacker (`cll_rx_unpacker`) | NUM_VC 2 | stopped at CTS | 36,614 cells and 32 macros, with the allowance. The hold repair reached the buffer limit after 8,557 buffers, with the worst hold at WC moved from -346.7 ps to -158.6 ps. Every worst endpoint was a bit of `extract_slot_q`, which takes the slots of the incoming beat from the ports |
+| FEC encoder (`cll_fec_enc`), reorder engine (`cll_rx_reorder`) | default | not run | |
+| Packer channel lane (`cll_tx_pack_lane`), FEC decoder (`cll_fec_dec`), CRC-64 checker (`cll_crc64_chk`) | default | not run | |
+| Transmit lane adapter (`cll_lane_adapter_tx`), aligner (`cll_rx_aligner`) | MAX_LANES 2 | past 40,000 cells, not laid out | 72,562 and 61,473 cells |
+
+The sequencer's first attempt ran from the RTL before the release and the SDC
+before the allowance. Both it and the unpacker fail a hold check between their
+ports and a wide input register of the unit alone, against the insertion delay
+of the unit's own clock tree, which the 45 ps allowance covers only in small
+part. Inside `cll_link` the sequencer's flit comes from the packer and the
+unpacker's beat from the reorder engine, both clocked from the same tree. The
+first layout of the link training unit, before its training word CRC became a
+balanced tree, missed setup at WC by 726.9 ps on the feed-through from
+`lane_locked_i` to `train_word_o`.

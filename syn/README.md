@@ -283,19 +283,19 @@ hold repair) where the run stopped early.
 | Unit | Build | Result | Figures |
 |---|---|---|---|
 | Sequencer (`cll_tx_seq`) | default | first attempt stopped at CTS | 15,529 cells. The hold repair reached the resizer's buffer limit (RSZ-0060) after 4,060 buffers, with the worst hold at WC moved from -381.2 ps to -320.0 ps. Every worst endpoint was a bit of `flit_q`, the input flit register that the ports feed directly |
-| Sequencer (`cll_tx_seq`) | default | second attempt, release RTL with the allowance, not finished | 15,557 cells, in placement at 22:31 UTC |
+| Sequencer (`cll_tx_seq`) | default | second attempt, release RTL with the allowance, stopped at CTS | 15,557 cells. The hold repair reached the buffer limit after 4,101 buffers on 2,251 failing endpoints, with the worst hold at WC moved from -317.8 ps to -275.2 ps, again on `flit_q` |
 | CRC-64 generator (`cll_crc64_gen`) | default | stopped in detail routing to free memory | 20,745 cells, router iteration 1 at 80% with 3,773 violations after 27 minutes |
 | Unpacker (`cll_rx_unpacker`) | NUM_VC 2 | stopped at CTS | 36,614 cells and 32 macros, with the allowance. The hold repair reached the buffer limit after 8,557 buffers, with the worst hold at WC moved from -346.7 ps to -158.6 ps. Every worst endpoint was a bit of `extract_slot_q`, which takes the slots of the incoming beat from the ports |
 | FEC encoder (`cll_fec_enc`), reorder engine (`cll_rx_reorder`) | default | not run | |
 | Packer channel lane (`cll_tx_pack_lane`), FEC decoder (`cll_fec_dec`), CRC-64 checker (`cll_crc64_chk`) | default | not run | |
 | Transmit lane adapter (`cll_lane_adapter_tx`), aligner (`cll_rx_aligner`) | MAX_LANES 2 | past 40,000 cells, not laid out | 72,562 and 61,473 cells |
 
-The sequencer's first attempt ran from the RTL before the release and the SDC
-before the allowance. Both it and the unpacker fail a hold check between their
-ports and a wide input register of the unit alone, against the insertion delay
-of the unit's own clock tree, which the 45 ps allowance covers only in small
-part. Inside `cll_link` the sequencer's flit comes from the packer and the
-unpacker's beat from the reorder engine, both clocked from the same tree. The
-first layout of the link training unit, before its training word CRC became a
-balanced tree, missed setup at WC by 726.9 ps on the feed-through from
-`lane_locked_i` to `train_word_o`.
+The sequencer missed after two attempts. Its first attempt ran from the RTL
+before the release and the SDC before the allowance. Both it and the unpacker
+fail a hold check between their ports and a wide input register of the unit
+alone, against the insertion delay of the unit's own clock tree, which the 45
+ps allowance covers only in small part. Inside `cll_link` the sequencer's flit
+comes from the packer and the unpacker's beat from the reorder engine, both
+clocked from the same tree. The first layout of the link training unit, before
+its training word CRC became a balanced tree, missed setup at WC by 726.9 ps
+on the feed-through from `lane_locked_i` to `train_word_o`.

@@ -293,8 +293,8 @@ hold repair) where the run stopped early.
 The sequencer missed after two attempts. Its first attempt ran from the RTL
 before the release and the SDC before the allowance. Both it and the unpacker
 fail a hold check between their ports and a wide input register of the unit
-alone, against the insertion delay of the unit's own clock tree, which the 45
-ps allowance covers only in small part. Inside `cll_link` the sequencer's flit
+alone, against the insertion delay of the unit's own clock tree, which the
+45 ps allowance covers only in small part. Inside `cll_link` the sequencer's flit
 comes from the packer and the unpacker's beat from the reorder engine, both
 clocked from the same tree. The first layout of the link training unit, before
 its training word CRC became a balanced tree, missed setup at WC by 726.9 ps

@@ -73,33 +73,37 @@ The timing report after synthesis (`syn/timing.tcl`) gives the cell and macro
 counts, the area from the LEF outlines, the worst setup slack at WC of each
 capturing clock, and for the whole design the worst endpoint in each kept unit.
 Clocks are ideal and the reset pins are not timed (see Constraints). These
-figures come from `make synth` at the default build with the shortened
-recovery loop, which took about 35 minutes on a shared eight-core machine (an
-earlier run peaked at 3.8 GB).
+figures come from `make synth` on the release RTL at the default build, which
+took about 51 minutes on an eight-core machine shared with several layouts
+and test builds (the Yosys step 50 minutes at 1.7 GB peak; an earlier run
+peaked at 3.8 GB, and one on a quieter machine took about 35 minutes).
 
 | Figure | Whole design |
 |---|---|
-| Cells | 703,594 |
-| Area | 133,453 um^2 (94,838 standard cells, 38,615 macros) |
+| Cells | 702,750 |
+| Area | 133,551 um^2 (94,936 standard cells, 38,615 macros) |
 | Macros | 127 (4 `fakeram7_256x256`, 36 `fakeregfile_128x64`, 64 `fakeregfile_64x64`, 23 `fakeregfile_32x46`) |
-| Worst setup slack, `core_clk` | +538.4 ps, `u_rx_reorder` `release_q[1]` to `u_nak` `again_q[78]` |
+| Worst setup slack, `core_clk` | +538.3 ps, `u_rx_reorder` `release_q[1]` to `u_nak` `again_q[78]` |
 | Worst setup slack, `lane_clk` | +2,326.4 ps, a lane FIFO word of `u_lane_adapter_tx` to `phy_tx_data_o`, under the one-period crossing bound |
 
 The first whole-design run, before the recovery loop was shortened, missed
 the core clock by 63.4 ps in the reorder engine's update of the NAK range
 (nak_hi_q), through three modulo compares in series, 39 cells deep, with a
 45-load net adding 627 ps. The engine now makes one compare per case against
-the registered NAK front, and in the run above its worst path has 538.4 ps
-of slack. The transmit lane adapter is next at 980.9 ps.
+the registered NAK front, and in the run above its worst path has 538.3 ps
+of slack. The decode section is next at 577.1 ps.
 
 ### Units
 
 Each unit was also synthesized alone, flat, with the same configuration and
 constraints (`bash syn/run.sh synth DIR UNIT`), so its ports
 carry the 20% external delays. The last column is the unit's worst endpoint
-in the whole-design run above. The sequencer, transmit lane adapter and
-control fill were timed alone on the new transmit path (+566.0 ps, +1,378.0 ps
-with 120,532 cells, and +1,218.6 ps). The reorder engine's figure alone is from
+in the whole-design run above, on the release RTL. The sequencer and the link
+training were synthesized alone again on the release RTL (+591.9 ps and
++1,204.6 ps). The transmit lane adapter and control fill were timed alone on
+the new transmit path (+1,378.0 ps with 120,532 cells, and +1,218.6 ps). The
+other figures alone come from earlier RTL, and the de-striper's from before
+its lane index fix. The reorder engine's figure alone is from
 before its restructure. The netlist names the reorder engine's
 nak_hi_q register after the mark_first signal that copies it, and the tables
 give the register's own name. The packer (+929 ps, 137,637 cells), the decode
@@ -108,13 +112,13 @@ not changed since.
 
 | Unit | Cells | Macros | Worst setup slack alone | Worst path alone | In the whole design |
 |---|---|---|---|---|---|
-| Sequencer with replay RAM and control fill (`cll_tx_seq`) | 15,744 | 4 | +949.2 ps | `cfg_i[49]` to `timer_q[13]` | +993.3 ps |
-| Reorder engine (`cll_rx_reorder`) | 18,620 | 36 | +167.7 ps | `in_i[1102]` to `nak_hi_q[2]` | +538.4 ps |
-| Aligner (`cll_rx_aligner`) | 123,140 | 0 | +1,082.3 ps | `word_i[656]` to `buf_wr_q[4]` | +1,447.4 ps |
-| De-striper (`cll_lane_destripe`) | 10,565 | 0 | +1,420.9 ps | `col_first_i` to `beat_o[1025]` | +2,206.6 ps |
-| Transmit lane adapter (`cll_lane_adapter_tx`) | not run alone | | | | +980.9 ps |
+| Sequencer with replay RAM and control fill (`cll_tx_seq`) | 15,744 | 4 | +949.2 ps (+591.9 ps on the release RTL) | `cfg_i[49]` to `timer_q[13]` | +877.5 ps |
+| Reorder engine (`cll_rx_reorder`) | 18,620 | 36 | +167.7 ps | `in_i[1102]` to `nak_hi_q[2]` | +538.3 ps |
+| Aligner (`cll_rx_aligner`) | 123,140 | 0 | +1,082.3 ps | `word_i[656]` to `buf_wr_q[4]` | +1,391.8 ps |
+| De-striper (`cll_lane_destripe`) | 10,565 | 0 | +1,420.9 ps | `col_first_i` to `beat_o[1025]` | +2,233.0 ps |
+| Transmit lane adapter (`cll_lane_adapter_tx`) | not run alone | | | | +978.8 ps |
 | Receive lane adapter (`cll_lane_adapter_rx`) | 46,570 | 0 | +2,035.7 ps | `flush_i` to `g_lane[1].u_fifo.r_pending_q` | +2,229.0 ps |
-| Link training (`cll_ltssm`) | 2,858 | 0 | +1,226.7 ps | `rx_expected_i[3]` to `train_word_o[1016]` | +1,616.3 ps |
+| Link training (`cll_ltssm`) | 2,858 | 0 | +1,226.7 ps | `rx_expected_i[3]` to `train_word_o[1016]` | +1,657.5 ps |
 | Registers (`cll_regs`) | 12,289 | 0 | +1,541.6 ps | `paddr_i[2]` to `counter_q[503]` | +1,483.3 ps |
 | Credit manager (`cll_credit_mgr`) | 991 | 0 | +1,831.2 ps | `sent_q[21]` to `credit_avail_o[28]` | +1,245.0 ps |
 

@@ -40,7 +40,19 @@ def fault(line):
     return None
 
 
-def candidates(paths):
+def drawn(table):
+    """File and old text of every row in the table."""
+    texts = set()
+    with open(table) as rows:
+        for row in rows:
+            fields = row.rstrip("\n").split("\t")
+            if not row.startswith("#") and len(fields) == 8:
+                texts.add((fields[3], fields[5]))
+    return texts
+
+
+def candidates(paths, table=None):
+    texts = drawn(table) if table else set()
     for path in paths:
         depth = 0
         with open(path) as source:
@@ -55,6 +67,11 @@ def candidates(paths):
                     continue
                 if fault(text) is None:
                     continue
+                # Rows are found by their text, since edits move their lines,
+                # so a line that reads as a row's old text in the same file is
+                # that row's line or its twin and is not drawn again
+                if (path, text.strip()) in texts:
+                    continue
                 kind = "control" if CONTROL.search(text) else "data"
                 print(f"{kind}\t{path}\t{number}")
 
@@ -68,7 +85,9 @@ def apply(path, number):
 
 
 if __name__ == "__main__":
-    if sys.argv[1] == "candidates":
+    if sys.argv[1] == "candidates" and sys.argv[2] == "--table":
+        candidates(sys.argv[4:], sys.argv[3])
+    elif sys.argv[1] == "candidates":
         candidates(sys.argv[2:])
     elif sys.argv[1] == "fault":
         apply(sys.argv[2], int(sys.argv[3]))

@@ -10,7 +10,7 @@ draw() {
   local unit=$1 count=$2 seed=$3 test=$4
   shift 4
   local list control data
-  list=$(python3 scripts/mutant_ops.py candidates "$@")
+  list=$(python3 scripts/mutant_ops.py candidates --table "$table" "$@")
   # MUTANT_KIND=data or control draws one kind only, to even out the table
   case ${MUTANT_KIND:-} in
     data) control=0 ;;
@@ -24,6 +24,11 @@ draw() {
   } | while IFS=$'\t' read -r kind file line; do
     id=$(( $(grep -vc '^#' "$table" || true) + 1 ))
     pair=$(python3 scripts/mutant_ops.py fault "$file" "$line")
+    # Two lines of one draw can read the same
+    if awk -F'\t' -v file="$file" -v old="${pair%%$'\t'*}" '$4 == file && $6 == old {found = 1} END {exit !found}' "$table"; then
+      echo "draw: $file:$line reads the same as a row drawn just now, not added" >&2
+      continue
+    fi
     printf 'm%02d\t%s\t%s\t%s\t%s\t%s\t%s\n' "$id" "$unit" "$kind" "$file" "$line" "$pair" "$test" >> "$table"
   done
 }

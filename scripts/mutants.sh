@@ -62,6 +62,23 @@ run_test() {
   echo "$status"
 }
 
+# Runs one test on the unchanged RTL and writes its status for the rows
+baseline() {
+  local out=$1 name=$2 status
+  if [[ -z $(test_command "$name") ]]; then
+    echo "missing from dv/tests.list" > "$out/base/$name.status"
+    return
+  fi
+  status=$(run_test "$name" "$out/base/rtl" "$out/base/build_$name" "$out/base/$name.log")
+  if [[ $status -eq 0 ]]; then
+    echo pass
+  elif [[ $status -eq 124 ]]; then
+    echo "timed out on the unchanged RTL"
+  else
+    echo "fails on the unchanged RTL, see $out/base/$name.log"
+  fi > "$out/base/$name.status"
+}
+
 # Judges one row: applies it to a copy, builds and runs its test, and writes
 # the verdict and its message to the row's folder
 judge() {
@@ -129,36 +146,24 @@ run() {
     exit 1
   fi
 
-  # A kill counts only against a test that passes on the unchanged RTL
-  local tests name status
+  # A kill counts only against a test that passes on the unchanged RTL. The
+  # baselines run MUTANT_JOBS at a time, then the rows, each in its own copy
+  # and build folder, reported in table order. A job that writes no status
+  # or verdict makes its rows survivors, so the status of xargs is not needed.
+  local tests name
   tests=$(awk -F'\t' -v only="$only" '$1 !~ /^#/ && $1 != "" && (only == "  " || index(only, " " $1 " ")) {print $8}' "$table" | sort -u)
-  declare -A baseline
   rm -rf "$out/base"
   mkdir -p "$out/base"
   cp -r rtl "$out/base/rtl"
+  if [[ -n $tests ]]; then
+    printf '%s\n' $tests | xargs -P "${MUTANT_JOBS:-4}" -I{} bash -c 'baseline "$0" "$1"' "$out" {} || true
+  fi
   for name in $tests; do
-    if [[ -z $(test_command "$name") ]]; then
-      baseline[$name]="missing from dv/tests.list"
-      continue
-    fi
-    status=$(run_test "$name" "$out/base/rtl" "$out/base/build_$name" "$out/base/$name.log")
-    if [[ $status -eq 0 ]]; then
-      baseline[$name]=pass
-    elif [[ $status -eq 124 ]]; then
-      baseline[$name]="timed out on the unchanged RTL"
-    else
-      baseline[$name]="fails on the unchanged RTL, see $out/base/$name.log"
-    fi
-    echo "baseline $name: ${baseline[$name]}"
+    echo "baseline $name: $(cat "$out/base/$name.status" 2> /dev/null || echo "wrote no status")"
   done
 
-  # Rows are judged MUTANT_JOBS at a time, each in its own copy and build
-  # folder, and reported in table order
-  for name in $tests; do
-    printf '%s\n' "${baseline[$name]}" > "$out/base/$name.status"
-  done
   awk -F'\t' -v only="$only" '$1 !~ /^#/ && $1 != "" && (only == "  " || index(only, " " $1 " ")) {print $1}' "$table" |
-    xargs -P "${MUTANT_JOBS:-4}" -I{} bash -c 'judge "$0" "$1"' "$out" {}
+    xargs -P "${MUTANT_JOBS:-4}" -I{} bash -c 'judge "$0" "$1"' "$out" {} || true
 
   local id verdict message
   while IFS=$'\t' read -r id _; do
@@ -183,7 +188,7 @@ run() {
 }
 
 export table waivers
-export -f locate test_command run_test judge
+export -f locate test_command run_test baseline judge
 
 case $1 in
   draw) shift; draw "$@" ;;

@@ -222,7 +222,8 @@ reorder_d32_l8 and 1 for the others), and tx_seq runs at seed 1.
        taken and advertised against the model, start-up credit equal to
        RX_VC_SLOTS, nothing packed before the first credit, credit after a
        drain, and the 1024-slot wrap crossed on every channel, at RX_VC_SLOTS
-       512 and 32. Random traffic with gaps, null slots, empty TLAST words
+       512 and 32 with two flit buffers a channel and at RX_VC_SLOTS 512 with
+       four (BUFFERS 4). Random traffic with gaps, null slots, empty TLAST words
        after pauses, empty and long messages, partner restarts and core
        resets with a word offered in the first cycle after. Slot fill and
        absence of empty flit slots under backlog for six mixes (fill_mix,
@@ -241,7 +242,11 @@ reorder_d32_l8 and 1 for the others), and tx_seq runs at seed 1.
        reversal seen, fresh handshake at the first training, transmit lanes
        never idle under backlog, flits delivered in order, retrain and
        degrade after lane loss, core reset of one end with partner_fresh at
-       the other, and lane reset of one end
+       the other, and lane reset of one end. Training words carry the CRC-32
+       of bytes 0 to 27 as zlib computes it. A configure step that times out
+       retrains one width narrower. An end that hears nothing fails lock at
+       every width and ends in down with the link down event, and sends no
+       more lane words after entering down than after entering retrain
      - training, training_lanes2, training_lanes8
    * - ``dv/unit/unpacker``
      - cll_rx_unpacker

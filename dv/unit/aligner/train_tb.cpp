@@ -27,6 +27,7 @@ constexpr int kBeatsPerFlit = 8 / kLanes;
 constexpr int64_t kCorePs = 2778;
 constexpr int64_t kLanePs = 4000;
 constexpr int kChannelWords = 12;
+constexpr int kTailCycles = 32;
 
 enum State { kReset = 0, kDetect, kLock, kConfigure, kActive, kRetrain, kDown };
 enum Event { kEvRetrain = 0, kEvDegrade, kEvLinkDown, kEvTrainFail, kEvLockLoss, kEvPartnerFresh };
@@ -43,6 +44,19 @@ struct Checks {
     }
   }
 };
+
+// Training word check as zlib.crc32 computes it, bitwise
+uint32_t zlib_crc32(const uint8_t* bytes, int count) {
+  uint32_t crc = 0xFFFFFFFFu;
+  for (int i = 0; i < count; i++) {
+    crc ^= bytes[i];
+    for (int k = 0; k < 8; k++) crc = (crc & 1) ? (crc >> 1) ^ 0xEDB88320u : crc >> 1;
+  }
+  return ~crc;
+}
+
+constexpr uint64_t kTsSync = 0x1E78E1875A3CC3A5ull;
+constexpr int kTsCheckBytes = 28;
 
 struct LaneWord {
   int64_t due;
@@ -205,6 +219,18 @@ class Bench {
   std::array<int, 2> partner_fresh{};
   std::array<int64_t, 2> lane_cycles{};
   std::array<int64_t, 2> lane0_valid{};
+  std::array<int, 2> ts_words{};
+  std::array<int, 2> ts_bad_check{};
+  std::array<bool, 2> down{};
+  // Words sent in the first lane cycles after a training step ends in
+  // retrain or in down, one entry for each time
+  struct Tail {
+    int state;
+    int words;
+  };
+  std::array<std::vector<Tail>, 2> tails;
+  std::array<int, 2> tail_left{};
+  std::array<int, 2> last_state{};
 
  private:
   void step() {
@@ -293,12 +319,22 @@ class Bench {
     auto& e = end(s);
     uint32_t valid = e.phy_tx_valid_o;
     lane_cycles[s]++;
+    if (tail_left[s] > 0) {
+      tail_left[s]--;
+      tails[s].back().words += __builtin_popcount(valid);
+    }
     if (valid & 1) lane0_valid[s]++;
     for (int i = 0; i < kLanes; i++) {
       if (!((valid >> i) & 1)) continue;
       LaneWord w{};
       w.due = now_ + (kChannelWords + skew_[s][i]) * kLanePs;
       for (int k = 0; k < kWordsPerLane; k++) w.data[k] = e.phy_tx_data_o[i * kWordsPerLane + k];
+      if ((uint64_t(w.data[1]) << 32 | w.data[0]) == kTsSync) {
+        uint8_t bytes[kTsCheckBytes];
+        for (int b = 0; b < kTsCheckBytes; b++) bytes[b] = uint8_t(w.data[b / 4] >> (8 * (b % 4)));
+        ts_words[s]++;
+        if (w.data[7] != zlib_crc32(bytes, kTsCheckBytes)) ts_bad_check[s]++;
+      }
       channel_[1 - s][cross_[i]].push_back(w);
     }
   }
@@ -310,6 +346,13 @@ class Bench {
       if ((e.events_o >> k) & 1) events[s][k]++;
     }
     if (e.partner_fresh_o) partner_fresh[s]++;
+    const int state = e.state_o;
+    if ((state == kRetrain || state == kDown) && (last_state[s] == kLock || last_state[s] == kConfigure)) {
+      tails[s].push_back(Tail{state, 0});
+      tail_left[s] = kTailCycles;
+    }
+    if (state == kDown) down[s] = true;
+    last_state[s] = state;
   }
 
   std::mt19937 rng_;
@@ -352,6 +395,12 @@ void scenario(uint32_t seed, bool reversed, bool skewed, Checks& checks) {
                tag + " full width", "x" + std::to_string(1 << b.end(0).width_log2_o));
   checks.check(b.end(0).reversed_o == reversed && b.end(1).reversed_o == reversed, tag + " reversal seen");
   checks.check(b.partner_fresh[0] == 1 && b.partner_fresh[1] == 1, tag + " fresh handshake at first training");
+  for (int s = 0; s < 2; s++) {
+    const std::string end_name(1, char('A' + s));
+    checks.check(b.ts_words[s] > 0 && b.ts_bad_check[s] == 0,
+                 tag + " training words from end " + end_name + " carry the CRC-32 of bytes 0 to 27",
+                 std::to_string(b.ts_words[s]) + " words, " + std::to_string(b.ts_bad_check[s]) + " wrong");
+  }
 
   // Traffic at full width
   b.run(600);
@@ -480,15 +529,59 @@ void configure_timeout(uint32_t seed, Checks& checks) {
   }
 }
 
+// End A hears nothing, so lock times out at every width and training ends
+// in down with the link down event
+void down_quiet(uint32_t seed, Checks& checks) {
+  const std::string tag = "down:";
+  Bench b(seed);
+  b.init();
+  b.end(0).train_timeout_i = 3000;
+  b.end(1).train_timeout_i = 3000;
+  b.mute(0, true);
+  b.run(20);
+  b.release(0);
+  b.release(1);
+  b.run(20);
+  b.end(0).link_enable_i = 1;
+  b.end(1).link_enable_i = 1;
+
+  bool down = b.run_until(60000, [&] { return b.down[0]; });
+  checks.check(down, tag + " end A ends in down");
+  if (!down) return;
+  b.run(400);
+  checks.check(b.end(0).state_o == kDown, tag + " end A stays in down");
+  const int widths = kLanes == 8 ? 4 : kLanes == 4 ? 3 : kLanes == 2 ? 2 : 1;
+  checks.check(b.events[0][event_bit(kEvLinkDown)] == 1 && b.events[0][event_bit(kEvTrainFail)] == widths,
+               tag + " link down event once, training failure at each width",
+               std::to_string(b.events[0][event_bit(kEvTrainFail)]) + " failures");
+  // Retrain and down both send nothing. What was queued for the lanes when
+  // training ended is dropped in both, so down may not send more of it.
+  int retrain_most = -1;
+  int down_words = -1;
+  for (const auto& tail : b.tails[0]) {
+    std::printf("INFO end A: %d lane words in the %d lane cycles after entering %s\n", tail.words, kTailCycles,
+                tail.state == kDown ? "down" : "retrain");
+    if (tail.state == kRetrain) retrain_most = std::max(retrain_most, tail.words);
+    if (tail.state == kDown) down_words = tail.words;
+  }
+  checks.check(retrain_most >= 0 && down_words >= 0 && down_words <= retrain_most,
+               tag + " down sends no more of the queued words than retrain",
+               std::to_string(down_words) + " words after down, at most " + std::to_string(retrain_most) +
+                   " after retrain");
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
   Verilated::commandArgs(argc, argv);
   uint32_t seed = argc > 1 ? uint32_t(std::strtoul(argv[1], nullptr, 0)) : 1;
   Checks checks;
+  const uint8_t check_string[] = {'1', '2', '3', '4', '5', '6', '7', '8', '9'};
+  checks.check(zlib_crc32(check_string, 9) == 0xCBF43926u, "bench CRC-32 check value");
   scenario(seed, false, false, checks);
   scenario(seed + 1, true, true, checks);
   configure_timeout(seed + 2, checks);
+  down_quiet(seed + 3, checks);
   std::printf("%d passed, %d failed\n", checks.passed, checks.failed);
   return checks.failed == 0 ? 0 : 1;
 }

@@ -3,7 +3,8 @@
 module cll_packer_tb
   import cll_pkg::*;
 #(
-    parameter int unsigned RX_VC_SLOTS = DEF_RX_VC_SLOTS
+    parameter int unsigned RX_VC_SLOTS = DEF_RX_VC_SLOTS,
+    parameter int unsigned BUFFERS = 2
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -58,7 +59,9 @@ module cll_packer_tb
     fb.credit = fb_credit_i;
   end
 
-  cll_tx_packer u_tx_packer (
+  cll_tx_packer #(
+      .BUFFERS(BUFFERS)
+  ) u_tx_packer (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .link_ctrl_i    (link_ctrl),

@@ -1,6 +1,7 @@
 #!/bin/sh
 # Build and run the packer and credit manager unit testbench.
 # Usage: [NUM_VC=n] dv/unit/packer/run.sh [+seed=N] [test ...]
+# Builds: RX_VC_SLOTS 512 and 32 with two flit buffers a channel, and 512 with four
 set -u
 cd "$(dirname "$0")/../../.." || exit 1
 out=${BUILD_DIR:-build/packer}
@@ -12,7 +13,7 @@ sources="$rtl/cll_pkg.sv $rtl/cll_tx_pack_lane.sv $rtl/cll_tx_packer.sv $rtl/cll
 
 build() {
   verilator --cc --exe --build -j "$jobs" --assert --x-assign unique --x-initial unique \
-    -Wno-fatal -I"$rtl" +define+CLL_NUM_VC="$num_vc" -GRX_VC_SLOTS="$slots" \
+    -Wno-fatal -I"$rtl" +define+CLL_NUM_VC="$num_vc" -GRX_VC_SLOTS="$slots" -GBUFFERS="$buffers" \
     -CFLAGS "-O2 -DTB_NUM_VC=$num_vc -DTB_RX_VC_SLOTS=$slots" \
     --top-module cll_packer_tb -Mdir "$out/$name" -o tb_packer $sources \
     > "$out/build_$name.log" 2>&1
@@ -28,10 +29,13 @@ done
 mkdir -p "$out"
 passed=0
 failed=0
-for slots in 512 32; do
+for build_args in "512 2" "32 2" "512 4"; do
+  slots=${build_args% *}
+  buffers=${build_args#* }
   name=vc${num_vc}_rx$slots
+  [ "$buffers" = 2 ] || name=${name}_buf$buffers
   if ! build; then
-    echo "build with RX_VC_SLOTS $slots failed, see $out/build_$name.log"
+    echo "build with RX_VC_SLOTS $slots and BUFFERS $buffers failed, see $out/build_$name.log"
     failed=$((failed + 1))
     continue
   fi
@@ -51,7 +55,7 @@ for slots in 512 32; do
       failed=$((failed + ${rest%% failed}))
       ;;
     *)
-      echo "RX_VC_SLOTS $slots run ended without a result line"
+      echo "RX_VC_SLOTS $slots, BUFFERS $buffers run ended without a result line"
       failed=$((failed + 1))
       ;;
   esac

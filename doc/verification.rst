@@ -1312,61 +1312,246 @@ it, so its entry is whole for the go-back-N after resume.
 Mutation testing
 ================
 
-``dv/mutants/mutants.tsv`` holds 30 one-line RTL faults. These are deliberate
-test bugs and never part of the product. Each row gives the unit, whether the
-line is control or data logic, the file and line, the old and the new text,
-and the test from ``dv/tests.list`` that must catch it. ``scripts/mutants.sh
-draw`` added each unit's share when that unit landed. It draws lines with
-shuf from a fixed seed among the candidate lines of the unit's files, half
-from control lines where the count allows, and takes each fault from the
-fixed operator list in ``scripts/mutant_ops.py`` (the first operator that
-applies to the line). The table has 20 control rows and 10 data rows, because
-units with an odd share get the extra row in control.
+``dv/mutants/mutants.tsv`` holds 40 one-line RTL faults. These are deliberate
+test bugs, applied only to a copy of ``rtl/`` and never part of the product.
+Each row gives the unit, whether the line is control or data logic, the file
+and line, the old and the new text, and the test from ``dv/tests.list`` that
+must catch it. Half of the rows are in control logic.
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 20 40
+   :widths: 18 30 10 10 32
 
-   * - Units
+   * - Unit
      - Rows
+     - Control
+     - Data
      - Test
-   * - cll_tx_packer, cll_credit_mgr
-     - m01 to m05
+   * - tx_packer
+     - m01, m02, m03, m31
+     - 2
+     - 2
      - packer
-   * - lane adapters and their FIFO, cll_rx_aligner, cll_lane_destripe,
-       cll_ltssm
-     - m06 to m13
-     - training, aligner
-   * - cll_tx_seq, cll_rx_reorder
-     - m14 to m19
-     - tx_seq, reorder
-   * - cll_rx_unpacker, cll_regs
-     - m20 to m24
-     - unpacker, regs
-   * - FEC decoder, CRC-64 generator and checker, FEC encoder
-     - m25 to m30
+   * - credit_mgr
+     - m04, m05
+     - 1
+     - 1
+     - packer
+   * - lane_adapter
+     - m06, m07, m08, m32
+     - 2
+     - 2
+     - training
+   * - rx_aligner
+     - m09, m10
+     - 1
+     - 1
+     - aligner
+   * - ltssm
+     - m11, m12, m13, m33, m34
+     - 2
+     - 3
+     - training
+   * - tx_seq
+     - m14, m15, m16, m35
+     - 2
+     - 2
+     - tx_seq
+   * - rx_reorder
+     - m17, m18, m19, m36
+     - 2
+     - 2
+     - reorder
+   * - rx_unpacker
+     - m20, m21, m22, m37
+     - 2
+     - 2
+     - unpacker
+   * - regs
+     - m23, m24
+     - 1
+     - 1
+     - regs
+   * - fec_dec
+     - m25, m26, m27, m38
+     - 2
+     - 2
      - fec_unit
+   * - crc64_gen
+     - m28
+     - 1
+     - 0
+     - fec_unit
+   * - fec_enc
+     - m29, m39
+     - 1
+     - 1
+     - fec_unit
+   * - crc64_chk
+     - m30, m40
+     - 1
+     - 1
+     - fec_unit
+   * - total
+     - 40
+     - 20
+     - 20
+     -
 
-``make mutants`` applies each row to a copy of ``rtl/`` and runs the row's
-test against it. A mutant whose test fails is killed. A test that times out
-after 900 seconds counts as a survivor, and so does a row whose test is
-missing. A row whose line no longer reads as its old text, or which does not
-build, is reported as such. A row whose text has moved is found at the
-nearest line with the same text. Each test first runs on the unchanged RTL,
-and a mutant whose test already fails there is not judged and counts as a
-survivor. ``dv/mutants/waived.list`` takes at most two waivers, each with a
-reason.
+Drawing rows
+------------
 
-In the last full run of ``make mutants``, made before the last merges into
-this version, 28 mutants were killed and two were waived. Five
-survivors of the first run got new bench cases that kill them (packer
-arbitration_order for m01, packer startup_fresh for m03, training configure
-timeout for m11, tx_seq flit_events for m15, reorder nak_order_top_entry for
-m17). The two waivers, m10 and m16, change a reset value that is rewritten
-before it is read under every input the design produces. Each rule they rely
-on is checked by a bench assertion (stream_opens_with_first_a and
-resume_after_idle_a), which was shown to fire on a deliberately broken copy.
-Neither was proved equivalent with eqy.
+``scripts/mutants.sh draw UNIT COUNT SEED TEST FILES...`` lists the candidate
+lines of the unit's files with ``scripts/mutant_ops.py`` and draws among them
+with shuf, which takes its random bytes from the seed and the unit name
+repeated. A line is control logic when it holds an if condition or its text
+contains valid, ready, state, count, ptr, seq, credit, first, last, ack, nak,
+full, empty or lock, and data logic otherwise. Each fault comes from the first
+operator of the script's fixed list that applies to the line. The draw skips
+every line that reads as the old text of a row in the same file, because a
+row is found by its text once edits have moved it, so no line is drawn twice.
+
+The first 30 rows were drawn unit by unit as each unit landed, half from
+control lines where the count allowed. Units with an odd share got the extra
+row in control, which left 20 control and 10 data rows. The seeds of that draw
+are not recorded. Rows m31 to m40 come from a second draw with seed 2 and
+``MUTANT_KIND=data``, which takes data lines only. It drew one row for each
+unit that had one control row more than data rows. The CRC-64 generator has
+no line that the script calls data, so its row was drawn from link training,
+the unit with the most data lines, and the crc64_gen command below adds no
+row. The table was committed before any of these rows ran. The second draw was:
+
+.. code-block:: sh
+
+   export MUTANT_KIND=data
+   d() { bash scripts/mutants.sh draw "$@"; }
+   d tx_packer 1 2 packer rtl/cll_tx_packer.sv rtl/cll_tx_pack_lane.sv
+   d lane_adapter 1 2 training rtl/cll_lane_adapter_tx.sv \
+     rtl/cll_lane_adapter_rx.sv rtl/cll_async_fifo.sv
+   d ltssm 2 2 training rtl/cll_ltssm.sv rtl/cll_ltssm_lane_map.sv \
+     rtl/cll_ltssm_ts_gen.sv rtl/cll_ltssm_ts_crc.sv
+   d tx_seq 1 2 tx_seq rtl/cll_tx_seq.sv
+   d rx_reorder 1 2 reorder rtl/cll_rx_reorder.sv \
+     rtl/cll_rx_reorder_first.sv rtl/cll_rx_reorder_nak.sv
+   d rx_unpacker 1 2 unpacker rtl/cll_rx_unpacker.sv rtl/cll_rx_unpack_vc.sv
+   d fec_dec 1 2 fec_unit rtl/cll_fec_dec.sv rtl/cll_fec_syndrome.sv \
+     rtl/cll_fec_solver.sv rtl/cll_fec_chien.sv rtl/cll_fec_forney.sv \
+     rtl/cll_fec_err_beat.sv
+   d crc64_gen 1 2 fec_unit rtl/cll_crc64_gen.sv
+   d fec_enc 1 2 fec_unit rtl/cll_fec_enc.sv
+   d crc64_chk 1 2 fec_unit rtl/cll_crc64_chk.sv rtl/cll_rx_decode.sv
+
+Judging rows
+------------
+
+``make mutants`` first runs every test named in the table on a copy of the
+unchanged RTL, then applies each row to its own copy and runs the row's test
+against it, MUTANT_JOBS (default 4) at a time in both steps. A mutant whose
+test fails is killed. A row is a survivor when its test passes, times out
+after 900 seconds, is missing from ``dv/tests.list``, or fails or times out on
+the unchanged RTL, and when a job ends without writing its verdict. A row
+whose line no longer reads as its old text, or which does not build, is
+reported as such. A row whose text has moved is found at the nearest line
+with the same text. ``scripts/mutants.sh run DIR ID...`` judges only the
+named rows. ``dv/mutants/waived.list`` takes at most two waivers, each with a
+reason. Note that the unit tests read their benches from the working tree,
+so a bench must not be edited while rows are judged.
+
+Results
+-------
+
+We judged the ten new rows first, with
+``MUTANT_JOBS=2 VERILATOR_JOBS=1 JOBS=1 bash scripts/mutants.sh run
+build/mutants m31 m32 m33 m34 m35 m36 m37 m38 m39 m40`` (19 minutes). Rows
+m35 to m40 were killed and m31, m32 and m34 survived. That run also reported
+m33 killed, but it read the training bench while the new training word check
+below was already in the working tree. Judged alone against the bench as
+committed, m33 survived, so the run left four survivors. Three of them got new
+bench checks, written from the specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 30 62
+
+   * - Row
+     - Fault
+     - New check
+   * - m31
+     - The head of the packer's flit buffer ring steps back instead of
+       forward
+     - With the default two flit buffers a channel the one-bit pointer
+       reaches the same buffer either way, so the fault is equivalent there.
+       The architecture allows two or more buffers, so the packer bench now
+       also runs at BUFFERS 4, where the ring order breaks and 37 of its
+       checks fail on the mutant
+   * - m33
+     - The training word check is built with OR where XOR belongs
+     - Both ends share the wrong code, so training still succeeds. The
+       training bench now checks every training word on the wire against its
+       own CRC-32 of bytes 0 to 27, as the interface specification defines
+       the check (`Training word`), and every word fails it on the mutant
+   * - m34
+     - No flush when lock fails at x1 and training goes to down
+     - The lane FIFOs are not emptied, so the training words queued in them
+       still go out after down is entered. The training bench lets an end
+       that hears nothing fail lock at every width and checks that down sends
+       no more lane words than retrain, because neither sends anything. At x4
+       an end sends 12 lane words in the 32 lane cycles after each retrain
+       and after down, and 20 after down on the mutant
+
+m32 still survives. It keeps the transmit lane adapter from marking a flit
+torn when a column finds a lane FIFO in reset or in a clear, so the rest of
+the flit would be written once the FIFO takes words again, where it should be
+dropped until the flush. Only a reset of either side holds a lane FIFO, and a
+core reset clears the torn flag as well. The core sees a lane reset through a
+two-flop synchronizer as a retrain cause, so the flush comes about three core
+cycles after a lane reset begins, while the FIFO stays held for the reset, its
+release and the clear handshake. The flush therefore always drops the rest of
+the flit first, and the fault shows only for a lane reset shorter than one
+core clock period, which the synchronizer can miss. We did not prove this. eqy
+compares the module alone, where the flush is a free input and the two
+versions differ, and an mcy or SymbiYosys miter with the lane reset and flush
+as assumptions was not written. Both waivers are used by m10 and m16, so m32
+is reported as a survivor and ``make mutants`` fails on it.
+
+The whole table was then judged with ``MUTANT_JOBS=2 VERILATOR_JOBS=1 JOBS=1
+make mutants``. 37 rows were killed, m10 and m16 were waived and m32
+survived, so the target failed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Result (make mutants)
+     - Rows
+   * - killed
+     - 37 (m01 to m09, m11 to m15, m17 to m31, m33 to m40)
+   * - waived
+     - 2 (m10, m16)
+   * - survived
+     - 1 (m32)
+   * - does not build or line gone
+     - 0
+
+The two waivers change a reset value that is rewritten before it is read
+under every input the design produces. Each rule they rely on is checked by a
+bench assertion (stream_opens_with_first_a and resume_after_idle_a), which was
+shown to fire on a deliberately broken copy. Neither was proved equivalent
+with eqy. Earlier survivors got the bench cases packer arbitration_order (m01),
+packer startup_fresh (m03), training configure timeout (m11), tx_seq
+flit_events (m15) and reorder nak_order_top_entry (m17).
+
+Two of the new rows, m36 and m40, change bookkeeping that exists only for
+assertions (inside ``ifndef SYNTHESIS``), and an assertion of the same module
+kills each of them. The candidate list does not skip such lines.
+
+That run took 3,213 s of wall time on a machine shared with other jobs. The
+eight baselines took 560 s, running two at a time, and the rows the rest. The
+times of the 40 rows add up to 5,050 s, from 19 s (tx_seq) to 357 s
+(unpacker). CI runs ``make mutants`` with its defaults, four jobs at a time
+and two compile jobs for each bench build, which we could not run here. At
+four jobs we expect roughly half the row time, about 25 to 30 minutes in all,
+but that figure is an estimate, not a measurement.
 
 Netlist simulation
 ==================
@@ -1543,6 +1728,10 @@ from reading the code.
        odd share toward control
    * - Mutation waivers not proved
      - m10 and m16 are waived on bench assertions, not on an eqy proof
+   * - Mutant m32 survives, so ``make mutants`` fails
+     - It is equivalent in use as long as the core sees every lane reset,
+       which holds for a lane reset longer than one core clock period. It is
+       not proved and cannot be waived (see `Mutation testing`_). Open
    * - The netlist traffic check runs one instance against itself
      - Two instances, or a netlist against the RTL, did not fit the memory
        of the machine (see `Netlist simulation`_)
@@ -1597,7 +1786,7 @@ this version.
        Verilator. A bounded proof states its depth
      - CI
    * - make mutants
-     - 30 one-line RTL faults drawn across the units, half in control logic,
+     - 40 one-line RTL faults drawn across the units, half in control logic,
        each applied to a copy and run against the test named in its row.
        These are deliberate test bugs and not part of the product
      - CI

@@ -1502,17 +1502,24 @@ bench checks, written from the specification.
 m32 still survives. It keeps the transmit lane adapter from marking a flit
 torn when a column finds a lane FIFO in reset or in a clear, so the rest of
 the flit would be written once the FIFO takes words again, where it should be
-dropped until the flush. Only a reset of either side holds a lane FIFO, and a
-core reset clears the torn flag as well. The core sees a lane reset through a
+dropped until the flush. Apart from the clear that a flush starts, only a
+reset of either side holds a lane FIFO, and a core reset clears the torn flag
+as well. The core sees a lane reset through a
 two-flop synchronizer as a retrain cause, so the flush comes about three core
 cycles after a lane reset begins, while the FIFO stays held for the reset, its
 release and the clear handshake. The flush therefore always drops the rest of
 the flit first, and the fault shows only for a lane reset shorter than one
-core clock period, which the synchronizer can miss. We did not prove this. eqy
-compares the module alone, where the flush is a free input and the two
-versions differ, and an mcy or SymbiYosys miter with the lane reset and flush
-as assumptions was not written. Both waivers are used by m10 and m16, so m32
-is reported as a survivor and ``make mutants`` fails on it.
+core clock period, which the synchronizer can miss. A probe in the training
+bench (not in the suite) reset the lane domain of end A from the edge after a
+core rising edge to the next edge of A's clocks, under traffic at x4. Neither
+version retrained. The unchanged RTL stopped sending from A, because the torn
+flag waits for a flush that never comes, while the mutant went on sending and
+B received every flit after a one-flit gap. We did not prove equivalence for
+longer lane resets. eqy compares the module alone, where the flush is a free
+input and the two versions differ, and an mcy or SymbiYosys miter with the
+lane reset and the flush as assumptions was not written. Both waivers are used
+by m10 and m16, so m32 is reported as a survivor and ``make mutants`` fails
+on it.
 
 The whole table was then judged with ``MUTANT_JOBS=2 VERILATOR_JOBS=1 JOBS=1
 make mutants``. 37 rows were killed, m10 and m16 were waived and m32
@@ -1732,6 +1739,16 @@ from reading the code.
      - It is equivalent in use as long as the core sees every lane reset,
        which holds for a lane reset longer than one core clock period. It is
        not proved and cannot be waived (see `Mutation testing`_). Open
+   * - A lane reset shorter than one core clock period is not seen by the
+       core
+     - Found by a probe in the training bench. The core samples the lane
+       reset level through ``cll_sync``, so a pulse between two core rising
+       edges is missed. The lane FIFOs are still emptied, so end A stopped
+       sending (its transmit lane adapter waits for a flush) and its receiver
+       lost flit framing, and nothing retrained in that bench, whose decode
+       stand-in has no CRC. In the full design a CRC failure count would be
+       expected to start a retrain, which has not been run. The specification
+       gives no minimum reset width. Open
    * - The netlist traffic check runs one instance against itself
      - Two instances, or a netlist against the RTL, did not fit the memory
        of the machine (see `Netlist simulation`_)

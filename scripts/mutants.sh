@@ -70,9 +70,9 @@ baseline() {
     return
   fi
   status=$(run_test "$name" "$out/base/rtl" "$out/base/build_$name" "$out/base/$name.log")
-  if [[ $status -eq 0 ]]; then
+  if [[ $status == 0 ]]; then
     echo pass
-  elif [[ $status -eq 124 ]]; then
+  elif [[ $status == 124 ]]; then
     echo "timed out on the unchanged RTL"
   else
     echo "fails on the unchanged RTL, see $out/base/$name.log"

@@ -924,7 +924,7 @@ moves, at resume and at a partner restart. With renak_interval at zero it
 stands until E moves, and a lost go-back-N NAK is then recovered by idle flits
 and the replay timer. A NAK taken by a flit that a flush then drops counts as
 sent. Without this rule every dropped flit restarts the sender's go-back-N and
-counts a resend of its oldest flit toward the replay limit.
+resends its oldest flit.
 
 The sender's replay timer (register REPLAY_TIMEOUT, in core cycles) counts
 while the link is active and any flit is unacknowledged. It restarts when the
@@ -936,11 +936,23 @@ Zero turns the timer off. The timer is the backstop for a link on which
 nothing comes back.
 
 The sender counts the resends of the oldest unacknowledged flit, whatever
-their cause. The count is cleared when the ack moves and at resume. A resend
-made while the count equals register ``replay_limit`` still goes out, clears
-the count and starts a retrain, and the replay buffer and sequence state are
-kept across it. At the default limit of 8, the ninth resend of one flit starts
-the retrain.
+their cause, but at most one per re-NAK interval. A resend counts when it is a
+timer replay, or when at least ``renak_interval`` core cycles have passed
+since the last resend that counted. The count is cleared when the ack moves
+and at resume, and the first resend after that counts. A counted resend made
+while the count equals register ``replay_limit`` still goes out, clears the
+count and starts a retrain, and the replay buffer and sequence state are kept
+across it. At the default limit of 8, the ninth counted resend of one flit
+starts the retrain. With ``renak_interval`` at zero every resend counts.
+
+The interval keeps a go-back-N from using up the limit. When a receiver that
+misses flit X sees a go-back-N pass, as after a reorder overflow, every copy
+above X is a resend below S and makes the NAK of X due again (see above), so
+X can be NAKed on every outgoing flit while the go-back-N lasts. These NAKs
+come within one round trip of each other, and none of them shows that a copy
+of X failed. A flit that keeps failing is still NAKed by the re-NAK counter
+once every one to two intervals and resent by the timer, so it reaches the
+limit.
 
 Retrain and resume
 ------------------
@@ -1549,25 +1561,30 @@ Each counterexample has a directed test.
      - Pass-through only when R = E with nothing stored and no release in
        flight. Otherwise the flit is stored and E moves past every stored
        successor
-     - reorder unit test ``dr1_gap_then_replay``. Top-level lost_tail, and
-       lost_flit_run (planned)
+     - reorder unit test ``dr1_gap_then_replay``. Top-level lost_tail and
+       lost_flit_run
    * - A window of 4 at 3-bit numbers, half the space. The receiver took a
        stale replay for a new number
      - The window is at most REPLAY_DEPTH and below 512, and the receiver
        treats a number as ahead of E only when it is 1 to 511 ahead
-     - Top-level window_wrap with REPLAY_DEPTH 256 and a stalled ack
-       (planned)
+     - Top-level window_wrap, which fills A's 128-flit window across the
+       wrap while B's ack stalls, and stale_replay_wrap, whose replay behind
+       E across 1023 to 0 is discarded as old
    * - Neither replay timer nor re-NAK. After a lost NAK the flit stayed
        missing forever
      - Both are kept. Re-NAK alone recovers every loss while flits flow, and
        the timer is the backstop for a link that returns nothing
      - reorder unit tests ``nak_list_and_renak`` and ``random_lost_naks``.
-       Top-level replay_timer, and nak_train_lost (planned)
+       Top-level replay_timer and nak_train_lost
    * - A stale ack behind the window counted as an error. After a retrain
        the partner's ack lags the E it advertised, so such acks are normal
      - An ack or NAK 1 to 512 behind the window is ignored without a count
-     - Top-level retrain_stored with flits stored but not released,
-       expecting no protocol error (planned)
+     - Top-level regs_top, which forges an ack 100 behind the window in
+       flight and expects no count. Top-level ack_behind_resume at MAX_LANES
+       2 with REORDER_DEPTH 256, where B's first ack after resume is behind
+       the E it advertised and no protocol error is counted. In the default
+       build B releases its stored run before training ends, so there its
+       first ack after resume is not behind the window
    * - A flit s = E stored while E - R = REORDER_DEPTH. It overwrote flit R,
        which was still waiting, and a flit was delivered out of order
      - s = E is stored only while it is less than REORDER_DEPTH ahead of R,
@@ -1579,8 +1596,8 @@ Each counterexample has a directed test.
        NAKs 7, which the sender has not sent
      - A selective NAK for the next number or beyond is ignored without a
        count
-     - reorder unit test ``early_nak_burst`` for the NAK. The sender's side
-       needs a sequencer test that feeds it such a NAK
+     - reorder unit test ``early_nak_burst`` for the NAK, and sequencer unit
+       test ``nak_past_next_number`` for the sender's side
    * - The NAK of a failed flit without the window check. F passed
        R + REORDER_DEPTH and the NAK range left the reorder window
      - A failed flit NAKs F only while F is less than REORDER_DEPTH ahead of R
@@ -1596,7 +1613,7 @@ A variant that sends a go-back-N NAK for every dropped flit, without the
 record, found no error in the first 60 s of its search, which was not run to
 the end. The model does not count resends toward a retrain as a fault. The
 record is kept because each such NAK restarts the sender's go-back-N and
-counts toward the replay limit (reorder unit test ``gbn_once_per_e``,
+resends its oldest flit (reorder unit test ``gbn_once_per_e``,
 top-level reorder_overflow).
 
 Four more variants passed, and the rules they touch were settled as follows:

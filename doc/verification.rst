@@ -242,11 +242,14 @@ reorder_d32_l8 and 1 for the others), and tx_seq runs at seed 1.
        reversal seen, fresh handshake at the first training, transmit lanes
        never idle under backlog, flits delivered in order, retrain and
        degrade after lane loss, core reset of one end with partner_fresh at
-       the other, and lane reset of one end. Training words carry the CRC-32
-       of bytes 0 to 27 as zlib computes it. A configure step that times out
-       retrains one width narrower. An end that hears nothing fails lock at
-       every width and ends in down with the link down event, and sends no
-       more lane words after entering down than after entering retrain
+       the other, lane reset of one end, a configure timeout at one end,
+       and the configure race (one end times out in configure alone and
+       comes back with a lower cap, with the other end's timeout equal to
+       or twice its own, and the link must come up one width narrower
+       without link down). Training words carry the CRC-32 of bytes 0 to 27
+       as zlib computes it. An end that hears nothing fails lock at every
+       width and ends in down with the link down event, and sends no more
+       lane words after entering down than after entering retrain
      - training, training_lanes2, training_lanes8
    * - ``dv/unit/unpacker``
      - cll_rx_unpacker
@@ -312,8 +315,7 @@ The sequencer bench is the thinnest. It runs at one size only, and its only
 random stimulus is the lane room it withholds in lane_room. NAKs reach it as
 feedback fields written by the bench. The path from the reorder engine's NAK
 output through the transmit control fill is in no bench and is exercised only
-at the top level. ``dv/unit/fecsmoke`` is an older smoke test
-of the decode section against Python vectors and is not part of ``make test``.
+at the top level.
 
 The benches that use ``--timing`` drive their inputs with blocking writes on
 the falling clock edge. With two nonblocking writes to one signal in one time
@@ -334,8 +336,9 @@ leaves out and the rules its counterexamples led to are in the Protocol model
 section of the interface specification, together with the directed test for
 each counterexample.
 
-The model sends four data items. With five items a run passed the five-minute
-limit, so the model was cut to four.
+The model sends three data items. With four, once the NAK of a failed flit
+was added, a run passed the five-minute limit on two threads, so the model
+was cut to three.
 
 .. list-table::
    :header-rows: 1
@@ -343,9 +346,9 @@ limit, so the model was cut to four.
 
    * - Run
      - Result
-   * - make model
-     - 5,648,666 states and 30,794,459 rules in 131 s, with no invariant,
-       assertion or liveness failure
+   * - make model, MODEL_THREADS=2
+     - 4,596,955 states in 287 s, with no invariant, assertion or liveness
+       failure
 
 Top-level tests
 ===============
@@ -356,7 +359,11 @@ seed 1, and goodput also at seeds 2 to 5. The first tests of the table run in
 the entries link, link_resets, link_reorder_overflow and link_goodput to
 link_goodput_s5. The later ones run in link_cases and link_fresh_retry in the
 default build, and in link_lanes8_cases, link_lanes8_rate and
-link_lanes2_rate in the MAX_LANES 8 and 2 builds. rate_rt400 runs in
+link_lanes2_rate in the MAX_LANES 8 and 2 builds. lost_flit_run,
+credit_start, empty_tlast, nak_train_lost, configure_race and
+stale_replay_wrap run in link_plan, credit_start also in link_depth32, and
+ack_behind_resume in link_lanes2_d256, a build at MAX_LANES 2 with
+REPLAY_DEPTH and REORDER_DEPTH 256. rate_rt400 runs in
 link_rate_rt400, link_lanes2_rate_rt400 and link_lanes8_rate_rt400. The tests
 rate, rate_rt400, degrade and the first_cycle tests take the width from the
 build they run in. The entries link_regs and link_regs_renak run the register
@@ -364,7 +371,10 @@ tests (see `Register tests`_), and the other builds run a subset in entries
 of their own (see `Builds`_).
 
 Each status is the result at seed 1 in the last full ``make test`` run, with
-the entry that ran it. Some tests were also run at seeds 2 and 3 outside
+the entry that ran it. lost_flit_run, credit_start, empty_tlast,
+nak_train_lost, configure_race, stale_replay_wrap and ack_behind_resume are
+newer than that run, and their status is from their entries' commands run
+alone at seed 1. Some tests were also run at seeds 2 and 3 outside
 ``make test`` on earlier versions of the design. Those runs have not been
 repeated on this version and are not given here.
 
@@ -470,9 +480,15 @@ repeated on this version and are not given here.
      - Reversal detected at x4 and after a degrade
      - passes (link)
    * - lost_flit_run
-     - Flit 100 lost and 101 to 140 good, then the replay
+     - Backlog from start-up. The first copy of A's flit 100 is lost and 101
+       to 140 and the flits after them arrive good, then the replay. B's first
+       NAK for 100 must be selective, no ack of B may cover 100 before the
+       replay reaches B, and the ack must then move over the whole stored run
+       in no more flit times than the run has flits plus two. Flit 100 must
+       be resent exactly once, no other flit resent and B must count no
+       duplicate
      - Release of a stored run
-     - planned
+     - passes (link_plan)
    * - window_wrap
      - Backlog. The first copy of A's flit 960 and its first replay are lost,
        so B stores what follows and its ack stays at 959 while A fills its
@@ -482,7 +498,7 @@ repeated on this version and are not given here.
        idle flits while it is full, B's acks must then land on both sides of
        the wrap, and the protocol error counters of both ends must stay at
        zero. Scoreboard and wire monitor
-     - Full window across the wrap. Stale replay taken as old (not hit)
+     - Full window across the wrap
      - passes (link)
    * - retrain_stored
      - Flit X from A lost with every copy of it, until B holds at least 40
@@ -501,20 +517,70 @@ repeated on this version and are not given here.
        was not kept
      - passes (link_cases)
    * - credit_start
-     - Start-up at RX_VC_SLOTS 512 and 32, a full drain, and more than 1024
-       slots on one channel
+     - Start-up at RX_VC_SLOTS 512 (default build) and 32 (depth32 build).
+       A offers whole words on every channel from reset while B's master
+       ports take nothing. The first credit field of every channel in each
+       direction must be RX_VC_SLOTS / 4, and A must take no word on a
+       channel before that field could have reached it. A must then take
+       exactly RX_VC_SLOTS slots on every channel, and again after a full
+       drain and after channel 0 alone has sent more than 1024 slots past
+       the drain. After each drain B's last credit field of each channel must
+       equal (RX_VC_SLOTS + slots sent) / 4 modulo 256, and B must count no
+       channel buffer overflow
      - Available credit 512. Sent counter wrap
-     - planned
+     - passes at RX_VC_SLOTS 512 (link_plan) and 32 (link_depth32)
    * - empty_tlast
-     - Messages ended by a word with no kept slot and TLAST, after pauses of
-       several flit times, and messages with no kept slot at all
+     - Mixed traffic both ways, half of the messages ended by a word with no
+       kept slot and TLAST after a pause of 24 to 64 cycles, and 24 empty
+       messages per side between them. No last slot of a message closed
+       that way may reach A's PHY port before its closing word was taken.
+       TX_EMPTY_MESSAGES must equal the cycles in which empty messages were
+       taken, the oldest log entry must be the empty message code with
+       IRQ_STATUS.ERROR set, and RX_MESSAGES at the partner must equal the
+       messages delivered
      - Held-back slot closed by an empty word. Empty message dropped and
        counted
-     - planned
+     - passes (link_plan)
    * - nak_train_lost
-     - Four flits lost forward and their NAKs lost backward
+     - Backlog from start-up with A's replay timer off. A's flits 200 to 203
+       are lost and so is the first NAK of each on its way back (design
+       review DR-5). Each number must be NAKed again one to two re-NAK
+       intervals after its first NAK (within 16 cycles either way), all four
+       within one interval, RX_RENAKS must move by 4, each flit must be sent
+       exactly twice and B must count no duplicate
      - Re-NAK of several numbers in one interval
-     - planned
+     - passes (link_plan)
+   * - configure_race
+     - TRAIN_TIMEOUT 20000 at both ends and a retrain requested at B under
+       traffic. A's training words are lost until A has sent TS_CONFIG for
+       3,000 cycles, so B reaches configure that much later, and B's are lost
+       from A's first TS_CONFIG until A's training fails, so A's configure
+       step times out alone and A returns with a cap of x2 while B stays in
+       configure. The link must then train within one step timeout of A's
+       return, at x2 both ways, with one training failure at A, none at B and
+       no link down
+     - Partner back from a failed configure step with a lower cap
+     - passes (link_plan). Before the configure rule that follows the
+       partner's latest width byte, A and B timed out again and the link
+       came up at x1
+   * - stale_replay_wrap
+     - Backlog until A's flit 990, then A stops and sends idle flits. Eight
+       idle flits fail, so B NAKs A's next number X from its NAK front, and A
+       starts sending again as the last of them leaves. A must resend X after
+       the NAK arrives, B's E must then be past the wrap, so the replay is 1
+       to 512 behind E across 1023 to 0, and B's duplicate count must move
+       by exactly the replays A sent, with no retrain
+     - Stale replay taken as old
+     - passes (link_plan)
+   * - ack_behind_resume
+     - Backlog. A's first new flit is lost with every copy until B holds a
+       full reorder buffer behind it, then let through, and 6 cycles after it
+       reaches B one of B's receive lanes loses lock for 40 lane cycles. B
+       must advertise E past the whole run, and its first ack after resume
+       must be behind that E, with no protocol error
+     - Ack behind the window after resume
+     - passes at MAX_LANES 2 with REPLAY_DEPTH and REORDER_DEPTH 256
+       (link_lanes2_d256). Not reached in the default build
    * - rate
      - Full width of the build over the default channel. Channel 0 alone
        with a word offered every cycle, then all channels. In each phase a
@@ -752,7 +818,10 @@ the master ports, which trains at the build's full width despite its name),
 errors, and reset_lane_a, which retrains the link under traffic. Each of them
 ends with the scoreboard drain and the wire and reset checks. The unequal pair
 also runs reorder_overflow. A is the sender and B the receiver there, so A's
-128-flit window meets B's 32-flit reorder buffer.
+128-flit window meets B's 32-flit reorder buffer. link_depth32 also runs
+credit_start at RX_VC_SLOTS 32, which is newer than the figures below (all 32
+of its checks pass, and the entry took 173 s with a rebuild of its harness
+on the loaded machine).
 
 .. list-table::
    :header-rows: 1
@@ -805,10 +874,12 @@ link_reorder_overflow, with both ends at REORDER_DEPTH 32, gave the same
 counts. The errors test fails its bound on correctable errors. A replayed
 1,061 of 20,834 flits, where the test allows one in 200, because each reorder
 overflow at B's 32-flit buffer is recovered by go-back-N and the bound
-assumes selective replay. A also reached its replay limit twice and B once,
-and each side retrained twice. Why the replay limit is still reached has not
-been traced. The uncorrectable phase passed (B counted 40 uncorrectable flits
-against 23 damaged on purpose). The errors test logs each side's replay limit
+assumes selective replay. Neither side reached its replay limit and the link
+did not retrain. Before the replay count took at most one resend per re-NAK
+interval, A reached its limit twice and B once, because B NAKed its missing
+flit on nearly every outgoing flit while A's go-back-N passed (see `Known
+issues and weaknesses`_). The uncorrectable phase passed (B counted 35
+uncorrectable flits against 17 damaged on purpose). The errors test logs each side's replay limit
 and retrain counters. The case is listed in ``dv/known_failures.list``.
 
 Measurements
@@ -903,10 +974,22 @@ window from the ack that opened the window to the new data flit it let out,
 plus one core cycle and one lane cycle, because the ack crosses into the core
 clock and the flit crosses back. The delay is never taken above a bound made
 of the transmit queue that Flit issue in the interface specification allows
-(7 lane words a lane and TX_FLIT_CREDITS flits) and 12 core cycles each for
-the receive path to the sequencer and the transmit path up to the flit mux,
-which the specification does not bound. The bound is 142.7 ns at x2,
-118.7 ns at x4 and 114.7 ns at x8.
+(the flit's own lane words and TX_LOOP_WORDS more on each lane, 8 words at
+x4) and 12 core cycles each for the receive path to the sequencer and the
+transmit path up to the flit mux, which the specification does not bound. The
+bound is 114.7 ns at x2 (MAX_LANES 2), 98.7 ns at x4 and 94.7 ns at x8.
+
+The bound was 142.7 ns, 118.7 ns and 114.7 ns while the test still counted
+the queue as 7 lane words and 3 flits (5 at MAX_LANES 8), the queue before
+the recovery loop was shortened, which the specification no longer allows.
+With the tighter bound, rate and rate_rt400 were run again on this version at
+seed 1 at every width, each entry's command alone (link_cases' rate,
+link_rate_rt400, link_lanes2_rate, link_lanes2_rate_rt400, link_lanes8_rate
+and link_lanes8_rate_rt400), with the same results as in the table below.
+At x2 and x4 the window was never full, so the bound did not matter, and at
+x8 the measured delay (54.8 ns over the default channel, 66.8 ns at the
+400 ns round trip) stayed under it. link_lanes8_rate still fails in the
+B->A direction with no eligible flit time.
 
 A flit time is eligible when the window was not full at that date and
 TX_CREDIT_STALLS, read back to back on both sides through the window, did not
@@ -1111,11 +1194,11 @@ its cover property, or says why it has none. Most are cover properties on the
 design. Those that are plain to see at the ports or on the wire are counted by
 the harness itself (``cp_span_every_channel``, ``cp_nak_from_idle``,
 ``cp_credit_lost_at_zero``, ``cp_empty_word_close``, ``cp_stored_run_release``,
-``cp_credit_512``, ``cp_sent_wrap``, ``cp_fresh_ack``) or by the register
-tests that place the damage and drop the NAKs (``cp_corrected_then_clean``,
-``cp_renak_several``), and written with the design's counts. A cover point
-is listed under the test that hits it, which is not always the test the point
-was planned for. The unit benches are not part of the coverage run.
+``cp_credit_512``, ``cp_sent_wrap``, ``cp_fresh_ack``) or by the tests that
+place the damage and drop the NAKs (``cp_corrected_then_clean``,
+``cp_renak_several``, ``cp_stale_replay_old``, ``cp_ack_behind_resume``), and
+written with the design's counts. A cover point is listed under the test that
+hits it, which is not always the test the point was planned for. The unit benches are not part of the coverage run.
 
 The figures below were taken before the last merges into this version, and
 ``make coverage`` has not been rerun on it. They come from the link,
@@ -1175,11 +1258,16 @@ window across the wrap has a cover property so far, and
        window_wrap, which hit it 822 times in a coverage build at seed 1
        (see above). Not yet measured by ``make coverage``
    * - Stale replay taken as old
-     - window_wrap exists but never forces a replay behind E, so the point is
-       not hit. It has no cover property
+     - Hit by stale_replay_wrap (link_plan), which counts it in the harness
+       counter ``cp_stale_replay_old`` when a replay 1 to 512 behind B's E
+       across the wrap is discarded. No cover property yet, and not yet
+       measured by ``make coverage``
    * - Ack behind the window after resume
-     - retrain_stored exists but does not reach it (see the retrain_stored
-       row), and it has no cover property
+     - Hit by ack_behind_resume at MAX_LANES 2 with REORDER_DEPTH 256
+       (link_lanes2_d256), which counts it in the harness counter
+       ``cp_ack_behind_resume``. Not reached in the default build (see
+       `Known issues and weaknesses`_). No cover property yet, and not yet
+       measured by ``make coverage``
    * - Reorder release while new flits arrive every 1.44 cycles
      - Planned as rate_x8, now run as rate at MAX_LANES 8
        (link_lanes8_rate), which releases 127 stored flits at that rate. It
@@ -1218,9 +1306,10 @@ that ends with a counterexample and is listed in
 ``formal/known_failures.list`` is reported without failing the run. A proof
 error, an undecided result or a time-out always fails it. The results below
 are those of the last ``make formal`` run on this version, where every proof
-and every Verilator run passed, with no listed known failure. The times in
-parentheses are from the same run, and the seven Verilator runs took 0 to 8 s
-each.
+and every Verilator run passed, with no listed known failure. It was made
+while the machine was shared with other jobs (load average 10 to 14 on 8
+cores). The times in parentheses are from the same run, which took 11 min in
+all, and the seven Verilator runs took 1 to 15 s each.
 
 .. list-table::
    :header-rows: 1
@@ -1235,18 +1324,18 @@ each.
        pushed, in order, none invented or repeated, no write into a full
        FIFO, and a pending word offered within three read clocks
      - bmc, 40
-     - pass (8 s)
+     - pass (10 s)
    * - async_fifo.flush
      - As traffic, with flushes on either side at any time. Across a clear
        words may be dropped but are never repeated or reordered
      - bmc, 44
-     - pass (22 s)
+     - pass (26 s)
    * - async_fifo.reset
      - As flush, with resets of either side at any time
      - bmc, 44
-     - pass (20 s). The first run found a reset-during-clear bug in the
-       lane FIFO, fixed by resetting both halves of the clear handshake when
-       either side is reset
+     - pass (29 s). The first run found a reset-during-clear bug in
+       the lane FIFO, fixed by resetting both halves of the clear handshake
+       when either side is reset
    * - credit_mgr.main
      - Two credit managers facing each other at NUM_VC 2 and RX_VC_SLOTS 32,
        with lost and delayed credit fields and a core reset of either side.
@@ -1255,32 +1344,235 @@ each.
        (``credit_within_space_a``), and nothing is offered after a restart
        before that channel's first field
      - k-induction, 8
-     - proved (9 s)
+     - proved (14 s)
    * - credit_mgr.main_512
      - As main at RX_VC_SLOTS 512, where the window is half the 1024-slot
        count space
      - k-induction, 8
-     - proved (26 s)
+     - proved (40 s)
    * - credit_mgr.fresh_field
      - As main, with a credit field meeting the partner_fresh pulse, which
        must be dropped
      - bmc, 16
-     - pass (173 s)
-   * - rx_reorder
+     - pass (309 s, see below)
+   * - rx_reorder.order
      - Reorder engine at REORDER_DEPTH 32 and MAX_LANES 8 under good, bad,
-       duplicate and out-of-window flits. Released numbers consecutive and
-       each carrying the payload it came with, NAKs only for numbers not
-       yet received, and the ack moving within three cycles
-     - bmc, 8 (depth 10 did not finish within 420 s after the NAK front and
-       sent bound were added)
-     - pass (69 s)
+       duplicate and out-of-window flits and partner restarts. Released
+       numbers consecutive, each released at most once per pass of the
+       sequence space and carrying the payload it came with, every number
+       from the release port up to E received, and the ack moving within
+       three cycles
+     - bmc, 12
+     - pass (203 s)
+   * - rx_reorder.nak
+     - As order. NAKs only for numbers not yet received, a go-back-N NAK
+       always for E, a missing E NAKed at once, and NAKed again after a NAK
+       for it was taken
+     - bmc, 10
+     - pass (174 s)
+   * - rx_reorder.unit
+     - As order, with the engine's own assertions in the RTL (such as
+       ``store_twice_a`` and ``due_and_naked_a``) in place of the wrapper's
+     - bmc, 8
+     - pass (130 s)
    * - tx_seq
      - Sequencer at REPLAY_DEPTH 32 and MAX_LANES 8 with retrains. The window
-       never exceeds REPLAY_DEPTH, every copy of a flit carries what the
-       packer gave for it, new flits take consecutive numbers, and nothing
-       leaves while the link is inactive
+       never exceeds REPLAY_DEPTH, an entry leaves the window only after an
+       ack that covers it, every copy of a flit carries what the packer gave
+       for it, new flits take consecutive numbers, a selective NAK is replayed
+       within four flit slots, and nothing leaves while the link is inactive
      - bmc, 14
-     - pass (121 s)
+     - pass (145 s)
+
+credit_mgr.fresh_field is close to the 420 s limit on a loaded machine. In
+an earlier ``make formal`` run, with a load average of about 16, the limit
+stopped it at step 15 of 16 and that run failed. Run alone afterwards, next
+to one other proof, it passed in 293 s, and an earlier run recorded 173 s.
+Its solver time grows by about a minute with each step from step 12 on. We
+changed neither its depth nor the limit.
+
+The bounded proofs hold only up to their depth, counted in core cycles from
+reset. The rx_reorder and tx_seq depths are where the run time became too
+long, as noted in their ``.sby`` files. The wrappers in ``formal/`` check
+their properties on the unit's ports and watch one sequence number that the
+solver is free to choose (the Verilator runs pick it at random, and
+the reorder run picks a new one at every partner restart).
+
+The Verilator run of the reorder engine lasts 2,000,000 cycles at
+renak_interval 4. Its sender answers a NAK only once the NAK has been taken,
+after a round trip of 8 to 40 cycles, and loses one answer in four, so the
+re-NAK has work to do. The watched number is picked again among 0 to 63 at
+every partner restart, because the run reaches only a few hundred numbers
+between restarts. The sequencer run lasts 1,000,000 cycles. In the last
+runs the new properties were exercised as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 50 20
+
+   * - Property
+     - Counted when
+     - Count
+   * - released_once_a
+     - the watched number is released
+     - 1,114
+   * - held_until_released_a
+     - the watched number lies between the release port and E
+     - 6,546 cycles
+   * - nak_first_a
+     - E is owed its first NAK
+     - 97 cycles
+   * - renak_progress_a
+     - a NAK for E was taken more than one interval ago
+     - 213 cycles
+   * - freed_by_covering_ack_a
+     - the watched number leaves the window
+     - 432
+   * - nak_replay_bound_a
+     - the replay leaves after at least one flit slot of waiting
+     - 56
+
+Sign-off properties
+-------------------
+
+The four rules that the requirements ask the formal runs to cover map onto
+the properties as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 22 50
+
+   * - Rule
+     - Proof
+     - Properties
+   * - In-order, exactly-once release
+     - rx_reorder.order
+     - ``released_in_order_a`` (numbers consecutive from zero after reset or
+       a restart), ``released_once_a`` (no number released twice before the
+       ack is half the sequence space past it), ``held_until_released_a``
+       (every number from the release port up to E has been received and is
+       still waiting, so none is skipped), ``released_was_accepted_a`` and
+       ``released_payload_a`` (each release carries the payload of a flit
+       received with that number)
+   * - No replay entry freed without a covering ack
+     - tx_seq
+     - ``freed_by_covering_ack_a``: when a number leaves the window, an ack
+       from that number up to the last number sent, or a resume point past
+       it, has been received since the number was last taken. A partner
+       restart, which discards the window, is excluded
+   * - Credits never exceeded
+     - credit_mgr.main, main_512
+     - ``credit_within_space_a``, proved without a depth bound
+   * - Progress after a loss
+     - rx_reorder.nak, rx_reorder.order, tx_seq
+     - ``nak_first_a``, ``renak_progress_a``, ``release_progress_a`` and
+       ``nak_replay_bound_a``, with the bounds given below
+
+The receiver knows that E is missing once a flit ahead of it is stored.
+``nak_first_a`` checks that a NAK for E is then on ``nak_o`` in the first
+or second cycle after that flit's beat, unless a NAK for E was already taken.
+The NAK tracker loads a new mark straight into its head register, and when a
+re-NAK tick meets the mark the priority tree takes one more cycle. E is the
+lowest missing number, so no other NAK can go ahead of it (the interface
+specification, Receiver and reorder buffer). ``renak_progress_a`` covers a
+lost NAK: once a NAK for E has been taken, another is offered within
+2 x renak_interval + 2 cycles. The re-NAK follows one to two intervals after
+the NAK (the interface specification, Re-NAK and replay timer), the due bit
+reaches the head register a cycle later, and the head may be held back one
+more cycle after a pop. The property applies while renak_interval stays the
+same and is below 64.
+
+On the sending side, ``nak_replay_bound_a`` checks that a selective NAK for
+an unacknowledged flit that enters the NAK FIFO has that flit's replay at the
+beat output by the end of the fourth flit slot with lane room that follows,
+plus two cycles. The FIFO holds four NAKs and sends its head first at every
+flit slot (the interface specification, NAK and replay), so at most three
+are ahead of it, and the flit leaves through stages A and B two cycles after
+its slot. At MAX_LANES 8 with lane room in every cycle this is 6 cycles from
+the feedback that carried the NAK. The wrapper counts the FIFO itself from
+the same rules. The bound is not required when the link leaves active, at a
+resume or partner restart, or when an ack covers the flit first, because the
+FIFO entry is then dropped.
+
+Deliberately broken copies
+--------------------------
+
+Each new property was run once against a copy of the RTL with one line
+changed, in the build folder. These are deliberate test bugs and never part
+of the product. The formal runs of these copies kept only the property under
+test and turned the other assertions off, because bmc stops at the first
+failing assertion.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 36 42
+
+   * - Property
+     - Change to the copy
+     - Result
+   * - released_once_a
+     - ``cll_rx_reorder.sv``: a flit one behind E is classified like E
+       (``ahead == '0 || ahead == '1``), so a duplicate of the last number
+       passes again
+     - formal (order task): fails at step 3 (50 s). Verilator: not
+       caught, because the watched number was never the duplicated one
+   * - held_until_released_a
+     - ``cll_rx_reorder.sv``: E moves one number too far when a run of
+       stored flits is joined (``expected_q + SEQ_W'(2) + ...``)
+     - formal (order task): fails at step 3 (87 s). Verilator: not
+       caught, for the same reason
+   * - nak_first_a
+     - ``cll_rx_reorder.sv``: a stored flit ahead of E marks nothing for a
+       NAK (``mark_valid = 1'b0``)
+     - formal (nak task): fails at step 4 (14 s). Verilator: 832 failures
+   * - renak_progress_a
+     - ``cll_rx_reorder_nak.sv``: an aged NAKed entry never becomes due again
+       at the tick
+     - formal (nak task): fails at step 8 (11 s). The single proof at
+       depth 8 had passed it, being too short for a pop and two ticks.
+       Verilator: 5 failures
+   * - freed_by_covering_ack_a
+     - ``cll_tx_seq.sv``: a moving ack frees one entry more than it covers
+       (``acked_d = fb_i.ack + SEQ_W'(1)``)
+     - formal: fails at step 8 (48 s). Verilator: 54 failures
+   * - nak_replay_bound_a
+     - ``cll_tx_seq.sv``: the NAK FIFO head is live only with two or more
+       entries, so a lone NAK is popped without a replay
+     - formal: fails at step 13 (46 s). Verilator: 174 failures
+
+The Verilator runs of the broken copies used the arguments of
+``dv/formal_sva/runs.list`` with ``+verilator+error+limit`` raised, so that
+the unit's own assertions, which also fired on three of the copies, did not
+stop the run first. The sequencer copies were made from this version. The
+reorder copies were made before the last merge, which did not change the
+reorder engine.
+
+Depth of the reorder proof
+--------------------------
+
+Until this version the reorder engine was one bmc run of every assertion,
+and depth 10 did not finish within 420 s. The solver time of each step grows
+with every assertion in the cone, so the proof is now three tasks, and each
+keeps only its own assertions (``chformal -remove`` in the ``.sby`` file).
+The order task reaches depth 12 and the nak task depth 10. Each step took
+two to three times as long as the one before, and the last step took 68 s
+(order) and 74 s (nak) in a trial run with other jobs on the machine, so we
+stopped there. The unit task keeps the engine's own assertions at depth 8,
+as before. The re-NAK property needs a depth of at least 9, because a NAK,
+two re-NAK ticks at the shortest interval and a wait past the bound take
+until step 8 (where its broken copy fails).
+
+We tried two other ways at depth 8 first. A 2-bit payload in place of the
+16-bit one took as long (193 s against 156 s, both with other jobs on the
+machine), so the payload is not what makes the proof hard. The smtbmc engine
+with yices was slower than abc bmc3 from step 6 on. REORDER_DEPTH 16 or 8 is
+not possible, because the engine's own parameter check (``depth_range_a``)
+asks for 32 to 256. We did not try k-induction on the reorder engine. Its
+state includes the reorder RAM and four bits of NAK state per entry, and we
+have not written the helper invariants that an inductive proof would need.
+
+Notes on the credit and reorder proofs
+--------------------------------------
 
 The credit properties are proved without a depth bound, so they hold in
 every reachable state, across any number of wraps of the 1024-slot counters.
@@ -1297,10 +1589,6 @@ The first run of main_512 found that ``field_monotonic_a`` was too strict at
 RX_VC_SLOTS 512. A field can lead the previous one by exactly 512 slots once
 the sender has used all its credit and the receiver has then freed its whole
 buffer, so the bound is now RX_VC_SLOTS.
-
-The bounded proofs hold only up to their depth. The rx_reorder and tx_seq
-depths are where the run time became too long, as noted in their ``.sby``
-files.
 
 The reorder engine no longer reacts to a flush, because the decode section
 finishes any flit it has started to emit. Its assertion
@@ -1635,8 +1923,8 @@ core cycles of the run in 1,378 s with a peak of 2.7 GB.
 Known issues and weaknesses
 ===========================
 
-``dv/known_failures.list`` names link_unequal and link_lanes8_rate. The other rows below are known from the runs above or
-from reading the code.
+``dv/known_failures.list`` names link_unequal and link_lanes8_rate. The other
+rows below are known from the runs above or from reading the code.
 
 .. list-table::
    :header-rows: 1
@@ -1647,11 +1935,21 @@ from reading the code.
    * - A receiver smaller than the partner's window fails the errors test
        (link_unequal)
      - In the unequal pair each reorder overflow at B's 32-flit buffer is
-       recovered by go-back-N, so A replayed 1,061 of 20,834 flits against
-       the test's bound of one in 200, which assumes selective replay. A
-       still reached its replay limit twice and the link retrained. Nothing
-       is lost or repeated, and reorder_overflow passes in the same pair
-       without reaching the replay limit (see `Builds`_). Open
+       recovered by go-back-N, so A replayed 1,061 of 20,834 flits in the
+       correctable-error phase against the test's bound of one in 200. The
+       bound assumes selective replay and is the only check that fails.
+       Nothing is lost or repeated, neither side reaches its replay limit
+       and the link does not retrain. reorder_overflow passes in the same
+       pair (see `Builds`_). Open as a limit of the test
+   * - NAK renewal during a go-back-N
+     - While a go-back-N passes a receiver that misses flit X, every copy
+       above X is a resend below S and renews the NAK of X, so X is NAKed on
+       nearly every outgoing flit and resent for each NAK. In the unequal
+       pair's errors test at seed 1, nine NAKs of one flit arrived within
+       150 ns (seen with a debug print on a copy of the RTL). The replay
+       count takes one of them per re-NAK interval, so no retrain follows,
+       but the extra resends take flit slots. The receiver cannot tell a
+       go-back-N copy from a selective resend. Open
    * - The window binds at x8 over the default channel (link_lanes8_rate)
      - With every channel backlogged at x8 over the default channel (least
        round trip 451.5 ns), new data flits leave in 92.95% and 93.45% of
@@ -1666,37 +1964,35 @@ from reading the code.
        message at its slave ports, but no master port raises TVALID. X
        pessimism of the gate models and our RAM macro models are not ruled
        out. Open
-   * - Top-level tests still planned
-     - lost_flit_run, credit_start, empty_tlast and nak_train_lost are not
-       written. Their cover points are counted by the harness in other tests
-       (see `Coverage`_)
    * - Coverage is not in CI
      - ``make coverage`` fails on the test plan's cover points that are
        missed or have no cover property, so it stays out of ``make ci``. Its
        figures were taken before the last merges and it has not been rerun on
        this version (see `Coverage`_)
-   * - The reorder proof is bounded at depth 8
-     - rx_reorder is a bounded proof. Depth 10 did not finish within 420 s
-       once the NAK front and the sent bound were added, so its ordering and
-       NAK properties hold only for the first 8 cycles from reset (see
-       `Formal`_)
-   * - Stale width in configure (a race between the two sides)
-     - Found by reading the training rules, not by a test. A side that stays
-       in configure keeps the width it chose on the first partner TS_CONFIG,
-       and the partner's TS_LOCK only restarts its timeout. A partner that
-       failed a configure step and comes back with a lower cap then cannot
-       match widths until this side also times out, and with equal timeouts
-       the two sides can step each other down to x1 and down
-   * - Ack behind the window after a retrain not reached
-     - retrain_stored holds stored flits across the retrain, but B releases a
-       stored run far faster than training takes, so its first ack after
-       resume is never behind the E it advertised. The rule is not checked
-       at the top level
+   * - The reorder proofs are bounded
+     - rx_reorder is three bounded proofs. The release and exactly-once
+       properties hold for the first 12 cycles from reset, the NAK properties
+       for 10 and the engine's own assertions for 8 (see `Formal`_)
+   * - credit_mgr.fresh_field is close to the time limit
+     - It took 309 s in the last ``make formal`` run, but the 420 s limit
+       stopped it at step 15 of 16 in an earlier run, on a more loaded
+       machine (see `Formal`_)
+   * - Ack behind the window after a retrain reached only at MAX_LANES 2
+       with REORDER_DEPTH 256
+     - B's ack after resume lags its advertised E only while B is still
+       releasing a stored run when training ends. At MAX_LANES 4 B releases
+       a full 127-flit run in about 700 ns, and a retrain over the default
+       channel takes about 1.8 us, so ack_behind_resume does not reach it in
+       the default build (first ack E - 1). At MAX_LANES 2 a flit takes four
+       core beats, and 255 stored flits outlast the retrain, so the test runs
+       in its own build (link_lanes2_d256), which adds one harness build to
+       ``make test``. The rule that such an ack is ignored without a count
+       is also checked with an ack forged 100 behind in regs_top
    * - window_wrap runs in the default build only
      - It fills the window with full flits under backlog. At REPLAY_DEPTH 256
        the four 512-slot channel buffers hold about 146 full flits, so the
        window could only fill with partly filled flits, which the test does
-       not make. The cover point for a stale replay taken as old is not hit
+       not make
    * - The goodput round trip is set per run
      - The error-free and the errored run of one seed can run at channel
        delays a few ns apart, because the design's turnaround settles
@@ -1726,10 +2022,19 @@ from reading the code.
    * - Harness limits
      - The builds other than the default run only clean_x4, errors and
        reset_lane_a at seed 1, apart from the rate, rate_rt400, degrade,
-       reset and first_cycle tests at MAX_LANES 8 and rate and rate_rt400 at
-       MAX_LANES 2. The two ends of a pair differ only in their top
-       parameters. Latency is measured at B only, goodput in the A to B
-       direction only
+       reset and first_cycle tests at MAX_LANES 8, rate and rate_rt400 at
+       MAX_LANES 2, credit_start at RX_VC_SLOTS 32 and ack_behind_resume at
+       MAX_LANES 2 with REORDER_DEPTH 256. The two ends of a pair differ
+       only in their top parameters. Latency is measured at B only, goodput
+       in the A to B direction only
+   * - The receive latency has no margin
+     - latency measures at most 12 core cycles against a target of at most
+       12 (see `Measurements`_)
+   * - Timing and layout are not closed everywhere
+     - Synthesized alone at MAX_LANES 8, the reorder engine misses the core
+       clock by 141.3 ps, and the unpacker and decode section are not timed
+       at that width. ``make pnr`` has laid out four units. The Synthesis
+       and layout README gives the figures and the units not yet run
    * - Mutation rows are 20 control and 10 data
      - The requirement is half in control logic. The per-unit draw rounds an
        odd share toward control
@@ -1757,20 +2062,25 @@ CI and sign-off targets
 =======================
 
 The CI runs ``bash .ci/run``, which installs ``dv/requirements.txt`` and runs
-``make ci`` (lint, elab, test, formal and mutants). In the last such run on
-this version, ``make lint`` found every shipped build clean under Verilator
+``make ci`` (lint, elab, test, formal and mutants). In the last such run,
+``make lint`` found every shipped build clean under Verilator
 and slang, ``make elab`` found no latch, loop, undriven or multiply driven
-net, ``make test`` passed 41 entries with the three listed known failures
-failing, and ``make formal`` passed. Its ``make mutants`` result is not yet
-recorded here.
+net, and ``make formal`` passed. ``make test`` passed 41 of its 44 entries,
+and the other three were the known failures listed at the time
+(link_unequal, link_lanes8_rate and link_regs_renak). That run was made
+before the RX_RENAKS fix in the reorder engine, after which link_regs_renak
+passed alone and left the list. The ``make mutants`` result of that run is
+not recorded here.
 
 Harness builds are most of the cost of ``make test``. It builds the harness
-nine times: the default build, shared by every default-build link entry, the
+ten times: the default build, shared by every default-build link entry, the
 REORDER_DEPTH 32 build of link_reorder_overflow, the six other shipped builds
-(each shared by the entries of that build) and the unequal pair, which builds
-two models. In the last full ``make test`` run the seven build entries took
-1,377 s of wall time between them, with several entries running at once (see
-`Builds`_). A full ``make test`` or ``bash .ci/run`` has not been timed on
+(each shared by the entries of that build), the unequal pair, which builds
+two models, and the MAX_LANES 2 build with REPLAY_DEPTH and REORDER_DEPTH 256
+of link_lanes2_d256. That last build took 4 to 5 minutes at ``-j 2`` on the
+loaded machine and is not part of the 1,377 s below. In the last full
+``make test`` run the seven build entries took 1,377 s of wall time between
+them, with several entries running at once (see `Builds`_). A full ``make test`` or ``bash .ci/run`` has not been timed on
 this version.
 
 .. list-table::

@@ -33,18 +33,37 @@ draw() {
   done
 }
 
-# Line that now holds a row's old text. Edits above it move it, so we take the
-# copy nearest the recorded line, and print nothing when the text is gone.
+# Line that now holds a row's old text. Edits above it move it. When the file
+# holds the text as many times as it did when the row was drawn (from git), we
+# take the copy with the same rank, else the copy nearest the recorded line,
+# and print nothing when the text is gone.
 locate() {
-  local file=$1 line=$2 old=$3
-  python3 - "$file" "$line" "$old" <<'PY'
+  local file=$1 line=$2 old=$3 drawn=${4:-}
+  python3 - "$file" "$line" "$old" "$drawn" <<'PY'
 import sys
-path, number, old = sys.argv[1], int(sys.argv[2]), sys.argv[3]
+path, number, old, drawn = sys.argv[1], int(sys.argv[2]), sys.argv[3], sys.argv[4]
 lines = open(path).read().split("\n")
 hits = [i + 1 for i, text in enumerate(lines) if text.strip() == old]
-if hits:
+then = []
+if drawn:
+    then = [i + 1 for i, text in enumerate(open(drawn).read().split("\n")) if text.strip() == old]
+if hits and number in then and len(then) == len(hits):
+    print(hits[then.index(number)])
+elif hits:
     print(min(hits, key=lambda hit: (abs(hit - number), hit)))
 PY
+}
+
+# The file as it was when a row was drawn, from the commit that added the row
+drawn_copy() {
+  local id=$1 file=$2 out=$3 commit
+  git rev-parse --git-dir > /dev/null 2>&1 || return 0
+  for commit in $(git log --reverse --format=%H -- "$table"); do
+    if git show "$commit:$table" 2> /dev/null | grep -q "^$id"$'\t'; then
+      git show "$commit:$file" > "$out" 2> /dev/null || rm -f "$out"
+      return 0
+    fi
+  done
 }
 
 test_command() {
@@ -93,7 +112,8 @@ judge() {
     printf '%s\n%s\n' "$1" "$2" > "$dir/verdict"
   }
   local at
-  at=$(locate "$dir/$file" "$line" "$old")
+  drawn_copy "$id" "$file" "$dir/drawn.sv"
+  at=$(locate "$dir/$file" "$line" "$old" "$([[ -f $dir/drawn.sv ]] && echo "$dir/drawn.sv")")
   if [[ -z $at ]]; then
     verdict invalid "mutant $id: line gone ($file no longer holds the table's old text)"
     return
@@ -188,7 +208,7 @@ run() {
 }
 
 export table waivers
-export -f locate test_command run_test baseline judge
+export -f locate drawn_copy test_command run_test baseline judge
 
 case $1 in
   draw) shift; draw "$@" ;;

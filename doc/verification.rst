@@ -1739,8 +1739,10 @@ test fails is killed. A row is a survivor when its test passes, times out
 after 900 seconds, is missing from ``dv/tests.list``, or fails or times out on
 the unchanged RTL, and when a job ends without writing its verdict. A row
 whose line no longer reads as its old text, or which does not build, is
-reported as such. A row whose text has moved is found at the nearest line
-with the same text. ``scripts/mutants.sh run DIR ID...`` judges only the
+reported as such. When edits have moved a row's text, the row is found by
+its rank among the lines of the file that read the same, as long as the file
+holds as many of them as when the row was drawn (taken from git), and
+otherwise at the nearest such line. ``scripts/mutants.sh run DIR ID...`` judges only the
 named rows. ``dv/mutants/waived.list`` takes at most two waivers, each with a
 reason. Note that the unit tests read their benches from the working tree,
 so a bench must not be edited while rows are judged.

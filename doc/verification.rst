@@ -1830,6 +1830,26 @@ survived, so the target failed.
    * - does not build or line gone
      - 0
 
+The release RTL was merged after that run. It changes cll_ltssm (the
+configure rule), cll_tx_seq (resend counting), cll_lane_destripe (an
+unsigned lane index) and cll_pkg, and brings the configure race cases into
+the training bench. We judged the 15 rows of the training, aligner and tx_seq
+tests again with ``MUTANT_JOBS=2 VERILATOR_JOBS=1 JOBS=1 bash
+scripts/mutants.sh run build/mutants_merged m06 m07 m08 m09 m10 m11 m12 m13
+m14 m15 m16 m32 m33 m34 m35``. Every row kept its verdict except m34, but
+that run showed the nearest-line rule picking the wrong one of several equal
+lines. For m34 it took the flush of the retrain branch six lines above the
+drawn line, and that fault survived, so dropping the flush when lock fails
+above x1 is not caught by the training bench. For m10 it took the reset
+branch instead of the flush branch. The script now ranks equal lines as they
+were at the draw, and with it ``bash scripts/mutants.sh run
+build/mutants_merged2 m10 m34`` killed m34 at its drawn line and waived m10.
+
+The whole table was then judged once more on the merged tree with
+``MUTANT_JOBS=2 VERILATOR_JOBS=1 JOBS=1 make mutants``, with the same result:
+37 rows killed, m10 and m16 waived and m32 survived. That run took 2,088 s,
+409 s of it for the baselines, and the times of its rows add up to 3,175 s.
+
 The two waivers change a reset value that is rewritten before it is read
 under every input the design produces. Each rule they rely on is checked by a
 bench assertion (stream_opens_with_first_a and resume_after_idle_a), which was
@@ -1842,8 +1862,9 @@ Two of the new rows, m36 and m40, change bookkeeping that exists only for
 assertions (inside ``ifndef SYNTHESIS``), and an assertion of the same module
 kills each of them. The candidate list does not skip such lines.
 
-That run took 3,213 s of wall time on a machine shared with other jobs. The
-eight baselines took 560 s, running two at a time, and the rows the rest. The
+The first full run took 3,213 s of wall time on a machine shared with other
+jobs. The eight baselines took 560 s, running two at a time, and the rows the
+rest. The
 times of the 40 rows add up to 5,050 s, from 19 s (tx_seq) to 357 s
 (unpacker). CI runs ``make mutants`` with its defaults, four jobs at a time
 and two compile jobs for each bench build, which we could not run here. At

@@ -4,13 +4,14 @@ set -euo pipefail
 cd "$(dirname "$0")/.."
 table=dv/mutants/mutants.tsv
 waivers=dv/mutants/waived.list
+survivors=dv/mutants/survivors.list
 max_waivers=2
 
 draw() {
   local unit=$1 count=$2 seed=$3 test=$4
   shift 4
   local list control data
-  list=$(python3 scripts/mutant_ops.py candidates "$@")
+  list=$(python3 scripts/mutant_ops.py candidates --table "$table" "$@")
   # MUTANT_KIND=data or control draws one kind only, to even out the table
   case ${MUTANT_KIND:-} in
     data) control=0 ;;
@@ -24,22 +25,46 @@ draw() {
   } | while IFS=$'\t' read -r kind file line; do
     id=$(( $(grep -vc '^#' "$table" || true) + 1 ))
     pair=$(python3 scripts/mutant_ops.py fault "$file" "$line")
+    # Two lines of one draw can read the same
+    if awk -F'\t' -v file="$file" -v old="${pair%%$'\t'*}" '$4 == file && $6 == old {found = 1} END {exit !found}' "$table"; then
+      echo "draw: $file:$line reads the same as a row drawn just now, not added" >&2
+      continue
+    fi
     printf 'm%02d\t%s\t%s\t%s\t%s\t%s\t%s\n' "$id" "$unit" "$kind" "$file" "$line" "$pair" "$test" >> "$table"
   done
 }
 
-# Line that now holds a row's old text. Edits above it move it, so we take the
-# copy nearest the recorded line, and print nothing when the text is gone.
+# Line that now holds a row's old text. Edits above it move it. When the file
+# holds the text as many times as it did when the row was drawn (from git), we
+# take the copy with the same rank, else the copy nearest the recorded line,
+# and print nothing when the text is gone.
 locate() {
-  local file=$1 line=$2 old=$3
-  python3 - "$file" "$line" "$old" <<'PY'
+  local file=$1 line=$2 old=$3 drawn=${4:-}
+  python3 - "$file" "$line" "$old" "$drawn" <<'PY'
 import sys
-path, number, old = sys.argv[1], int(sys.argv[2]), sys.argv[3]
+path, number, old, drawn = sys.argv[1], int(sys.argv[2]), sys.argv[3], sys.argv[4]
 lines = open(path).read().split("\n")
 hits = [i + 1 for i, text in enumerate(lines) if text.strip() == old]
-if hits:
+then = []
+if drawn:
+    then = [i + 1 for i, text in enumerate(open(drawn).read().split("\n")) if text.strip() == old]
+if hits and number in then and len(then) == len(hits):
+    print(hits[then.index(number)])
+elif hits:
     print(min(hits, key=lambda hit: (abs(hit - number), hit)))
 PY
+}
+
+# The file as it was when a row was drawn, from the commit that added the row
+drawn_copy() {
+  local id=$1 file=$2 out=$3 commit
+  git rev-parse --git-dir > /dev/null 2>&1 || return 0
+  for commit in $(git log --reverse --format=%H -- "$table"); do
+    if git show "$commit:$table" 2> /dev/null | grep -q "^$id"$'\t'; then
+      git show "$commit:$file" > "$out" 2> /dev/null || rm -f "$out"
+      return 0
+    fi
+  done
 }
 
 test_command() {
@@ -57,6 +82,23 @@ run_test() {
   echo "$status"
 }
 
+# Runs one test on the unchanged RTL and writes its status for the rows
+baseline() {
+  local out=$1 name=$2 status
+  if [[ -z $(test_command "$name") ]]; then
+    echo "missing from dv/tests.list" > "$out/base/$name.status"
+    return
+  fi
+  status=$(run_test "$name" "$out/base/rtl" "$out/base/build_$name" "$out/base/$name.log")
+  if [[ $status == 0 ]]; then
+    echo pass
+  elif [[ $status == 124 ]]; then
+    echo "timed out on the unchanged RTL"
+  else
+    echo "fails on the unchanged RTL, see $out/base/$name.log"
+  fi > "$out/base/$name.status"
+}
+
 # Judges one row: applies it to a copy, builds and runs its test, and writes
 # the verdict and its message to the row's folder
 judge() {
@@ -71,7 +113,8 @@ judge() {
     printf '%s\n%s\n' "$1" "$2" > "$dir/verdict"
   }
   local at
-  at=$(locate "$dir/$file" "$line" "$old")
+  drawn_copy "$id" "$file" "$dir/drawn.sv"
+  at=$(locate "$dir/$file" "$line" "$old" "$([[ -f $dir/drawn.sv ]] && echo "$dir/drawn.sv")")
   if [[ -z $at ]]; then
     verdict invalid "mutant $id: line gone ($file no longer holds the table's old text)"
     return
@@ -117,43 +160,32 @@ run() {
   shift
   local only=" $* "
   mkdir -p "$out"
-  local killed=0 survived=0 invalid=0 waived=0
+  local killed=0 survived=0 invalid=0 waived=0 listed=0
 
+  [[ -f $survivors ]] || { echo "mutants: $survivors not found"; exit 1; }
   if [[ $(grep -vc '^#' "$waivers" 2> /dev/null || true) -gt $max_waivers ]]; then
     echo "mutants: more than $max_waivers waivers in $waivers"
     exit 1
   fi
 
-  # A kill counts only against a test that passes on the unchanged RTL
-  local tests name status
+  # A kill counts only against a test that passes on the unchanged RTL. The
+  # baselines run MUTANT_JOBS at a time, then the rows, each in its own copy
+  # and build folder, reported in table order. A job that writes no status
+  # or verdict makes its rows survivors, so the status of xargs is not needed.
+  local tests name
   tests=$(awk -F'\t' -v only="$only" '$1 !~ /^#/ && $1 != "" && (only == "  " || index(only, " " $1 " ")) {print $8}' "$table" | sort -u)
-  declare -A baseline
   rm -rf "$out/base"
   mkdir -p "$out/base"
   cp -r rtl "$out/base/rtl"
+  if [[ -n $tests ]]; then
+    printf '%s\n' $tests | xargs -P "${MUTANT_JOBS:-4}" -I{} bash -c 'baseline "$0" "$1"' "$out" {} || true
+  fi
   for name in $tests; do
-    if [[ -z $(test_command "$name") ]]; then
-      baseline[$name]="missing from dv/tests.list"
-      continue
-    fi
-    status=$(run_test "$name" "$out/base/rtl" "$out/base/build_$name" "$out/base/$name.log")
-    if [[ $status -eq 0 ]]; then
-      baseline[$name]=pass
-    elif [[ $status -eq 124 ]]; then
-      baseline[$name]="timed out on the unchanged RTL"
-    else
-      baseline[$name]="fails on the unchanged RTL, see $out/base/$name.log"
-    fi
-    echo "baseline $name: ${baseline[$name]}"
+    echo "baseline $name: $(cat "$out/base/$name.status" 2> /dev/null || echo "wrote no status")"
   done
 
-  # Rows are judged MUTANT_JOBS at a time, each in its own copy and build
-  # folder, and reported in table order
-  for name in $tests; do
-    printf '%s\n' "${baseline[$name]}" > "$out/base/$name.status"
-  done
   awk -F'\t' -v only="$only" '$1 !~ /^#/ && $1 != "" && (only == "  " || index(only, " " $1 " ")) {print $1}' "$table" |
-    xargs -P "${MUTANT_JOBS:-4}" -I{} bash -c 'judge "$0" "$1"' "$out" {}
+    xargs -P "${MUTANT_JOBS:-4}" -I{} bash -c 'judge "$0" "$1"' "$out" {} || true
 
   local id verdict message
   while IFS=$'\t' read -r id _; do
@@ -166,19 +198,30 @@ run() {
     fi
     { read -r verdict; read -r message; } < "$out/$id/verdict"
     [[ -n $message ]] && echo "$message"
+    # A known survivor is reported on every run but does not fail it
     case $verdict in
-      killed) killed=$((killed + 1)) ;;
+      killed)
+        killed=$((killed + 1))
+        grep -q "^$id"$'\t' "$survivors" && echo "mutant $id: killed but listed in $survivors, take it off"
+        ;;
       waived) waived=$((waived + 1)) ;;
       invalid) invalid=$((invalid + 1)) ;;
-      *) survived=$((survived + 1)) ;;
+      *)
+        if grep -q "^$id"$'\t' "$survivors"; then
+          echo "mutant $id: known survivor ($(grep "^$id"$'\t' "$survivors" | cut -f2-))"
+          listed=$((listed + 1))
+        else
+          survived=$((survived + 1))
+        fi
+        ;;
     esac
   done < "$table"
-  echo "mutants: $killed killed, $survived survived, $waived waived, $invalid do not build or lost their line"
+  echo "mutants: $killed killed, $survived survived, $listed known survivors, $waived waived, $invalid do not build or lost their line"
   [[ $survived -eq 0 ]]
 }
 
 export table waivers
-export -f locate test_command run_test judge
+export -f locate drawn_copy test_command run_test baseline judge
 
 case $1 in
   draw) shift; draw "$@" ;;

@@ -168,7 +168,9 @@ output.
 
 The replay count takes a resend of the oldest flit only while a registered
 flag is open. The flag closes at each counted resend and opens again once a
-16-bit age counter reaches ``renak_interval``, or at once when the ack moves.
+16-bit age counter, which stops at its maximum, is at least
+``renak_interval``, or at once when the ack moves or at resume. With
+``renak_interval`` at zero the flag never closes.
 Timer replays count whatever the flag. Because the flag is a register, the
 limit compare sees nothing new on the issue path. The rule matters at a
 REORDER_DEPTH 32 receiver facing a 128-flit window. There the go-back-N after

@@ -346,3 +346,74 @@ findings.
        five minutes
      - make model (outside CI)
 
+
+Review of the configure re-choice and the replay count interval
+===============================================================
+
+Two rules changed after the recovery loop review. A side in configure now
+chooses again when the partner's width byte falls below its choice, and the
+replay limit counts at most one resend of the oldest flit per re-NAK
+interval. The minimum reset width was also written down. After the RTL of
+these changes was written, the requirements and the changed interface
+specification and architecture alone were given to a review that had no part
+in them. It worked cases step by step (equal and unequal train timeouts, a
+partner returning with a lower, equal or higher cap, lane reversal, degrade,
+a flit lost on every copy with default registers, a go-back-N storm after a
+reorder overflow, RENAK_INTERVAL at 0 and at its limits and changed mid-run,
+different intervals at the two ends, a reset of the minimum width) and found
+no fault in the reset rule. Nothing was simulated in the review. The rows
+below are its findings, checked against the RTL afterwards by reading it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 33 10 30 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - LR2-1
+     - With equal train timeouts and no lost words, a partner TS_LOCK
+       restarts each side's configure timeout, so the two configure steps
+       start within one lane delay of each other. When A times out, B times
+       out before A's new TS_LOCK can arrive, and the re-choice never
+       happens. The specification's example read as if it always did
+     - unclear spec
+     - The example now states when the re-choice applies: B's configure step
+       must outlast A's retrain and detect, as when B entered configure well
+       after A or has a longer timeout. Otherwise both sides lower their
+       caps and retrain, as before the change
+     - Training bench configure_race (make test, training) and top-level
+       configure_race (make test, link_plan), both with A's view of B's
+       words lost for a while
+   * - LR2-2
+     - A side keeps its lane maps when the partner comes back through lock
+       with the same width byte but a different lane mask (one more receive
+       lane lost at the partner). Both sides start the marker on maps that
+       do not match, the aligners stall, and the link retrains only after
+       the no-flit-framed train_timeout, or never when train_timeout and
+       REPLAY_TIMEOUT are both 0. This was already so before the change
+     - performance, hang with both timeouts off
+     - None in this release. The fix would treat any partner TS_LOCK after a
+       choice as a restart of the step. Listed as a known issue
+     - Not covered
+   * - LR2-3
+     - The specification counted a resend once renak_interval cycles had
+       passed, while the design's registered flag opens two cycles later.
+       The architecture also did not say that the flag opens at resume and
+       never closes at RENAK_INTERVAL 0, which the RTL does
+     - unclear spec
+     - The interface now gives renak_interval + 2 cycles, and the
+       architecture gives the resume and zero cases as the RTL has them
+     - Sequencer bench case replay_limit_spacing (make test, tx_seq)
+   * - LR2-4
+     - Read as an equality, a RENAK_INTERVAL lowered mid-run below the age
+       counter would keep the flag shut until the counter wrapped, or for
+       ever if it saturated, so a flit lost on every copy whose re-NAKs keep
+       restarting the replay timer would never reach the limit
+     - unclear spec
+     - The RTL compares the age as at least the interval with a saturating
+       counter, so a lower interval takes effect at once. The interface now
+       says so
+     - Not covered by a test

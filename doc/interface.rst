@@ -937,8 +937,11 @@ nothing comes back.
 
 The sender counts the resends of the oldest unacknowledged flit, whatever
 their cause, but at most one per re-NAK interval. A resend counts when it is a
-timer replay, or when at least ``renak_interval`` core cycles have passed
-since the last resend that counted. The count is cleared when the ack moves
+timer replay, or when at least ``renak_interval`` + 2 core cycles have passed
+since the last resend that counted (the 2 cycles are the age counter and the
+flag that hold the interval). The age is compared as at least the interval
+and stops at its 16-bit maximum, so a lower ``renak_interval`` written
+mid-run takes effect at once. The count is cleared when the ack moves
 and at resume, and the first resend after that counts. A counted resend made
 while the count equals register ``replay_limit`` still goes out, clears the
 count and starts a retrain, and the replay buffer and sequence state are kept

@@ -112,7 +112,12 @@ again from the partner's latest words. This happens when the partner failed a
 lock or configure step and comes back with a lower cap while this side stayed
 in configure. For example, B chose x4 from A's first TS_CONFIG, A timed out
 and returns with a cap of x2, so B sees a width byte of 2 and both sides
-agree on x2 without B timing out too. The new choice is refused when it
+agree on x2 without B timing out too. This needs B's own configure step to
+outlast A's retrain and detect. With equal timeouts that holds only when B
+entered configure well after A, as when A lost B's TS_LOCK words for a while,
+because a partner TS_LOCK restarts the timeout. Where both sides entered
+configure together, B times out before A's new TS_LOCK arrives, and both
+lower their caps and retrain as before. The new choice is refused when it
 needs a receive lane that the first choice took out of the aligner, and the
 step then fails on its timeout. A width byte above the chosen width is not
 followed, because the partner takes the smaller width itself.

@@ -115,7 +115,7 @@ Verilog.
 
 ```
 pip install -r dv/requirements.txt
-make ci        # the CI test command: lint elab test formal mutants
+make ci        # the CI test command: lint, elab, test with coverage, coverage, formal, mutants
 make lint      # Verilator -Wall and slang on every shipped build
 make elab      # Yosys: no latch, loop, undriven or multiply driven net
 make test      # unit and top-level tests, with the measurements
@@ -125,12 +125,13 @@ make coverage  # line, branch and cover point coverage of the link tests
 make model     # Murphi protocol model with rumur
 make synth     # ASAP7 synthesis and timing of the default build
 make pnr       # ASAP7 layout, unit by unit
-make netlist   # the netlist of make synth in Icarus (after make synth)
+make netlist   # two synthesized netlists facing each other in Icarus (after make synth)
 ```
 
 CI runs `bash .ci/run`, which installs `dv/requirements.txt` and runs
-`make ci`. Coverage, the protocol model, synthesis, layout and netlist
-simulation run outside CI. `make test` runs `TEST_JOBS` tests at a time (half
+`make ci`: lint, elab, `make test COVERAGE=1`, `make coverage` (which only
+merges and reports the counts of that run), formal and mutants. The protocol
+model, synthesis, layout and netlist simulation run outside CI. `make test` runs `TEST_JOBS` tests at a time (half
 the cores by default) and builds each harness with `VERILATOR_JOBS` compile
 jobs (2 by default). Tests named in `dv/known_failures.list` run and are
 reported, but do not fail `make test`.
@@ -148,7 +149,7 @@ PHY receive port, is 400 to 408 ns.
 | Goodput with 1% of flits uncorrectable in bursts of 1 to 8, 400 ns round trip, against error-free | at least 97% | 98.97%, 98.98%, 98.59%, 98.94% and 99.00% at seeds 1 to 5 | `make test` (link_goodput and link_goodput_s2 to s5, goodput) |
 | Corrupted payloads accepted over 200,000 flits with random and burst symbol errors | zero | 0 | `make test` (fec_soak) |
 | Last lane word of a clean flit to its first message word | at most 12 core cycles | at most 12, mean 9.02, over 2,512 flits | `make test` (link, latency) |
-| Setup slack at 360 MHz core and 250 MHz lane clock, ASAP7 slow corner, before placement | no negative slack | core +538.4 ps, lane +2,326.4 ps (703,594 cells, 127 macros, 133,453 um^2) | `make synth` |
+| Setup slack at 360 MHz core and 250 MHz lane clock, ASAP7 slow corner, before placement | no negative slack | core +538.3 ps, lane +2,326.4 ps (702,750 cells, 127 macros, 133,551 um^2) | `make synth` |
 
 | Other figure | Result | Make target (entry) |
 |---|---|---|
@@ -159,8 +160,8 @@ PHY receive port, is 400 to 408 ns.
 | Formal proofs | 2 proved by k-induction (credit manager), 6 bounded proofs pass (lane FIFO, credit manager, reorder engine at depth 8, sequencer at depth 14), and the 7 SVA runs of the same properties in Verilator pass | `make formal` |
 | One-line RTL faults | 28 of 30 killed, 2 waived | `make mutants` |
 | Protocol model at 3-bit sequence numbers | no error, 4,596,955 states in 287 s | `make model` |
-| Netlist of the whole default build in Icarus | reset from X passes, clean traffic delivers no message | `make netlist` |
-| Layout, every net routed, no DRC violation, no negative setup or hold slack at WC and BC | pass for the registers, de-striper, link training and credit manager. The other units are not laid out | `make pnr` |
+| Netlist of the whole default build in Icarus, two instances facing each other | every control output known after a reset from X; 96 of 96 messages delivered intact at x4 | `make netlist` |
+| Layout, every net routed, no DRC violation, no negative setup or hold slack at WC and BC | pass for the registers, de-striper, link training, credit manager, control fill and receive lane adapter (MAX_LANES 2). The sequencer and unpacker miss hold at CTS, the other units are not laid out (see `syn/README.md`) | `make pnr` |
 
 A rate above 100% means that the test counted one more new data flit than
 whole flit times in its window.

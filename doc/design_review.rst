@@ -362,7 +362,8 @@ a flit lost on every copy with default registers, a go-back-N storm after a
 reorder overflow, RENAK_INTERVAL at 0 and at its limits and changed mid-run,
 different intervals at the two ends, a reset of the minimum width) and found
 no fault in the reset rule. Nothing was simulated in the review. The rows
-below are its findings, checked against the RTL afterwards by reading it.
+below are its findings. LR2-3 and LR2-4 were then checked against the
+sequencer's RTL by reading it.
 
 .. list-table::
    :header-rows: 1
@@ -406,7 +407,9 @@ below are its findings, checked against the RTL afterwards by reading it.
      - unclear spec
      - The interface now gives renak_interval + 2 cycles, and the
        architecture gives the resume and zero cases as the RTL has them
-     - Sequencer bench case replay_limit_spacing (make test, tx_seq)
+     - Sequencer bench case replay_limit_spacing (make test, tx_seq) checks
+       that resends within an interval do not count. The two-cycle offset
+       itself is not checked by a test
    * - LR2-4
      - Read as an equality, a RENAK_INTERVAL lowered mid-run below the age
        counter would keep the flag shut until the counter wrapped, or for

@@ -168,63 +168,84 @@ whole flit times in its window.
 
 ## What was run
 
-The test and formal figures come from the last CI run (`make ci`). It was
-made before the last RTL change, which moved the count of a re-NAK in
-RX_RENAKS to the cycle its NAK is sent, and link_regs_renak was run alone
-after that change. In the same run `make lint` found every shipped build
-clean under Verilator and slang, and `make elab` found no latch, loop,
-undriven or multiply driven net. The synthesis and protocol model figures
-come from runs on this version. `make mutants` and `make coverage` were last
-run before the last merges, and `make coverage` then ran four link entries
-only. The verification plan lists every test with its status and `make test`
-entry, and the Synthesis and layout README in `syn/` gives the timing of each
-unit.
+The test, coverage, formal and mutant figures come from one run of `bash
+.ci/run` on a clean clone of the release, with an empty HOME (CI_TIME). In the
+same run `make lint` found every shipped build clean under Verilator and
+slang, and `make elab` found no latch, loop, undriven or multiply driven net.
+`make synth`, `make netlist` and the layouts of the link training unit and
+the de-striper ran on the release RTL. The verification plan lists every test
+with its status and `make test` entry, and `syn/README.md` gives the timing
+and layout of each unit.
 
 Not run, or run only in part:
 
-- `make pnr` has laid out four of the units. The aligner, both lane adapters,
-  the decode section and the packer are past 40,000 cells and need a reduced
-  build or a split, and the sequencer, reorder engine, unpacker, CRC, FEC
-  encoder and control fill have not been laid out.
-- The netlist traffic check runs one netlist instance looped back to itself.
-  Two netlist instances, or a netlist against an RTL instance, did not fit
-  the memory of the machine.
+- `make pnr` has laid out six units, four of them with the SDC before the
+  clock insertion allowance of the minimum input delay. The CRC-64 generator
+  was stopped in detail routing, and the FEC encoder, the reorder engine and
+  the split parts of the packer and the decode section have not been laid out.
+- `make netlist` runs two netlists facing each other, not a netlist against
+  the RTL. Icarus cannot read the RTL and Verilator cannot read the PDK's
+  flop models. Only the default build and clean traffic are simulated.
 - At MAX_LANES 8 the unpacker's synthesis was stopped after 16 minutes and
   the decode section was not synthesized, so neither is timed at that width.
-- The builds other than the default run three top-level tests each (clean
-  traffic, errors and a lane reset under traffic) at seed 1, plus the rate,
-  degrade, reset and first-cycle tests at MAX_LANES 8 and the rate tests at
-  MAX_LANES 2. Latency is measured at B only and goodput from A to B only.
+- The builds other than the default run three or four top-level tests each at
+  seed 1, plus the rate, degrade, reset and first-cycle tests at MAX_LANES 8,
+  the rate tests at MAX_LANES 2 and one test at MAX_LANES 2 with 256-flit
+  buffers. Latency is measured at B only and goodput from A to B only.
+- `make model` was not rerun after the configure and replay count changes.
+  The protocol model counts every resend toward the replay limit, not one
+  per re-NAK interval, and has no lane widths.
 
 ## Known issues
 
-- The synthesized netlist trains at x4 with its lanes looped back and takes
-  messages, but delivers none (`make netlist`, traffic). The cause is open.
+- Mutant m32 (the transmit lane adapter never marks a flit torn) survives.
+  It is equivalent in use for every lane reset of the specified minimum
+  width, but that is not proved, and with m10 and m16 waived the requirement
+  of at most two unkilled rows is not met. It is listed in
+  `dv/mutants/survivors.list`, so `make mutants` reports it without failing.
+  The two waivers rest on bench assertions, not on an equivalence proof.
+- A lane reset shorter than one core clock period can be missed by the core,
+  which then never retrains while the lane FIFOs are emptied (found by a probe
+  in the training bench). The interface specification requires every reset
+  to be held for 8 ns, which the core always sees.
+- After a choice in configure, a side keeps its lane maps when the partner
+  comes back through lock with the same width but a different lane mask. The
+  link then retrains only after train_timeout, and hangs if train_timeout and
+  REPLAY_TIMEOUT are both 0 (design review LR2-2, no test).
+- Laid out alone, the sequencer misses hold at CTS after two attempts
+  (-275.2 ps when the hold repair reached its buffer limit, on the paths from
+  its ports to its input flit register), and the unpacker at NUM_VC 2 misses
+  the same way after one attempt (-158.6 ps). The transmit lane adapter and
+  the aligner are past 40,000 cells even at MAX_LANES 2 (72,562 and 61,473
+  cells) and have no split the one SDC can time, so they are not laid out.
 - Synthesized alone at MAX_LANES 8, the reorder engine misses the core clock
   by 141.3 ps before placement, on the update of the NAK front. The default
   build meets timing.
-- `make pnr` has not laid out every unit (see above).
 - A receiver with REORDER_DEPTH 32 facing a 128-flit window falls back to
-  go-back-N at every reorder overflow. Nothing is lost or repeated, but the
-  replays exceed the errors test's bound and the sender reaches its replay
-  limit and retrains (`make test`, link_unequal, a listed known failure).
+  go-back-N at every reorder overflow. Nothing is lost or repeated and
+  neither side reaches its replay limit, but the replays exceed the errors
+  test's bound of one flit in 200, which assumes selective replay (`make
+  test`, link_unequal, a listed known failure). While such a go-back-N
+  passes, the missing flit is NAKed and resent on nearly every outgoing flit
+  until a copy arrives, which takes flit slots.
 - At MAX_LANES 8 with REPLAY_DEPTH 128 the window does not cover the loop
   over the harness's default channel (least round trip 451.5 ns), so new data
-  flits leave in 92.95% and 93.45% of flit times there, against 100.00% at
-  the specification's 400 ns round trip. The rate test's window accounting then
+  flits leave in LANES8_RATE of flit times there, against 100.00% at the
+  specification's 400 ns round trip. The rate test's window accounting then
   judges no B to A flit time (`make test`, link_lanes8_rate, a listed known
   failure).
 - The receive latency reaches 12 core cycles, the target, with no cycle to
   spare.
-- `make coverage` misses 7 of the 43 cover points and fails, so it is not in
-  CI.
-- The mutation table has 20 rows in control logic and 10 in data paths,
-  against half in control logic, and the two waived mutants (m10 and m16)
-  rest on bench assertions, not on an equivalence proof.
-- The reorder engine's bounded proof stops at depth 8, because depth 10 did
-  not finish within 420 s.
+- The reorder engine's bounded proofs run to depth 12 (release order), 10
+  (NAKs) and 8 (its own assertions). `credit_mgr.fresh_field` is close to the
+  420 s limit of `make formal` on a loaded machine.
+- The ack behind the window after a resume is reached only at MAX_LANES 2
+  with 256-flit buffers (link_lanes2_d256), because at x4 the receiver
+  releases its stored run before training ends.
 - The protocol model sends three data items, because four ran past five
   minutes.
+- `make ci` takes CI_MINUTES minutes on an eight-core machine, against the
+  half hour it aims at.
 
 The verification plan lists these with the weaknesses of the tests
 themselves, under Known issues and weaknesses.

@@ -1221,16 +1221,13 @@ point fails the report.
 Results
 -------
 
-The figures below were measured on this version, with the release RTL. All
-25 link entries of ``dv/tests.list`` were run by ``scripts/test.sh`` as
-``make test COVERAGE=1`` runs them, with ``TEST_LIST`` naming the link
-entries alone (``TEST_JOBS=2``, ``VERILATOR_JOBS=2``). ``make coverage`` then
-found the counts up to date and merged them. Lines and branches come from the entries link, link_resets,
-link_reorder_overflow, link_cases, link_fresh_retry, link_regs,
-link_regs_renak, link_rate_rt400 and link_goodput to link_goodput_s5. The
-cover points come from all 25. Of the 74 test runs, 72 passed and count. The
-two that failed are errors in link_unequal and rate in link_lanes8_rate, both
-known failures, and their counts are left out.
+The figures below come from ``make coverage`` in one run of ``bash
+.ci/run`` on a clean clone of the release, after ``make test COVERAGE=1`` in
+the same run. Every link entry of ``dv/tests.list`` counts. Lines and
+branches come from the default build and its REORDER_DEPTH 32 variant, and
+cover points from every build. The report counts 82 passing test runs of the
+link entries. The two tests that failed are errors in link_unequal and rate in
+link_lanes8_rate, both known failures, and their counts are left out.
 
 .. list-table::
    :header-rows: 1
@@ -1241,11 +1238,10 @@ known failures, and their counts are left out.
      - Result (make coverage)
    * - RTL line and branch points
      - 90%
-     - 98.28% (1,146 of 1,166, with 26 excluded)
+     - 98.37% (1,147 of 1,166, with 26 excluded)
    * - Test plan cover points
      - all 43
-     - 42 hit. The ack behind the window after resume is missed and listed
-       as known
+     - 43 hit
 
 The files with the lowest figures were:
 
@@ -1262,13 +1258,16 @@ The files with the lowest figures were:
    * - ``rtl/cll_regs_log.sv``
      - 92.86% (39 of 42)
    * - ``rtl/cll_ltssm.sv``
-     - 93.00% (93 of 100, with 1 excluded)
+     - 94.00% (94 of 100, with 1 excluded)
    * - ``rtl/cll_ltssm_lane_map.sv``
      - 94.44% (17 of 18)
 
 The table gives every cover point with its hits summed over both instances
 and all counted tests, and the tests that hit it. A test named without an
-entry ran in the default build.
+entry ran in the default build. The hits come from a coverage run of the 25
+link entries on the release RTL before link_plan and link_lanes2_d256 were
+added, except the ack behind the window after resume, whose hits come from
+the CI run above. ``make coverage`` prints the counts of its own run.
 
 .. list-table::
    :header-rows: 1
@@ -1342,11 +1341,12 @@ entry ran in the default build.
      - cp_stale_replay_old
      - 2,485
      - credit_corrupt, errors, retrain_stored, reorder_overflow,
-       lane_fail_replay and others, but not window_wrap
+       lane_fail_replay and others, and stale_replay_wrap (link_plan), but
+       not window_wrap
    * - Ack behind the window after resume
      - cp_ack_behind_after_resume
-     - 0
-     - none, known miss
+     - 79
+     - ack_behind_resume (link_lanes2_d256)
    * - Retrain with replay entries outstanding
      - cp_retrain_outstanding
      - 63
@@ -1471,12 +1471,12 @@ other than the one it last NAKed again, less than one re-NAK interval
 one counts. regs_top_renak also counts it on the wire (``cp_renak_several``,
 hit once), which is kept as a cross-check and is not in the plan.
 
-The one missed point, the ack behind the window after resume, is reachable
-(see the interface specification, section "Acknowledgement"), so it stays in
-the plan and is listed in ``dv/coverage/known_missed.list``. retrain_stored holds
-stored flits across a retrain, but the receiver releases the stored run long
-before training ends, so its first ack after resume is E - 1 and never behind
-the window.
+The ack behind the window after resume is hit only by ack_behind_resume at
+MAX_LANES 2 with REPLAY_DEPTH and REORDER_DEPTH 256 (link_lanes2_d256).
+retrain_stored holds stored flits across a retrain, but at x4 the receiver
+releases the stored run long before training ends, so its first ack after
+resume is E - 1 and never behind the window. ``dv/coverage/known_missed.list``
+is empty.
 
 Cost
 ----
@@ -2228,7 +2228,7 @@ Known issues and weaknesses
 ===========================
 
 ``dv/known_failures.list`` names link_unequal and link_lanes8_rate, and
-``dv/coverage/known_missed.list`` names the one missed cover point. The other
+``dv/mutants/survivors.list`` names mutant m32. The other
 rows below are known from the runs above or from reading the code.
 
 .. list-table::

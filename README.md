@@ -153,12 +153,12 @@ PHY receive port, is 400 to 408 ns.
 
 | Other figure | Result | Make target (entry) |
 |---|---|---|
-| New data flits per flit time under backlog, all channels, A to B and B to A, over the harness's default channel (least round trip 451.5 to 455.5 ns) | x2 99.98% and 100.01%, x4 100.00% and 100.01%, x8 92.95% and 93.45% | `make test` (link_lanes2_rate, link_cases, link_lanes8_rate, rate) |
-| The same at the 400 ns round trip | x2 100.01% and 100.01%, x4 100.01% and 100.00%, x8 100.00% and 100.00% | `make test` (link_lanes2_rate_rt400, link_rate_rt400, link_lanes8_rate_rt400, rate_rt400) |
+| New data flits per flit time under backlog, all channels, A to B and B to A, over the harness's default channel (least round trip 451.5 to 455.5 ns) | x2 100.01% and 99.98%, x4 100.00% and 100.00%, x8 92.93% and 93.46% | `make test` (link_lanes2_rate, link_cases, link_lanes8_rate, rate) |
+| The same at the 400 ns round trip | x2 99.98% and 100.01%, x4 100.00% and 100.01%, x8 100.00% and 100.00% | `make test` (link_lanes2_rate_rt400, link_rate_rt400, link_lanes8_rate_rt400, rate_rt400) |
 | Mean time from a loss to the ack that frees its replay entry, against the 128-flit window | 117.2 to 127.6 flit times over seeds 1 to 5, both directions | `make test` (link_goodput to link_goodput_s5) |
-| RTL line and branch coverage, test plan cover points | 98.20%, 36 of 43 cover points, before the last merges | `make coverage` (link, link_resets, link_reorder_overflow, link_regs) |
-| Formal proofs | 2 proved by k-induction (credit manager), 6 bounded proofs pass (lane FIFO, credit manager, reorder engine at depth 8, sequencer at depth 14), and the 7 SVA runs of the same properties in Verilator pass | `make formal` |
-| One-line RTL faults | 28 of 30 killed, 2 waived | `make mutants` |
+| RTL line and branch coverage, test plan cover points | 98.37% of lines and branches (1,147 of 1,166, 26 excluded, in the default and REORDER_DEPTH 32 builds), 43 of 43 cover points over 82 passing test runs of every link entry | `make test COVERAGE=1`, then `make coverage` |
+| Formal proofs | 2 proved by k-induction (credit manager: the sender's credit never exceeds the receiver's free space), 8 bounded proofs pass (lane FIFO at depth 40 and 44; credit manager at 16; reorder engine in-order exactly-once release at 12, NAK progress after a loss at 10, its own assertions at 8; sequencer, with no replay entry freed without a covering ack and a NAKed flit replayed within four flit slots, at 14), and the 7 SVA runs of the same properties in Verilator pass | `make formal` |
+| One-line RTL faults (20 in control logic, 20 in data paths) | MUTANT_RESULT | `make mutants` |
 | Protocol model at 3-bit sequence numbers | no error, 4,596,955 states in 287 s | `make model` |
 | Netlist of the whole default build in Icarus, two instances facing each other | every control output known after a reset from X; 96 of 96 messages delivered intact at x4 | `make netlist` |
 | Layout, every net routed, no DRC violation, no negative setup or hold slack at WC and BC | pass for the registers, de-striper, link training, credit manager, control fill and receive lane adapter (MAX_LANES 2). The sequencer and unpacker miss hold at CTS, the other units are not laid out (see `syn/README.md`) | `make pnr` |
@@ -230,7 +230,7 @@ Not run, or run only in part:
   until a copy arrives, which takes flit slots.
 - At MAX_LANES 8 with REPLAY_DEPTH 128 the window does not cover the loop
   over the harness's default channel (least round trip 451.5 ns), so new data
-  flits leave in LANES8_RATE of flit times there, against 100.00% at the
+  flits leave in 92.93% and 93.46% of flit times there, against 100.00% at the
   specification's 400 ns round trip. The rate test's window accounting then
   judges no B to A flit time (`make test`, link_lanes8_rate, a listed known
   failure).

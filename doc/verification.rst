@@ -1497,9 +1497,9 @@ quarter more build time and 1.7 to 2.3 times the run time of a test. In that
 run the default-build link tests ran for about 1,470 s in total with
 coverage. At about twice the run time, ``make test COVERAGE=1`` should
 therefore take roughly 740 s more test time than ``make test``, spread over
-its parallel jobs, and about 2 minutes more for the default build. This is an
-estimate from the entries above, and a full ``make ci`` with coverage has not
-been run yet. After ``make test COVERAGE=1``, ``make coverage`` takes a few
+its parallel jobs, and about 2 minutes more for the default build. That was
+an estimate from the entries above. In the release CI run ``make test
+COVERAGE=1`` took about 15 minutes in all. After ``make test COVERAGE=1``, ``make coverage`` takes a few
 seconds.
 
 Formal
@@ -2078,8 +2078,9 @@ rest. The
 times of the 40 rows add up to 5,050 s, from 19 s (tx_seq) to 357 s
 (unpacker). CI runs ``make mutants`` with its defaults, four jobs at a time
 and two compile jobs for each bench build, which we could not run here. At
-four jobs we expect roughly half the row time, about 25 to 30 minutes in all,
-but that figure is an estimate, not a measurement.
+four jobs we expected roughly half the row time, about 25 to 30 minutes in
+all. In the release CI run ``make mutants`` took about 13.5 minutes on an
+otherwise idle machine (see `CI and sign-off targets`_).
 
 Netlist simulation
 ==================
@@ -2369,15 +2370,17 @@ CI and sign-off targets
 
 The CI runs ``bash .ci/run``, which installs ``dv/requirements.txt`` and runs
 ``make ci``: lint, elab, ``make test COVERAGE=1``, coverage, formal and
-mutants. Coverage joined ``make ci`` after the last such run, which ran lint,
-elab, test, formal and mutants. In that run, ``make lint`` found every
-shipped build clean under Verilator and slang, ``make elab`` found no latch,
-loop, undriven or multiply driven net, and ``make formal`` passed. ``make
-test`` passed 41 of its 44 entries, and the other three were the known
-failures listed at the time (link_unequal, link_lanes8_rate and
-link_regs_renak). That run was made before the RX_RENAKS fix in the reorder
-engine, after which link_regs_renak passed alone and left the list. The
-``make mutants`` result of that run is not recorded here.
+mutants. Its last run, ``bash .ci/run`` on a clean clone of the release
+with an empty HOME on an eight-core machine, passed in 2,181 s (36 min). Lint
+and elab took about 1.5 minutes, ``make test COVERAGE=1`` about 15 minutes,
+``make coverage`` a few seconds, ``make formal`` about 6.5 minutes and
+``make mutants`` about 13.5 minutes, these four from the times of their
+output files. ``make lint`` found every shipped build clean under Verilator
+and slang, ``make elab`` found no latch, loop, undriven or multiply driven
+net, ``make test`` passed 44 entries with link_unequal and link_lanes8_rate
+failing as listed, ``make coverage`` gave the figures of `Coverage`_,
+``make formal`` passed every proof and Verilator run, and ``make mutants``
+killed 37 rows, waived m10 and m16 and reported m32 as the listed survivor.
 
 Harness builds are most of the cost of ``make test``. It builds the harness
 ten times: the default build, shared by every default-build link entry, the
@@ -2389,9 +2392,7 @@ loaded machine and is not part of the 1,377 s below. In the last full
 ``make test`` run the seven build entries took 1,377 s of wall time between
 them, with several entries running at once (see `Builds`_). In ``make ci``
 the default build and its REORDER_DEPTH 32 variant are line coverage builds
-and the others carry the cover points (see `Coverage`_). A full ``make test``
-or ``bash .ci/run`` has not been timed on
-this version.
+and the others carry the cover points (see `Coverage`_).
 
 .. list-table::
    :header-rows: 1

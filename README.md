@@ -161,7 +161,7 @@ PHY receive port, is 400 to 408 ns.
 | One-line RTL faults (20 in control logic, 20 in data paths) | 37 killed, 2 waived (m10, m16), 1 known survivor (m32, see the known issues) | `make mutants` |
 | Protocol model at 3-bit sequence numbers | no error, 4,596,955 states in 287 s | `make model` |
 | Netlist of the whole default build in Icarus, two instances facing each other | every control output known after a reset from X; 96 of 96 messages delivered intact at x4 | `make netlist` |
-| Layout, every net routed, no DRC violation, no negative setup or hold slack at WC and BC | pass for the registers, de-striper, link training, credit manager, control fill and receive lane adapter (MAX_LANES 2). The sequencer and unpacker miss hold at CTS, the other units are not laid out (see `syn/README.md`) | `make pnr` |
+| Layout, every net routed, no DRC violation, no negative setup or hold slack at WC and BC | pass for the registers, de-striper, link training, credit manager, control fill, FEC encoder and receive lane adapter (MAX_LANES 2). The sequencer, reorder engine and unpacker miss hold at CTS, the other units are not laid out (see `syn/README.md`) | `make pnr` |
 
 A rate above 100% means that the test counted one more new data flit than
 whole flit times in its window.
@@ -172,17 +172,17 @@ The test, coverage, formal and mutant figures come from one run of `bash
 .ci/run` on a clean clone of the release, with an empty HOME, which passed in 36 min 21 s on an eight-core machine. In the
 same run `make lint` found every shipped build clean under Verilator and
 slang, and `make elab` found no latch, loop, undriven or multiply driven net.
-`make synth`, `make netlist` and the layouts of the link training unit and
-the de-striper ran on the release RTL. The verification plan lists every test
+`make synth`, `make netlist` and the layouts of the link training unit, the
+de-striper, the FEC encoder and the reorder engine ran on the release RTL. The verification plan lists every test
 with its status and `make test` entry, and `syn/README.md` gives the timing
 and layout of each unit.
 
 Not run, or run only in part:
 
-- `make pnr` has laid out six units, four of them with the SDC before the
+- `make pnr` has laid out seven units, four of them with the SDC before the
   clock insertion allowance of the minimum input delay. The CRC-64 generator
-  was stopped in detail routing, and the FEC encoder, the reorder engine and
-  the split parts of the packer and the decode section have not been laid out.
+  was stopped in detail routing, and the split parts of the packer and the
+  decode section have not been laid out.
 - `make netlist` runs two netlists facing each other, not a netlist against
   the RTL. Icarus cannot read the RTL and Verilator cannot read the PDK's
   flop models. Only the default build and clean traffic are simulated.
@@ -214,8 +214,9 @@ Not run, or run only in part:
   REPLAY_TIMEOUT are both 0 (design review LR2-2, no test).
 - Laid out alone, the sequencer misses hold at CTS after two attempts
   (-275.2 ps when the hold repair reached its buffer limit, on the paths from
-  its ports to its input flit register), and the unpacker at NUM_VC 2 misses
-  the same way after one attempt (-158.6 ps). The transmit lane adapter and
+  its ports to its input flit register), and the reorder engine (-275.8 ps)
+  and the unpacker at NUM_VC 2 (-158.6 ps) miss the same way after one
+  attempt each. The transmit lane adapter and
   the aligner are past 40,000 cells even at MAX_LANES 2 (72,562 and 61,473
   cells) and have no split the one SDC can time, so they are not laid out.
 - Synthesized alone at MAX_LANES 8, the reorder engine misses the core clock

@@ -276,8 +276,10 @@ insertion allowance of the Constraints section.
 | Credit manager (`cll_credit_mgr`) | default | before | 991 | 0 | 0 | +1,619.8 ps | +9.2 ps | +1,948.1 ps | +40.6 ps |
 | Control fill (`cll_tx_ctrl_fill`) | default | before | 3,353 | 0 | 0 | +870.0 ps | +69.5 ps | +1,302.7 ps | +69.5 ps |
 | Receive lane adapter (`cll_lane_adapter_rx`) | MAX_LANES 2 | before | 23,156 | 0 | 0 | +1,650.0 ps | +35.9 ps | +2,055.4 ps | +27.3 ps |
+| FEC encoder (`cll_fec_enc`) | default | with | 14,746 | 0 | 0 | +1,426.0 ps | +32.2 ps | +1,816.6 ps | +37.6 ps |
 
-The de-striper and link training figures are from the release RTL and SDC. The
+The de-striper, link training and FEC encoder figures are from the release
+RTL and SDC. The
 registers, credit manager, control fill and receive lane adapter were laid out
 with the SDC before the insertion allowance, which can only relax their input
 hold checks, and their RTL has not changed since.
@@ -292,16 +294,16 @@ hold repair) where the run stopped early.
 | Sequencer (`cll_tx_seq`) | default | second attempt, release RTL with the allowance, stopped at CTS | 15,557 cells. The hold repair reached the buffer limit after 4,101 buffers on 2,251 failing endpoints, with the worst hold at WC moved from -317.8 ps to -275.2 ps, again on `flit_q` |
 | CRC-64 generator (`cll_crc64_gen`) | default | stopped in detail routing to free memory | 20,745 cells, router iteration 1 at 80% with 3,773 violations after 27 minutes |
 | Unpacker (`cll_rx_unpacker`) | NUM_VC 2 | stopped at CTS | 36,614 cells and 32 macros, with the allowance. The hold repair reached the buffer limit after 8,557 buffers, with the worst hold at WC moved from -346.7 ps to -158.6 ps. Every worst endpoint was a bit of `extract_slot_q`, which takes the slots of the incoming beat from the ports |
-| FEC encoder (`cll_fec_enc`), reorder engine (`cll_rx_reorder`) | default | not run | |
+| Reorder engine (`cll_rx_reorder`) | default | one attempt, release RTL with the allowance, stopped at CTS | 23,066 cells and 36 macros. The hold repair reached the buffer limit after 6,219 buffers on 5,139 failing endpoints, with the worst hold at WC moved from -348.4 ps to -275.8 ps. The worst endpoints were bits of `out_o`, the output register that takes the incoming beat from the ports on the pass-through path |
 | Packer channel lane (`cll_tx_pack_lane`), FEC decoder (`cll_fec_dec`), CRC-64 checker (`cll_crc64_chk`) | default | not run | |
 | Transmit lane adapter (`cll_lane_adapter_tx`), aligner (`cll_rx_aligner`) | MAX_LANES 2 | past 40,000 cells, not laid out | 72,562 and 61,473 cells |
 
-The sequencer missed after two attempts. Its first attempt ran from the RTL
-before the release and the SDC before the allowance. Both it and the unpacker
-fail a hold check between their ports and a wide input register of the unit
+The sequencer missed after two attempts, and the reorder engine and the
+unpacker after one each. Its first attempt ran from the RTL
+before the release and the SDC before the allowance. All three fail a hold check between their ports and a wide input register of the unit
 alone, against the insertion delay of the unit's own clock tree, which the
 45 ps allowance covers only in small part. Inside `cll_link` the sequencer's flit
-comes from the packer and the unpacker's beat from the reorder engine, both
-clocked from the same tree. The first layout of the link training unit, before
+comes from the packer, the reorder engine's beat from the decode section and
+the unpacker's beat from the reorder engine, all clocked from the same tree. The first layout of the link training unit, before
 its training word CRC became a balanced tree, missed setup at WC by 726.9 ps
 on the feed-through from `lane_locked_i` to `train_word_o`.

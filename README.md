@@ -179,7 +179,7 @@ and layout of each unit.
 
 Not run, or run only in part:
 
-- `make pnr` has laid out seven units, four of them with the SDC before the
+- `make pnr` has met every check on seven units, four of them with the SDC before the
   clock insertion allowance of the minimum input delay. The CRC-64 generator
   was stopped in detail routing, and the split parts of the packer and the
   decode section have not been laid out.

@@ -1523,8 +1523,14 @@ requests collide and wraps the sequence numbers:
    * - Flits lost or failed
      - 2 in total. A forward flit is lost unseen or arrives failed, and a
        feedback flit is lost
-   * - Retrains
-     - 1 from lane failure, plus any number from the replay limit (limit 1)
+   * - Lane faults
+     - 1. Either a lane failure that retrains at once, or a lane that keeps
+       its lock and fails every forward flit until the replay limit
+       retrains. The second comes before any other loss and uses up the
+       loss budget
+   * - Replay limit
+     - 1, so the second counted resend of a flit retrains, any number of
+       times
    * - Sender NAK FIFO
      - 2 entries
 
@@ -1540,18 +1546,36 @@ and that no number from F to the window end is stored or carries NAK state.
 It holds the new-data note, the pull-back at idle flits and at resume, the
 renewed NAKs at resume and below a resend, and the go-back-N record with its
 re-NAK expiry.
-The liveness property is that from every reachable state all items are
-eventually delivered and acknowledged.
+The liveness property is that from every reachable state a state can be
+reached in which all items are delivered and acknowledged.
+
+The replay count follows `Re-NAK and replay timer`_. A timer replay of the
+oldest flit always counts, and so does the first resend after the ack moves
+or a resume. Any other resend of the oldest flit counts only if the count
+interval has ended since the last counted resend. The interval is only read
+at a resend, so the model chooses at each such resend whether it has ended.
+Choosing that it always has stands for RENAK_INTERVAL 0. While the
+lane fails every forward flit, no flit gets through and the lane fault is
+spent, so only the replay limit can retrain. The liveness property then
+checks that the count rule never keeps a flit that fails on every copy from
+reaching the limit.
 
 The model leaves out the reverse data direction (feedback flits carry no
-data), credits, core reset and the fresh restart, timer values (timer expiry
-and re-NAK ticks are free choices), the one-cycle hold of the NAK head after
-each NAK, and the training-word and link-active conditions of the failed-flit
-NAK (a flit lost unseen stands for them). It sends three items. With four, as
-before the NAK of a failed flit was added, it ran past five minutes on two
-threads. Rumur uses every hardware thread unless MODEL_THREADS is set. With
-MODEL_THREADS=2 on a busy machine ``make model`` explored 4,596,955 states in
-287 s and found no error.
+data), credits, core reset and the fresh restart, the one-cycle hold of the
+NAK head after each NAK, and the training-word and link-active conditions of
+the failed-flit NAK (a flit lost unseen stands for them). It has no training
+and no lane widths. A retrain is one step that empties both channels and the
+NAK FIFO and resumes from the receiver's E, so the configure step, its
+re-choice and the width change are not checked. It has no timer values
+either. Timer expiry, re-NAK ticks and the end of a count interval are free
+choices, so the model cannot show that the interval keeps a go-back-N from
+using up the replay limit, which holds only for an interval longer than the
+round trip. The sequencer bench case ``replay_limit_spacing`` checks that
+resends within one interval do not count. The model sends three items. With
+four, as before the NAK of a failed flit was added, it ran past five minutes
+on two threads. Rumur uses every hardware thread unless MODEL_THREADS is set.
+With MODEL_THREADS=2 on a busy machine ``make model`` explored 5,570,283
+states and fired 32,417,906 rules in 209 s, and found no error.
 
 The invariant search finds no counterexample against the model as written.
 One-line variants of the model make the delivery order, duplicate payload,

@@ -338,7 +338,14 @@ each counterexample.
 
 The model sends three data items. With four, once the NAK of a failed flit
 was added, a run passed the five-minute limit on two threads, so the model
-was cut to three.
+was cut to three. The replay count interval was first modeled as a flag with
+a free rule that ends the interval. That run passed the five-minute limit on
+two threads after 8.9 million states, and with a failing lane allowed at any
+time it was stopped after 224 s and 11.6 million states, with states still
+queued. The model now chooses at each resend whether the interval has
+ended, which needs no state, and allows the failing lane only before any
+other loss. A failing lane after a loss, or during the go-back-N after a
+retrain, is therefore not checked.
 
 .. list-table::
    :header-rows: 1
@@ -347,8 +354,8 @@ was cut to three.
    * - Run
      - Result
    * - make model, MODEL_THREADS=2
-     - 4,596,955 states in 287 s, with no invariant, assertion or liveness
-       failure
+     - 5,570,283 states and 32,417,906 rules fired in 209 s, with no
+       invariant, assertion or liveness failure
 
 Top-level tests
 ===============
@@ -2269,6 +2276,13 @@ rows below are known from the runs above or from reading the code.
      - rx_reorder is three bounded proofs. The release and exactly-once
        properties hold for the first 12 cycles from reset, the NAK properties
        for 10 and the engine's own assertions for 8 (see `Formal`_)
+   * - The protocol model is cut down
+     - It sends three data items, and its lane that fails every forward
+       flit comes only before any other loss, to finish within five minutes
+       (see `Protocol model`_). It has no training, no lane widths and no
+       timer values, so the configure re-choice is not model-checked, and it
+       cannot show that the replay count interval keeps a go-back-N from
+       using up the replay limit
    * - credit_mgr.fresh_field is close to the time limit
      - It took 309 s in the last ``make formal`` run, but the 420 s limit
        stopped it at step 15 of 16 in an earlier run, on a more loaded

@@ -1,8 +1,9 @@
 -- Ack, NAK and replay protocol of one link direction at 3-bit sequence numbers.
 -- Left out: the reverse data direction (feedback flits carry no data), credits,
--- core reset and fresh restart, and timer values (expiry and re-NAK ticks are
--- free choices). A forward flit is either lost unseen or arrives failed, which
--- NAKs the NAK front at once. A failed feedback flit is modeled as a lost one.
+-- core reset and fresh restart, training and lane widths, and timer values
+-- (timer expiry, re-NAK ticks and the end of a count interval are free
+-- choices). A forward flit is either lost unseen or arrives failed, which NAKs
+-- the NAK front at once. A failed feedback flit is modeled as a lost one.
 
 const
   SEQ_SPACE : 8;
@@ -14,7 +15,7 @@ const
   FIRST_SEQ : 6;         -- start near the top so the numbers wrap
   CHANNEL_DEPTH : 2;
   LOSS_BUDGET : 2;
-  RETRAIN_BUDGET : 1;    -- retrains from lane failure, besides the replay limit
+  LANE_FAULT_BUDGET : 1; -- lane failures, each retraining at once or failing flits
   REPLAY_LIMIT : 1;
   TX_NAK_DEPTH : 2;
   USE_TIMER : true;
@@ -51,7 +52,8 @@ var
   bwd : array [0..CHANNEL_DEPTH-1] of bwd_flit_t;
   bwd_count : 0..CHANNEL_DEPTH;
   losses : 0..LOSS_BUDGET;
-  retrains : 0..RETRAIN_BUDGET;
+  lane_faults : 0..LANE_FAULT_BUDGET;
+  lane_bad : boolean;
 
   -- sender
   tx_next : seq_t;
@@ -144,7 +146,12 @@ end;
 
 -- sender
 
-procedure tx_resend(s : seq_t);
+-- A resend of the oldest flit counts when it is a timer replay, the first
+-- since the count was cleared, or when the count interval has ended. The
+-- interval is read only here, so whether it has ended is chosen per resend.
+-- The resend that reaches the limit also leaves the count at 0, which lets
+-- one more resend count before the retrain clears it again.
+procedure tx_resend(s : seq_t; timer : boolean; ended : boolean);
 var f : fwd_flit_t;
 begin
   assert !isundefined(tx_buf[entry(s)]) "replay of a freed entry";
@@ -152,7 +159,7 @@ begin
   f.seq := s;
   f.item := tx_buf[entry(s)];
   fwd_push(f);
-  if s = inc(tx_acked) then
+  if s = inc(tx_acked) & (timer | tx_replays = 0 | ended) then
     if tx_replays = REPLAY_LIMIT then
       tx_retrain := true;
       tx_replays := 0;
@@ -197,8 +204,9 @@ begin
 end;
 
 -- one flit slot of the mux: selective replay, timer, go-back-N, new, idle
+ruleset ended : boolean do
 rule "sender issues a flit"
-  fwd_count < CHANNEL_DEPTH
+  fwd_count < CHANNEL_DEPTH & (!ended | tx_replays > 0)
 ==>
 var f : fwd_flit_t;
     sent : boolean;
@@ -210,7 +218,7 @@ begin
     n := tx_naks[0];
     tx_nak_pop();
     if dist(n, inc(tx_acked)) < outstanding() then
-      tx_resend(n);
+      tx_resend(n, false, ended);
       sent := true;
     end;
   end;
@@ -218,13 +226,13 @@ begin
   if !sent & tx_timeout then
     tx_timeout := false;
     if outstanding() > 0 then
-      tx_resend(inc(tx_acked));
+      tx_resend(inc(tx_acked), true, ended);
       sent := true;
     end;
   end;
 
   if !sent & tx_gbn then
-    tx_resend(tx_gbn_ptr);
+    tx_resend(tx_gbn_ptr, false, ended);
     tx_gbn_ptr := inc(tx_gbn_ptr);
     if tx_gbn_ptr = tx_next then
       tx_gbn := false;
@@ -251,6 +259,7 @@ begin
     undefine f.item;
     fwd_push(f);
   end;
+end;
 end;
 
 rule "replay timer expires"
@@ -401,7 +410,7 @@ begin
 end;
 
 rule "receiver takes a flit"
-  fwd_count > 0
+  fwd_count > 0 & !lane_bad
 ==>
 var f : fwd_flit_t;
     ahead : seq_t;
@@ -554,7 +563,7 @@ end;
 -- faults
 
 rule "forward flit lost"
-  fwd_count > 0 & losses < LOSS_BUDGET
+  fwd_count > 0 & losses < LOSS_BUDGET & !lane_bad
 ==>
 begin
   fwd_pop();
@@ -562,11 +571,31 @@ begin
 end;
 
 rule "forward flit fails"
-  fwd_count > 0 & losses < LOSS_BUDGET
+  fwd_count > 0 & losses < LOSS_BUDGET & !lane_bad
 ==>
 begin
   fwd_pop();
   losses := losses + 1;
+  rx_fail();
+end;
+
+-- A lane that keeps its lock but fails every forward flit until the replay
+-- limit retrains. It comes before any other loss and takes the whole loss
+-- budget, which keeps the state count down.
+rule "lane goes bad"
+  lane_faults < LANE_FAULT_BUDGET & losses = 0
+==>
+begin
+  lane_bad := true;
+  lane_faults := lane_faults + 1;
+  losses := LOSS_BUDGET;
+end;
+
+rule "forward flit fails on the bad lane"
+  fwd_count > 0 & lane_bad
+==>
+begin
+  fwd_pop();
   rx_fail();
 end;
 
@@ -591,6 +620,7 @@ begin
   tx_timeout := false;
   tx_replays := 0;
   tx_retrain := false;
+  lane_bad := false;
 
   d := dist(rx_expected, inc(tx_acked));
   assert d <= outstanding() "resume point outside the window";
@@ -625,10 +655,10 @@ begin
 end;
 
 rule "retrain on lane failure"
-  retrains < RETRAIN_BUDGET
+  lane_faults < LANE_FAULT_BUDGET
 ==>
 begin
-  retrains := retrains + 1;
+  lane_faults := lane_faults + 1;
   retrain();
 end;
 
@@ -639,7 +669,8 @@ begin
   undefine bwd;
   bwd_count := 0;
   losses := 0;
-  retrains := 0;
+  lane_faults := 0;
+  lane_bad := false;
 
   tx_next := FIRST_SEQ;
   tx_acked := FIRST_SEQ - 1;

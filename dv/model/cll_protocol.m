@@ -1,9 +1,10 @@
 -- Ack, NAK and replay protocol of one link direction at 3-bit sequence numbers.
 -- Left out: the reverse data direction (feedback flits carry no data), credits,
 -- core reset and fresh restart, training and lane widths, and timer values
--- (timer expiry, re-NAK ticks and the end of a count interval are free
--- choices). A forward flit is either lost unseen or arrives failed, which NAKs
--- the NAK front at once. A failed feedback flit is modeled as a lost one.
+-- (timer expiry outside the bad lane, re-NAK ticks and the end of a count
+-- interval are free choices). A forward flit is either lost unseen or arrives
+-- failed, which NAKs the NAK front at once. A failed feedback flit is modeled
+-- as a lost one.
 
 const
   SEQ_SPACE : 8;
@@ -262,8 +263,20 @@ begin
 end;
 end;
 
+-- the receiver will NAK the oldest flit again
+function oldest_nak_pending() : boolean;
+var s : seq_t;
+begin
+  s := inc(tx_acked);
+  return dist(s, rx_expected) < dist(rx_nak_hi, rx_expected) &
+         (rx_buf[slot(s)].due | rx_buf[slot(s)].naked);
+end;
+
+-- On the bad lane the timer waits while a re-NAK of the oldest flit is due,
+-- as with RENAK_INTERVAL well below REPLAY_TIMEOUT, where each re-NAK resend
+-- restarts the timer. The count interval is then the only way to the limit.
 rule "replay timer expires"
-  USE_TIMER & outstanding() > 0 & !tx_timeout
+  USE_TIMER & outstanding() > 0 & !tx_timeout & !(lane_bad & oldest_nak_pending())
 ==>
 begin
   tx_timeout := true;

@@ -932,8 +932,9 @@ ack moves, when the oldest unacknowledged flit is resent for any reason, at
 each expiry and at resume. When replay_timeout cycles pass without a restart,
 a replay timeout is counted and a resend of the oldest unacknowledged flit
 alone is scheduled. An ack that moves before the resend goes out cancels it.
-Zero turns the timer off. The timer is the backstop for a link on which
-nothing comes back.
+A resend of that flit for another reason does not, so the scheduled replay
+still goes out. Zero turns the timer off. The timer is the backstop for a
+link on which nothing comes back.
 
 The sender counts the resends of the oldest unacknowledged flit, whatever
 their cause, but at most one per re-NAK interval. A resend counts when it is a
@@ -942,11 +943,12 @@ since the last resend that counted (the 2 cycles are the age counter and the
 flag that hold the interval). The age is compared as at least the interval
 and stops at its 16-bit maximum, so a lower ``renak_interval`` written
 mid-run takes effect at once. The count is cleared when the ack moves
-and at resume, and the first resend after that counts. A counted resend made
-while the count equals register ``replay_limit`` still goes out, clears the
-count and starts a retrain, and the replay buffer and sequence state are kept
-across it. At the default limit of 8, the ninth counted resend of one flit
-starts the retrain. With ``renak_interval`` at zero every resend counts.
+and at resume, and the first resend after that counts. A core reset clears
+the count as well. A counted resend made while the count equals register
+``replay_limit`` still goes out, clears the count and starts a retrain, and
+the replay buffer and sequence state are kept across it. At the default
+limit of 8, the ninth counted resend of one flit starts the retrain. With
+``renak_interval`` at zero every resend counts.
 
 The interval keeps a go-back-N from using up the limit. When a receiver that
 misses flit X sees a go-back-N pass, as after a reorder overflow, every copy

@@ -1580,7 +1580,7 @@ resends within one interval do not count. The model sends three items. With
 four, as before the NAK of a failed flit was added, it ran past five minutes
 on two threads. Rumur uses every hardware thread unless MODEL_THREADS is set.
 With MODEL_THREADS=2 on a busy machine ``make model`` explored 5,550,506
-states and fired 32,304,950 rules in 186 s, and found no error.
+states and fired 32,304,950 rules in 191 s, and found no error.
 
 The invariant search finds no counterexample against the model as written.
 One-line variants of the model make the delivery order, duplicate payload,

@@ -354,7 +354,7 @@ retrain, is therefore not checked.
    * - Run
      - Result
    * - make model, MODEL_THREADS=2
-     - 5,550,506 states and 32,304,950 rules fired in 186 s, with no
+     - 5,550,506 states and 32,304,950 rules fired in 191 s, with no
        invariant, assertion or liveness failure
 
 Top-level tests

@@ -159,7 +159,7 @@ PHY receive port, is 400 to 408 ns.
 | RTL line and branch coverage, test plan cover points | 98.37% of lines and branches (1,147 of 1,166, 26 excluded, in the default and REORDER_DEPTH 32 builds), 43 of 43 cover points over 82 passing test runs of every link entry | `make test COVERAGE=1`, then `make coverage` |
 | Formal proofs | 2 proved by k-induction (credit manager: the sender's credit never exceeds the receiver's free space), 8 bounded proofs pass (lane FIFO at depth 40 and 44; credit manager at 16; reorder engine in-order exactly-once release at 12, NAK progress after a loss at 10, its own assertions at 8; sequencer, with no replay entry freed without a covering ack and a NAKed flit replayed within four flit slots, at 14), and the 7 SVA runs of the same properties in Verilator pass | `make formal` |
 | One-line RTL faults (20 in control logic, 20 in data paths) | 37 killed, 2 waived (m10, m16), 1 known survivor (m32, see the known issues) | `make mutants` |
-| Protocol model at 3-bit sequence numbers | no error, 5,550,506 states and 32,304,950 rules fired in 186 s on two threads | `make model` |
+| Protocol model at 3-bit sequence numbers | no error, 5,550,506 states and 32,304,950 rules fired in 191 s on two threads | `make model` |
 | Netlist of the whole default build in Icarus, two instances facing each other | every control output known after a reset from X; 96 of 96 messages delivered intact at x4 | `make netlist` |
 | Layout, every net routed, no DRC violation, no negative setup or hold slack at WC and BC | pass for the registers, de-striper, link training, credit manager, control fill, FEC encoder and receive lane adapter (MAX_LANES 2). The sequencer, reorder engine and unpacker miss hold at CTS, the other units are not laid out (see `syn/README.md`) | `make pnr` |
 

@@ -1552,18 +1552,17 @@ The liveness property is that from every reachable state a state can be
 reached in which all items are delivered and acknowledged.
 
 The replay count follows `Re-NAK and replay timer`_. A timer replay of the
-oldest flit always counts, and so does the first resend after the ack moves
-or a resume. Any other resend of the oldest flit counts only if the count
-interval has ended since the last counted resend. The interval is only read
-at a resend, so the model chooses at each such resend whether it has ended.
-Choosing that it always has stands for RENAK_INTERVAL 0. While the
-lane fails every forward flit, no flit gets through and the lane fault is
-spent, so only the replay limit can retrain. On that lane the timer expires
-only while the receiver holds no NAK of the oldest flit, as when
-RENAK_INTERVAL is well below REPLAY_TIMEOUT and every re-NAK resend restarts
-the timer (row LR2-4 of the design review). The liveness property then
-checks that the count interval never keeps a flit that fails on every copy
-from reaching the limit.
+oldest flit always counts, and so does the first resend after the ack moves or
+a resume. Any other resend of the oldest flit counts only if the count
+interval has ended since the last counted resend. The interval is only read at
+a resend, so the model chooses at each such resend whether it has ended.
+Choosing that it always has stands for RENAK_INTERVAL 0. While the lane fails
+every forward flit, no flit gets through and the lane fault is spent, so only
+the replay limit can retrain. On that lane the timer expires only while the
+receiver holds no NAK of the oldest flit, as when RENAK_INTERVAL is well below
+REPLAY_TIMEOUT and every re-NAK resend restarts the timer (row LR2-4 of the
+design review). The liveness property then checks that the count interval
+never keeps a flit that fails on every copy from reaching the limit.
 
 The model leaves out the reverse data direction (feedback flits carry no
 data), credits, core reset and the fresh restart, the one-cycle hold of the
@@ -1571,16 +1570,17 @@ NAK head after each NAK, and the training-word and link-active conditions of
 the failed-flit NAK (a flit lost unseen stands for them). It has no training
 and no lane widths. A retrain is one step that empties both channels and the
 NAK FIFO and resumes from the receiver's E, so the configure step, its
-re-choice and the width change are not checked. It has no timer values
-either. Timer expiry (outside the failing lane), re-NAK ticks and the end of
-a count interval are free choices, so the model cannot show that the interval keeps a go-back-N from
-using up the replay limit, which holds only for an interval longer than the
-round trip. The sequencer bench case ``replay_limit_spacing`` checks that
-resends within one interval do not count. The model sends three items. With
-four, as before the NAK of a failed flit was added, it ran past five minutes
-on two threads. Rumur uses every hardware thread unless MODEL_THREADS is set.
-With MODEL_THREADS=2 on a busy machine ``make model`` explored 5,550,506
-states and fired 32,304,950 rules in 191 s, and found no error.
+re-choice and the width change are not checked. It has no timer values either.
+Timer expiry (outside the failing lane), re-NAK ticks and the end of a count
+interval are free choices, so the model cannot show that the interval keeps a
+go-back-N from using up the replay limit, which holds only for an interval
+longer than the round trip. The sequencer bench case ``replay_limit_spacing``
+checks that resends within one interval do not count. The model sends three
+items. With four, as before the NAK of a failed flit was added, it ran past
+five minutes on two threads. Rumur uses every hardware thread unless
+MODEL_THREADS is set. With MODEL_THREADS=2 on a busy machine ``make model``
+explored 5,550,506 states and fired 32,304,950 rules in 191 s, and found no
+error.
 
 The invariant search finds no counterexample against the model as written.
 One-line variants of the model make the delivery order, duplicate payload,

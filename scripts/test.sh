@@ -34,7 +34,13 @@ run_one() {
 }
 export -f run_one
 
-grep -v '^#' "$list" | awk 'NF' | while read -r name command; do
+# Start order from dv/tests.order, with entries it does not name first
+order=dv/tests.order
+[[ -f $order ]] || order=/dev/null
+grep -v '^#' "$list" | awk 'NF' |
+  awk 'FILENAME != "-" { if (NF && $1 !~ /^#/) rank[$1] = FNR; next }
+    { print ($1 in rank ? rank[$1] : 0) "\t" $0 }' "$order" - |
+  sort -s -n -k1,1 | cut -f2- | while read -r name command; do
   printf '%s\0%s\0' "$name" "$command"
 done | xargs -0 -n 2 -P "$jobs" bash -c 'run_one "$0" "$1" "$2"' "$build"
 

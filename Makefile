@@ -3,15 +3,27 @@
 SHELL := /bin/bash
 BUILD ?= build
 
-.PHONY: all ci lint elab test formal coverage model mutants synth pnr netlist clean
+# Verilator builds go through ccache where it is installed, because most of
+# them share their runtime and bench objects with another build, and mutant
+# builds differ from their baseline in one module
+ifneq ($(shell command -v ccache),)
+export OBJCACHE ?= ccache
+export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+endif
+
+.PHONY: all ci test-coverage lint elab test formal coverage model mutants synth pnr netlist clean
 
 all: lint elab test
 
+# The stages of CI run side by side, each with its own jobs, and each prints
+# its output when it ends. CI fails if any stage fails.
+ci:
+	@$(MAKE) --no-print-directory -j -Otarget lint elab test-coverage formal mutants
+
 # The tests run once, with coverage, and make coverage only merges their counts
-ci: lint elab
+test-coverage:
 	@$(MAKE) --no-print-directory test COVERAGE=1
 	@$(MAKE) --no-print-directory coverage
-	@$(MAKE) --no-print-directory formal mutants
 
 lint:
 	@bash scripts/lint.sh

@@ -2381,6 +2381,11 @@ net, ``make test`` passed 44 entries with link_unequal and link_lanes8_rate
 failing as listed, ``make coverage`` gave the figures of `Coverage`_,
 ``make formal`` passed every proof and Verilator run, and ``make mutants``
 killed 37 rows, waived m10 and m16 and reported m32 as the listed survivor.
+Since that run ``make ci`` starts lint, elab, ``make test COVERAGE=1`` with
+``make coverage`` after it, formal and mutants side by side, each with its own
+jobs, and prints the output of each stage when it ends. ``make test`` starts
+its entries in the order of ``dv/tests.order``, and the Verilator builds go
+through ccache, with the cache in ``build/ccache``.
 
 Harness builds are most of the cost of ``make test``. It builds the harness
 ten times: the default build, shared by every default-build link entry, the

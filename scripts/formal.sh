@@ -70,7 +70,22 @@ run_proof() {
   echo "$name|$how|$result|$seconds" > "$out/$name.result"
 }
 
-for entry in "${proofs[@]}"; do
+# The longest proofs start first, from the times of the last full run, so that
+# none of them starts last
+longest="credit_mgr.fresh_field tx_seq rx_reorder.order rx_reorder.nak rx_reorder.unit"
+starts=()
+for first in $longest ""; do
+  for entry in "${proofs[@]}"; do
+    read -r dir base task <<< "$entry"
+    name=$base
+    [[ $task != "-" ]] && name=$base.$task
+    if [[ $name == "$first" || (-z $first && " $longest " != *" $name "*) ]]; then
+      starts+=("$entry")
+    fi
+  done
+done
+
+for entry in "${starts[@]}"; do
   while [[ $(jobs -rp | wc -l) -ge $jobs ]]; do
     wait -n
   done

@@ -11,19 +11,24 @@ export OBJCACHE ?= ccache
 export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
 endif
 
-.PHONY: all ci test-coverage lint elab test formal coverage model mutants synth pnr netlist clean
+.PHONY: all ci ci-tests ci-mutants lint elab test formal coverage model mutants synth pnr netlist clean
 
 all: lint elab test
 
 # The stages of CI run side by side, each with its own jobs, and each prints
 # its output when it ends. CI fails if any stage fails.
 ci:
-	@$(MAKE) --no-print-directory -j -Otarget lint elab test-coverage formal mutants
+	@$(MAKE) --no-print-directory -j -Otarget lint elab formal ci-tests ci-mutants
 
-# The tests run once, with coverage, and make coverage only merges their counts
-test-coverage:
-	@$(MAKE) --no-print-directory test COVERAGE=1
-	@$(MAKE) --no-print-directory coverage
+# Tests and mutants run at a lower priority, because the proofs have a time
+# limit. The tests run once, with coverage, and make coverage only merges
+# their counts.
+ci-tests:
+	@nice -n 10 $(MAKE) --no-print-directory test COVERAGE=1
+	@nice -n 10 $(MAKE) --no-print-directory coverage
+
+ci-mutants:
+	@nice -n 10 $(MAKE) --no-print-directory mutants
 
 lint:
 	@bash scripts/lint.sh

@@ -1594,7 +1594,9 @@ an earlier ``make formal`` run, with a load average of about 16, the limit
 stopped it at step 15 of 16 and that run failed. Run alone afterwards, next
 to one other proof, it passed in 293 s, and an earlier run recorded 173 s.
 Its solver time grows by about a minute with each step from step 12 on. We
-changed neither its depth nor the limit.
+changed neither its depth nor the limit. Run alone at a load average of about
+17 it needed 206 s of CPU time but 542 s of wall time, so the other stages of
+``make ci`` run at a lower priority than the proofs.
 
 The bounded proofs hold only up to their depth, counted in core cycles from
 reset. The rx_reorder and tx_seq depths are where the run time became too
@@ -2383,9 +2385,11 @@ failing as listed, ``make coverage`` gave the figures of `Coverage`_,
 killed 37 rows, waived m10 and m16 and reported m32 as the listed survivor.
 Since that run ``make ci`` starts lint, elab, ``make test COVERAGE=1`` with
 ``make coverage`` after it, formal and mutants side by side, each with its own
-jobs, and prints the output of each stage when it ends. ``make test`` starts
-its entries in the order of ``dv/tests.order``, and the Verilator builds go
-through ccache, with the cache in ``build/ccache``.
+jobs, and prints the output of each stage when it ends. Tests and mutants run
+at nice 10, so they take little time from the proofs, which have a time limit,
+and the longest proofs start first. ``make test`` starts its entries in the order of
+``dv/tests.order``, and the Verilator builds go through ccache, with the cache
+in ``build/ccache``.
 
 Harness builds are most of the cost of ``make test``. It builds the harness
 ten times: the default build, shared by every default-build link entry, the

@@ -2387,9 +2387,9 @@ Since that run ``make ci`` starts lint, elab, ``make test COVERAGE=1`` with
 ``make coverage`` after it, formal and mutants side by side, each with its own
 jobs, and prints the output of each stage when it ends. Tests and mutants run
 at nice 10, so they take little time from the proofs, which have a time limit,
-and the longest proofs start first. ``make test`` starts its entries in the order of
-``dv/tests.order``, and the Verilator builds go through ccache, with the cache
-in ``build/ccache``.
+and the longest proofs start first. ``make test`` starts its entries in the
+order of ``dv/tests.order``, and the Verilator builds go through ccache, with
+the cache in ``build/ccache``.
 
 Harness builds are most of the cost of ``make test``. It builds the harness
 ten times: the default build, shared by every default-build link entry, the

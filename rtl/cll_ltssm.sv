@@ -112,18 +112,24 @@ module cll_ltssm
   logic any_fresh;
   logic any_fresh_ack;
   logic any_lock_word;
+  logic any_start_word;
+  logic any_unready_word;
 
   always_comb begin
-    partner_valid = 1'b0;
-    partner_word  = ts_i[0];
-    any_fresh     = 1'b0;
-    any_fresh_ack = 1'b0;
-    any_lock_word = 1'b0;
+    partner_valid    = 1'b0;
+    partner_word     = ts_i[0];
+    any_fresh        = 1'b0;
+    any_fresh_ack    = 1'b0;
+    any_lock_word    = 1'b0;
+    any_start_word   = 1'b0;
+    any_unready_word = 1'b0;
     for (int p = MAX_LANES - 1; p >= 0; p--) begin
       if (ts_valid_i[p]) begin
         any_fresh |= ts_i[p].flags[TS_FLAG_FRESH];
         any_fresh_ack |= ts_i[p].flags[TS_FLAG_FRESH_ACK];
         any_lock_word |= (ts_i[p].ts_type == TS_LOCK);
+        any_start_word |= (ts_i[p].ts_type == TS_START);
+        any_unready_word |= (ts_i[p].ts_type == TS_CONFIG) && !ts_i[p].flags[TS_FLAG_RX_READY];
         if ((ts_i[p].ts_type == TS_CONFIG) || (ts_i[p].ts_type == TS_START)) begin
           partner_valid = 1'b1;
           partner_word  = ts_i[p];
@@ -178,6 +184,18 @@ module cll_ltssm
   assign partner_narrower = (state_q == LT_CONFIGURE) && (cfg_step_q == CFG_READY) &&
       partner_width_ok && (partner_log2 < width_log2_q);
 
+  // A partner TS_LOCK after its TS_CONFIG means that it trained again from
+  // lock, perhaps with another mask, so we drop what we took from it and
+  // restart the aligner on every lane we locked. A partner TS_START before we
+  // set rx_ready was started on our words from before such a restart, and we
+  // keep the aligner from taking that marker.
+  logic partner_relock;
+  logic partner_early_start;
+  logic step_restart;
+  assign partner_relock = (state_q == LT_CONFIGURE) && p_seen_q && any_lock_word;
+  assign partner_early_start = ((state_q == LT_LOCK) || ((state_q == LT_CONFIGURE) && !rx_ready_q)) &&
+      any_start_word;
+
   cll_ltssm_lane_map u_lane_map (
       .usable_i      (usable_q),
       .partner_lane_i(field_q),
@@ -203,6 +221,10 @@ module cll_ltssm
       p_flags_q[TS_FLAG_RX_READY] && !p_flags_q[TS_FLAG_FRESH] && !fresh_q &&
       (p_width_q == width_lanes);
   assign start_now = start_ok && !start_q && (index_q[1:0] == 2'd0);
+  // A start column written in the same cycle wins, and the partner's later
+  // TS_LOCK columns then retrain us from active
+  assign step_restart = (state_q == LT_CONFIGURE) && (partner_relock || partner_early_start) &&
+      !(start_now && train_ready_i);
 
   always_comb begin
     if (state_q == LT_LOCK) begin
@@ -249,6 +271,7 @@ module cll_ltssm
   logic lock_loss;
   logic bad_flits;
   logic unframed;
+  logic partner_withdrawn;
   logic retrain_cause;
 
   assign enabled = ~cfg_i.lane_disable;
@@ -265,8 +288,12 @@ module cll_ltssm
   // Our marker went out but the partner's never framed a flit here, so the
   // partner is still training or its marker was lost; only a retrain meets it
   assign unframed = !framed_q && timeout;
+  // Training words reach us in active only until the partner's marker. A
+  // TS_LOCK or an unready TS_CONFIG there means the partner is not going to
+  // send the marker we wait for.
+  assign partner_withdrawn = (state_q == LT_ACTIVE) && (any_lock_word || any_unready_word);
   assign retrain_cause = replay_retrain_i || lock_loss || cfg_i.retrain_req || lane_in_reset_i ||
-      bad_flits || unframed;
+      bad_flits || unframed || partner_withdrawn;
 
   // Next state
   always_comb begin
@@ -378,6 +405,10 @@ module cll_ltssm
       end
 
       LT_LOCK: begin
+        if (partner_early_start) begin
+          restart_d = 1'b1;
+        end
+
         if (lock_done) begin
           state_d      = LT_CONFIGURE;
           timer_d      = '0;
@@ -441,6 +472,15 @@ module cll_ltssm
           end
           default: ;
         endcase
+
+        // Restart of the step
+        if (step_restart) begin
+          p_seen_d      = 1'b0;
+          rx_ready_d    = 1'b0;
+          cfg_step_d    = CFG_WAIT_PARTNER;
+          restart_d     = 1'b1;
+          align_lanes_d = final_mask_q;
+        end
 
         if (start_now && train_ready_i) begin
           state_d                = LT_ACTIVE;
@@ -651,6 +691,19 @@ module cll_ltssm
                     clk_i, rst_ni)
   `CLL_ASSERT(narrower_partner_drops_ready_a, !$past(partner_narrower) || !rx_ready_q, clk_i,
               rst_ni)
+  `CLL_ASSERT(relock_restarts_step_a,
+              $past(step_restart)
+              |-> !rx_ready_q && !p_seen_q && restart_q && (cfg_step_q == CFG_WAIT_PARTNER), clk_i,
+              rst_ni)
+  `CLL_ASSERT(relock_widens_aligner_a,
+              $past(step_restart) && (state_q == LT_CONFIGURE) |-> align_lanes_q == final_mask_q,
+              clk_i, rst_ni)
+  `CLL_ASSERT(relock_only_after_start_a, $past(partner_relock && !step_restart && cfg_i.link_enable)
+                                         |-> state_q == LT_ACTIVE, clk_i, rst_ni)
+  `CLL_ASSERT(early_start_restarts_aligner_a, $past(partner_early_start && cfg_i.link_enable)
+                                              |-> restart_q, clk_i, rst_ni)
+  `CLL_ASSERT(withdrawn_partner_retrains_a, $past(partner_withdrawn && cfg_i.link_enable)
+                                            |-> (state_q == LT_RETRAIN) && !active_q, clk_i, rst_ni)
   `CLL_ASSERT_KNOWN(link_ctrl_known_a, link_ctrl_o, clk_i, rst_ni)
   `CLL_ASSERT_KNOWN(state_known_a, state_q, clk_i, rst_ni)
 

@@ -169,6 +169,7 @@ class Bench {
 
   // Lane loss in the direction from end s on its transmit lane
   void lose_lane(int s, int lane) { phy_[1 - s].lost[cross_[lane]] = true; }
+  void restore_lane(int s, int lane) { phy_[1 - s].lost[cross_[lane]] = false; }
 
   // Words towards end s are lost on every lane while lock and signal stay up
   void mute(int s, bool on) { mute_[s] = on; }
@@ -588,6 +589,86 @@ void configure_race(uint32_t seed, uint32_t timeout_b, Checks& checks) {
   }
 }
 
+// End B chooses its width and lane maps from A's first TS_CONFIG while A is
+// muted, and A then times out and comes back through lock with one more
+// receive lane lost (at MAX_LANES 2 the lost lane moves instead). A's mask
+// differs but its width byte equals B's choice, so B must see A's TS_LOCK,
+// drop its choice and choose again from A's new TS_CONFIG. B enters configure
+// 6000 cycles after A, so with a normal timeout B's step outlasts A's retrain.
+// With B's timeout at zero nothing else can get the link out, and with a
+// normal timeout the link must pass flits before B's timeout could play a part.
+void configure_mask(uint32_t seed, uint32_t timeout_b, Checks& checks) {
+  const std::string tag = "configure mask, B timeout " + std::to_string(timeout_b) + ":";
+  const int first_lost = kLanes - 1;
+  const int width = kLanes / 2;
+  Bench b(seed);
+  b.init();
+  b.end(1).train_timeout_i = timeout_b;
+  b.lose_lane(1, first_lost);
+  b.run(20);
+  b.release(0);
+  b.release(1);
+  b.run(20);
+  b.end(0).link_enable_i = 1;
+  b.end(1).link_enable_i = 1;
+
+  bool locking = b.run_until(40000, [&] { return b.end(1).state_o == kLock; });
+  checks.check(locking, tag + " end B reaches lock");
+  if (!locking) return;
+  b.mute(1, true);
+  bool configuring = b.run_until(40000, [&] { return b.end(0).state_o == kConfigure; });
+  checks.check(configuring, tag + " end A reaches configure first");
+  if (!configuring) return;
+  b.mute(0, true);
+  b.run(6000);
+  b.mute(1, false);
+  bool b_configuring = b.run_until(10000, [&] { return b.end(1).state_o == kConfigure; });
+  b.run(1000);
+  checks.check(b_configuring && b.end(1).state_o == kConfigure && (1 << b.end(1).width_log2_o) == width,
+               tag + " end B has chosen x" + std::to_string(width) + " and waits in configure",
+               "state " + std::to_string(b.end(1).state_o) + ", x" + std::to_string(1 << b.end(1).width_log2_o));
+
+  // A's timeout lowers its cap to B's width, and its new mask lacks lane 0
+  b.lose_lane(1, 0);
+  if (kLanes == 2) b.restore_lane(1, first_lost);
+  bool left = b.run_until(60000, [&] { return b.end(0).state_o != kConfigure; });
+  b.mute(0, false);
+  checks.check(left && b.end(0).state_o == kRetrain && b.end(1).state_o == kConfigure,
+               tag + " end A times out alone",
+               "states " + std::to_string(b.end(0).state_o) + " " + std::to_string(b.end(1).state_o));
+
+  const int before[2] = {b.rx[0].flits, b.rx[1].flits};
+  bool flowing = b.run_until(20000, [&] {
+    return both_active(b) && b.rx[0].flits > before[0] + 20 && b.rx[1].flits > before[1] + 20;
+  });
+  checks.check(flowing, tag + " flits pass both ways within 20000 cycles of A's return",
+               "states " + std::to_string(b.end(0).state_o) + " " + std::to_string(b.end(1).state_o) + ", " +
+                   std::to_string(b.rx[0].flits - before[0]) + " and " + std::to_string(b.rx[1].flits - before[1]) +
+                   " flits");
+  checks.check(b.events[0][event_bit(kEvLinkDown)] == 0 && b.events[1][event_bit(kEvLinkDown)] == 0,
+               tag + " no link down");
+  checks.check(b.events[0][event_bit(kEvTrainFail)] == 1 && b.events[1][event_bit(kEvTrainFail)] == 0,
+               tag + " one training failure, at end A only",
+               std::to_string(b.events[0][event_bit(kEvTrainFail)]) + " and " +
+                   std::to_string(b.events[1][event_bit(kEvTrainFail)]));
+  std::printf("INFO %s retrain events %d at end A and %d at end B\n", tag.c_str(),
+              b.events[0][event_bit(kEvRetrain)], b.events[1][event_bit(kEvRetrain)]);
+  if (!flowing) return;
+  checks.check((1 << b.end(0).width_log2_o) == width && b.end(0).width_log2_o == b.end(1).width_log2_o,
+               tag + " both ends at x" + std::to_string(width),
+               "x" + std::to_string(1 << b.end(0).width_log2_o) + " and x" +
+                   std::to_string(1 << b.end(1).width_log2_o));
+  const int settled[2] = {b.rx[0].flits, b.rx[1].flits};
+  b.run(3000);
+  for (int s = 0; s < 2; s++) {
+    auto& r = b.rx[s];
+    checks.check(r.flits > settled[s] + 100 && r.bad_data == 0 && r.bad_order == 0,
+                 tag + " flits intact and in order at end " + std::string(1, char('A' + s)),
+                 std::to_string(r.flits - settled[s]) + " flits, " + std::to_string(r.bad_data) + " bad, " +
+                     std::to_string(r.bad_order) + " out of order");
+  }
+}
+
 // End A hears nothing, so lock times out at every width and training ends
 // in down with the link down event
 void down_quiet(uint32_t seed, Checks& checks) {
@@ -643,6 +724,8 @@ int main(int argc, char** argv) {
   configure_race(seed + 3, 20000, checks);
   configure_race(seed + 4, 40000, checks);
   down_quiet(seed + 5, checks);
+  configure_mask(seed + 6, 0, checks);
+  configure_mask(seed + 7, 20000, checks);
   std::printf("%d passed, %d failed\n", checks.passed, checks.failed);
   return checks.failed == 0 ? 0 : 1;
 }

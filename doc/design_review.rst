@@ -396,9 +396,18 @@ sequencer's RTL by reading it.
        the no-flit-framed train_timeout, or never when train_timeout and
        REPLAY_TIMEOUT are both 0. This was already so before the change
      - performance, hang with both timeouts off
-     - None in this release. The fix would treat any partner TS_LOCK after a
-       choice as a restart of the step. Listed as a known issue
-     - Not covered
+     - A partner TS_LOCK seen after the partner's parameters were taken
+       restarts the configure step: rx_ready is cleared, the choice is
+       dropped and the aligner is restarted on every lane locked in lock,
+       and the side chooses again from the partner's next TS_CONFIG. A
+       partner TS_START seen in lock, or in configure before rx_ready is
+       set, restarts the aligner so that a marker started on old words is
+       not taken. In active, a partner TS_LOCK or unready TS_CONFIG before
+       the partner's marker has arrived is a retrain cause
+     - Training bench configure_mask (make test, training,
+       training_lanes2 and training_lanes8) with B's train_timeout at 0 and
+       at 20000, where A returns with the same width and a mask without
+       lane 0
    * - LR2-3
      - The specification counted a resend once renak_interval cycles had
        passed, while the design's registered flag opens two cycles later.

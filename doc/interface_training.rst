@@ -106,21 +106,44 @@ narrows the aligner to the receive lanes of the width, writes the width into
 its training words and sets rx_ready.
 
 A side that has set rx_ready keeps reading the partner's words until it
-starts the marker. If the partner's width byte falls below the width it
-chose, it clears rx_ready and works out its usable lanes, width and maps
-again from the partner's latest words. This happens when the partner failed a
-lock or configure step and comes back with a lower cap while this side stayed
-in configure. For example, B chose x4 from A's first TS_CONFIG, A timed out
-and returns with a cap of x2, so B sees a width byte of 2 and both sides
-agree on x2 without B timing out too. This needs B's own configure step to
-outlast A's retrain and detect. With equal timeouts that holds only when B
-entered configure well after A, as when A lost B's TS_LOCK words for a while,
-because a partner TS_LOCK restarts the timeout. Where both sides entered
-configure together, B times out before A's new TS_LOCK arrives, and both
-lower their caps and retrain as before. The new choice is refused when it
-needs a receive lane that the first choice took out of the aligner, and the
-step then fails on its timeout. A width byte above the chosen width is not
-followed, because the partner takes the smaller width itself.
+starts the marker. A partner TS_LOCK seen after the side has taken the
+partner's parameters from a TS_CONFIG or TS_START means that the partner has
+gone back through lock, after a failed step or a retrain of its own, and its
+mask, cap and lane numbers may all have changed. The side then restarts its
+configure step. It clears rx_ready, drops the partner's parameters and its
+own choice, and restarts the aligner on every lane it locked in lock, so that
+lanes the first choice took out of the aligner lock and deskew again. It
+chooses again from the partner's next TS_CONFIG as described above. A side
+that has already written its first start column is in active, and retrains
+there instead (see `Retrain`_).
+
+For example, at MAX_LANES = 4 with A's receive lane 3 lost, B chooses x2 on
+lanes 0 and 1 from A's first TS_CONFIG. A then times out in configure and
+returns with a cap of x2 and with its receive lane 0 lost as well, so its mask
+falls from lanes 0 to 2 to lanes 1 and 2 while its width byte stays 2. B sees
+A's TS_LOCK, restarts the step, and both sides agree on x2 over lanes 1 and 2.
+Nothing here waits for a timeout, so it works with ``train_timeout`` at 0.
+With a timeout, B's own configure step must outlast A's retrain and detect.
+With equal timeouts that holds only when B entered configure well after A, as
+when A lost B's TS_LOCK words for a while, because a partner TS_LOCK restarts
+the timeout. Where both sides entered configure together, B times out before
+A's new TS_LOCK arrives, and both lower their caps and retrain.
+
+A partner that returns through lock may start its marker on words we sent
+before our restart, while those are still on their way. A partner TS_START
+seen in lock, or in configure before this side has set rx_ready, is therefore
+not taken. The side restarts the aligner on the same lanes, so the marker does
+not frame flits here, and does not take the word's parameters. The partner
+sees our TS_LOCK or our TS_CONFIG without rx_ready while it waits for our
+marker and retrains (see `Retrain`_), and both sides meet again in lock.
+
+If the partner's width byte falls below the width this side chose with no
+TS_LOCK seen in between, the side clears rx_ready and works out its usable
+lanes, width and maps again from the partner's latest words. That choice is
+refused when it needs a receive lane that the first choice took out of the
+aligner, and the step then fails on its timeout. A width byte above the
+chosen width is not followed, because the partner takes the smaller width
+itself.
 
 A side starts the marker when all of these hold:
 
@@ -213,16 +236,21 @@ Retrain
    * - No flit framed within ``train_timeout`` cycles of entering active
      - the partner's start marker was lost or the partner is still training,
        and zero turns this cause off
+   * - A partner TS_LOCK, or a partner TS_CONFIG with rx_ready clear, before
+       the partner's start marker has arrived
+     - the partner went back through lock or restarted its configure step,
+       so its marker will not come
 
 Retrain pulses ``flush``, clears ``active`` and raises the retrain event. The
 flush empties the lane FIFOs at both ends, the transmit pipeline after the
 flit mux and the receive pipeline up to the reorder engine, and restarts the
 aligner. Nothing else is reset, as described in `Retrain and resume`_.
 
-A partner that retrains is seen from active as bad flits holding training
-words, which ends in a retrain here too. Note that while active, a lane word
-counts as a training word only inside a flit that failed its CRC, so payload
-that happens to look like a training word causes nothing.
+A partner that retrains after its marker has arrived is seen from active as
+bad flits holding training words, which ends in a retrain here too. Note that
+while active, a lane word counts as a training word only inside a flit that
+failed its CRC, so payload that happens to look like a training word causes
+nothing.
 
 Fresh handshake
 ---------------

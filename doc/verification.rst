@@ -246,7 +246,11 @@ reorder_d32_l8 and 1 for the others), and tx_seq runs at seed 1.
        and the configure race (one end times out in configure alone and
        comes back with a lower cap, with the other end's timeout equal to
        or twice its own, and the link must come up one width narrower
-       without link down). Training words carry the CRC-32 of bytes 0 to 27
+       without link down). In configure_mask the end that has chosen sees
+       its partner return through lock with the same width byte and one more
+       receive lane lost, with its own timeout at 0 and at 20000, and flits
+       must pass both ways within 20000 cycles with no training failure at
+       that end. Training words carry the CRC-32 of bytes 0 to 27
        as zlib computes it. An end that hears nothing fails lock at every
        width and ends in down with the link down event, and sends no more
        lane words after entering down than after entering retrain

@@ -208,10 +208,6 @@ Not run, or run only in part:
   which then never retrains while the lane FIFOs are emptied (found by a probe
   in the training bench). The interface specification requires every reset
   to be held for 8 ns, which the core always sees.
-- After a choice in configure, a side keeps its lane maps when the partner
-  comes back through lock with the same width but a different lane mask. The
-  link then retrains only after train_timeout, and hangs if train_timeout and
-  REPLAY_TIMEOUT are both 0 (design review LR2-2, no test).
 - Laid out alone, the sequencer misses hold at CTS after two attempts
   (-275.2 ps when the hold repair reached its buffer limit, on the paths from
   its ports to its input flit register), and the reorder engine (-275.8 ps)

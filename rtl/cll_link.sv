@@ -168,6 +168,7 @@ module cll_link
   logic [MAX_LANES-1:0][LANE_W-1:0] rx_word;
   logic align_restart;
   logic [MAX_LANES-1:0] align_lanes;
+  logic align_marker;
   logic [MAX_LANES-1:0] lane_locked;
   logic deskewed;
   logic [MAX_LANES-1:0] ts_valid;
@@ -316,6 +317,7 @@ module cll_link
       .link_ctrl_i     (link_ctrl),
       .restart_i       (align_restart),
       .lanes_i         (align_lanes),
+      .take_marker_i   (align_marker),
       .word_valid_i    (rx_word_valid),
       .word_i          (rx_word),
       .lane_locked_o   (lane_locked),
@@ -411,6 +413,7 @@ module cll_link
       .ts_i            (ts_word),
       .align_restart_o (align_restart),
       .align_lanes_o   (align_lanes),
+      .align_marker_o  (align_marker),
       .train_mode_o    (train_mode),
       .train_word_o    (train_word),
       .train_ready_i   (train_ready),

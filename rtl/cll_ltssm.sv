@@ -34,6 +34,7 @@ module cll_ltssm
     input  cll_ts_word_t [MAX_LANES-1:0] ts_i,
     output logic                         align_restart_o,
     output logic         [MAX_LANES-1:0] align_lanes_o,
+    output logic                         align_marker_o,
 
     // Training columns to the transmit lane adapter
     output logic                             train_mode_o,
@@ -634,6 +635,9 @@ module cll_ltssm
   assign phy_rst_req_o   = phy_req_q;
   assign align_restart_o = restart_q;
   assign align_lanes_o   = align_lanes_q;
+  // A partner marker is ours only once we have shown rx_ready, so one that
+  // was started on our words from before a restart or retrain frames nothing
+  assign align_marker_o  = ((state_q == LT_CONFIGURE) && rx_ready_q) || (state_q == LT_ACTIVE);
 
   always_comb begin
     link_ctrl_o               = '0;

@@ -2,7 +2,8 @@
 // words with consecutive indices. Once every lane in lanes_i is locked, lanes
 // whose oldest held word has the lower index drop it until all lanes agree, and
 // from then on a column leaves when every lane in lanes_i has a word. The start
-// marker ends training and the columns after it are flit columns.
+// marker, taken only while take_marker_i is set, ends training and the columns
+// after it are flit columns.
 
 `include "cll_assert.svh"
 
@@ -20,6 +21,7 @@ module cll_rx_aligner
     input cll_link_ctrl_t                 link_ctrl_i,
     input logic                           restart_i,
     input logic           [MAX_LANES-1:0] lanes_i,
+    input logic                           take_marker_i,
 
     // Lane words from the receive lane adapter
     input logic [MAX_LANES-1:0]             word_valid_i,
@@ -269,7 +271,7 @@ module cll_rx_aligner
       if (align_done) begin
         deskewed_q <= 1'b1;
       end
-      if (col && !flit_mode_q) begin
+      if (col && !flit_mode_q && take_marker_i) begin
         // The marker is four columns from an index that is a multiple of four,
         // so any one of them tells where the first flit starts
         if (!start_seen_q && start_col) begin
@@ -343,6 +345,8 @@ module cll_rx_aligner
   end
   `CLL_ASSERT_NEVER(pop_without_head_a, |(pop & ~head_valid), clk_i, rst_ni)
   `CLL_ASSERT_NEVER(flit_before_deskew_a, flit_mode_q && !deskewed_q, clk_i, rst_ni)
+  `CLL_ASSERT(marker_taken_when_allowed_a, $rose(start_seen_q) |-> $past(take_marker_i), clk_i,
+              rst_ni)
   `CLL_ASSERT(first_only_with_valid_a, !col_first_o || col_valid_o, clk_i, rst_ni)
   `CLL_ASSERT_NEVER(ts_in_flit_mode_a, (ts_valid_o != '0) && col_valid_o, clk_i, rst_ni)
   `CLL_ASSERT_KNOWN(col_valid_known_a, col_valid_o, clk_i, rst_ni)

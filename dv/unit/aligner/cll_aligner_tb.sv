@@ -53,6 +53,7 @@ module cll_aligner_tb
       .link_ctrl_i     (link_ctrl),
       .restart_i       (restart_i),
       .lanes_i         (lanes_i),
+      .take_marker_i   (1'b1),
       .word_valid_i    (word_valid_i),
       .word_i          (word_i),
       .lane_locked_o   (lane_locked_o),

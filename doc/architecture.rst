@@ -201,8 +201,11 @@ Receive path
 The receive lane FIFOs bring each lane's words into the core clock. The
 aligner locks each lane on training words, measures the skew from the running
 index and delays early lanes by up to 16 words, then finds the first flit word
-after the start marker and counts columns per flit from there. The destriper
-applies the lane map and assembles beats.
+after the start marker and counts columns per flit from there. Link training
+lets it take a marker only in configure after rx_ready is set, or in active,
+so a marker that the partner started on our words from before a restart or a
+retrain frames nothing. The destriper applies the lane map and assembles
+beats.
 
 In the decode section the CRC checker runs on the raw beats alongside the
 syndrome computation. When all 16 syndromes of a flit are zero the raw CRC

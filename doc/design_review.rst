@@ -400,9 +400,10 @@ sequencer's RTL by reading it.
        restarts the configure step: rx_ready is cleared, the choice is
        dropped and the aligner is restarted on every lane locked in lock,
        and the side chooses again from the partner's next TS_CONFIG. A
-       partner TS_START seen in lock, or in configure before rx_ready is
-       set, restarts the aligner so that a marker started on old words is
-       not taken. In active, a partner TS_LOCK or unready TS_CONFIG before
+       partner marker is taken by the aligner only in configure with
+       rx_ready set or in active, and a partner TS_START seen earlier
+       restarts the aligner, so a marker started on old words frames
+       nothing. In active, a partner TS_LOCK or unready TS_CONFIG before
        the partner's marker has arrived is a retrain cause
      - Training bench configure_mask (make test, training,
        training_lanes2 and training_lanes8) with B's train_timeout at 0 and

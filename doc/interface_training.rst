@@ -130,12 +130,13 @@ the timeout. Where both sides entered configure together, B times out before
 A's new TS_LOCK arrives, and both lower their caps and retrain.
 
 A partner that returns through lock may start its marker on words we sent
-before our restart, while those are still on their way. A partner TS_START
-seen in lock, or in configure before this side has set rx_ready, is therefore
-not taken. The side restarts the aligner on the same lanes, so the marker does
-not frame flits here, and does not take the word's parameters. The partner
-sees our TS_LOCK or our TS_CONFIG without rx_ready while it waits for our
-marker and retrains (see `Retrain`_), and both sides meet again in lock.
+before our restart, while those are still on their way. The aligner
+therefore takes a partner's marker only while this side is in configure with
+rx_ready set, or in active. A partner TS_START seen in lock, or in configure
+before rx_ready is set, also restarts the aligner on the same lanes, and its
+parameters are not taken. The partner sees our TS_LOCK or our TS_CONFIG
+without rx_ready while it waits for our marker and retrains (see
+`Retrain`_), and both sides meet again in lock.
 
 If the partner's width byte falls below the width this side chose with no
 TS_LOCK seen in between, the side clears rx_ready and works out its usable

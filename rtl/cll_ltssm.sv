@@ -13,7 +13,10 @@ module cll_ltssm
     parameter int unsigned REPLAY_DEPTH  = DEF_REPLAY_DEPTH,
     parameter int unsigned REORDER_DEPTH = DEF_REORDER_DEPTH,
     // Cycles in retrain before detect, enough for the lane FIFO clear handshake
-    parameter int unsigned RETRAIN_WAIT  = 24
+    parameter int unsigned RETRAIN_WAIT  = 24,
+    // Training columns in active, each missing a word on some lane of the
+    // width, after which the partner's marker is taken as lost
+    parameter int unsigned MARKER_WAIT   = 16
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -30,6 +33,7 @@ module cll_ltssm
     // Aligner
     input  logic         [MAX_LANES-1:0] lane_locked_i,
     input  logic                         deskewed_i,
+    input  logic                         ts_col_i,
     input  logic         [MAX_LANES-1:0] ts_valid_i,
     input  cll_ts_word_t [MAX_LANES-1:0] ts_i,
     output logic                         align_restart_o,
@@ -81,6 +85,7 @@ module cll_ltssm
   logic [MAX_LANES-1:0] field_ok_q, field_ok_d;
   logic [MAX_LANES-1:0] final_mask_q, final_mask_d;
   logic [BAD_W-1:0] bad_count_q, bad_count_d;
+  logic [$clog2(MARKER_WAIT+1)-1:0] missing_q, missing_d;
   logic framed_q, framed_d;
 
   // Partner parameters from its TS_CONFIG and TS_START words
@@ -185,15 +190,16 @@ module cll_ltssm
   assign partner_narrower = (state_q == LT_CONFIGURE) && (cfg_step_q == CFG_READY) &&
       partner_width_ok && (partner_log2 < width_log2_q);
 
-  // A partner TS_LOCK after its TS_CONFIG means that it trained again from
-  // lock, perhaps with another mask, so we drop what we took from it and
+  // A partner TS_LOCK after its TS_CONFIG, or another mask, means that it
+  // trained again from lock, so we drop what we took from it and
   // restart the aligner on every lane we locked. A partner TS_START before we
   // set rx_ready was started on our words from before such a restart, and we
   // keep the aligner from taking that marker.
   logic partner_relock;
   logic partner_early_start;
   logic step_restart;
-  assign partner_relock = (state_q == LT_CONFIGURE) && p_seen_q && any_lock_word;
+  assign partner_relock = (state_q == LT_CONFIGURE) && p_seen_q &&
+      (any_lock_word || (partner_valid && (partner_word.rx_lane_mask != p_mask_q)));
   assign partner_early_start = ((state_q == LT_LOCK) || ((state_q == LT_CONFIGURE) && !rx_ready_q)) &&
       any_start_word;
 
@@ -273,6 +279,8 @@ module cll_ltssm
   logic bad_flits;
   logic unframed;
   logic partner_withdrawn;
+  logic marker_lost;
+  logic trained_lane_loss;
   logic retrain_cause;
 
   assign enabled = ~cfg_i.lane_disable;
@@ -293,8 +301,15 @@ module cll_ltssm
   // TS_LOCK or an unready TS_CONFIG there means the partner is not going to
   // send the marker we wait for.
   assign partner_withdrawn = (state_q == LT_ACTIVE) && (any_lock_word || any_unready_word);
+  // Before its marker the partner sends training words only, so columns
+  // without them mean that we missed the marker and it sends flits
+  assign marker_lost = 32'(missing_q) >= MARKER_WAIT;
   assign retrain_cause = replay_retrain_i || lock_loss || cfg_i.retrain_req || lane_in_reset_i ||
-      bad_flits || unframed || partner_withdrawn;
+      bad_flits || unframed || partner_withdrawn || marker_lost;
+  // A lane of our mask that goes down in configure, or a lane reset in lock
+  // or configure, ends the step without a failure so that detect can leave
+  // the lane out
+  assign trained_lane_loss = (final_mask_q & ~(phy_lock_i & phy_sig_det_i)) != '0;
 
   // Next state
   always_comb begin
@@ -314,6 +329,7 @@ module cll_ltssm
     field_ok_d      = field_ok_q;
     final_mask_d    = final_mask_q;
     bad_count_d     = bad_count_q;
+    missing_d       = missing_q;
     framed_d        = framed_q || ((state_q == LT_ACTIVE) && dec_valid_i);
     p_seen_d        = p_seen_q;
     p_mask_d        = p_mask_q;
@@ -371,6 +387,15 @@ module cll_ltssm
       end
     end
 
+    // Training columns missing a word while we wait for the partner's marker
+    if ((state_q == LT_ACTIVE) && ts_col_i) begin
+      if ((align_lanes_q & ~ts_valid_i) != '0) begin
+        missing_d = marker_lost ? missing_q : missing_q + 1'b1;
+      end else begin
+        missing_d = '0;
+      end
+    end
+
     // Bad flits with training words in a row
     if ((state_q == LT_ACTIVE) && dec_valid_i && dec_i.last) begin
       if (!dec_i.status.good && dec_i.status.train_seen) begin
@@ -410,7 +435,11 @@ module cll_ltssm
           restart_d = 1'b1;
         end
 
-        if (lock_done) begin
+        if (lane_in_reset_i) begin
+          state_d = LT_RETRAIN;
+          timer_d = '0;
+          flush_d = 1'b1;
+        end else if (lock_done) begin
           state_d      = LT_CONFIGURE;
           timer_d      = '0;
           final_mask_d = align_lanes_q;
@@ -493,8 +522,14 @@ module cll_ltssm
           events_d.degrade       = width_log2_q < last_width_q;
           last_width_d           = width_log2_q;
           bad_count_d            = '0;
+          missing_d              = '0;
           timer_d                = '0;
           framed_d               = 1'b0;
+        end else if (lane_in_reset_i || trained_lane_loss) begin
+          state_d    = LT_RETRAIN;
+          timer_d    = '0;
+          flush_d    = 1'b1;
+          rx_ready_d = 1'b0;
         end else if (timeout) begin
           events_d.train_fail = 1'b1;
           if (cap_q != '0) begin
@@ -571,6 +606,7 @@ module cll_ltssm
       field_ok_q      <= '0;
       final_mask_q    <= '0;
       bad_count_q     <= '0;
+      missing_q       <= '0;
       framed_q        <= 1'b0;
       p_seen_q        <= 1'b0;
       p_mask_q        <= '0;
@@ -609,6 +645,7 @@ module cll_ltssm
       field_ok_q      <= field_ok_d;
       final_mask_q    <= final_mask_d;
       bad_count_q     <= bad_count_d;
+      missing_q       <= missing_d;
       framed_q        <= framed_d;
       p_seen_q        <= p_seen_d;
       p_mask_q        <= p_mask_d;
@@ -708,6 +745,13 @@ module cll_ltssm
                                               |-> restart_q, clk_i, rst_ni)
   `CLL_ASSERT(withdrawn_partner_retrains_a, $past(partner_withdrawn && cfg_i.link_enable)
                                             |-> (state_q == LT_RETRAIN) && !active_q, clk_i, rst_ni)
+  `CLL_ASSERT(lost_marker_retrains_a, $past
+                                      (marker_lost && (state_q == LT_ACTIVE) && cfg_i.link_enable)
+                                      |-> state_q == LT_RETRAIN, clk_i, rst_ni)
+  `CLL_ASSERT(step_lane_loss_keeps_cap_a,
+              $past
+              ((state_q == LT_CONFIGURE) && !start_now && trained_lane_loss && cfg_i.link_enable)
+              |-> cap_q == $past(cap_q), clk_i, rst_ni)
   `CLL_ASSERT_KNOWN(link_ctrl_known_a, link_ctrl_o, clk_i, rst_ni)
   `CLL_ASSERT_KNOWN(state_known_a, state_q, clk_i, rst_ni)
 

@@ -30,6 +30,7 @@ module cll_rx_aligner
     // Training status
     output logic         [MAX_LANES-1:0] lane_locked_o,
     output logic                         deskewed_o,
+    output logic                         ts_col_o,
     output logic         [MAX_LANES-1:0] ts_valid_o,
     output cll_ts_word_t [MAX_LANES-1:0] ts_o,
 
@@ -290,6 +291,7 @@ module cll_rx_aligner
   end
 
   // Output register
+  logic ts_col_q;
   logic [MAX_LANES-1:0] ts_valid_q;
   logic col_valid_q;
   logic col_first_q;
@@ -298,11 +300,13 @@ module cll_rx_aligner
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      ts_col_q         <= 1'b0;
       ts_valid_q       <= '0;
       col_valid_q      <= 1'b0;
       col_first_q      <= 1'b0;
       col_train_seen_q <= 1'b0;
     end else begin
+      ts_col_q         <= col && !flit_mode_q && !clear;
       ts_valid_q       <= {MAX_LANES{col && !flit_mode_q && !clear}} & lanes_i & head_ts;
       col_valid_q      <= col && flit_mode_q && !clear;
       col_first_q      <= col && flit_mode_q && !clear && (col_count_q == '0);
@@ -318,6 +322,7 @@ module cll_rx_aligner
 
   assign lane_locked_o = locked_q;
   assign deskewed_o = deskewed_q;
+  assign ts_col_o = ts_col_q;
   assign ts_valid_o = ts_valid_q;
   assign col_valid_o = col_valid_q;
   assign col_first_o = col_first_q;
@@ -349,6 +354,7 @@ module cll_rx_aligner
               rst_ni)
   `CLL_ASSERT(first_only_with_valid_a, !col_first_o || col_valid_o, clk_i, rst_ni)
   `CLL_ASSERT_NEVER(ts_in_flit_mode_a, (ts_valid_o != '0) && col_valid_o, clk_i, rst_ni)
+  `CLL_ASSERT(ts_only_in_column_a, (ts_valid_o == '0) || ts_col_o, clk_i, rst_ni)
   `CLL_ASSERT_KNOWN(col_valid_known_a, col_valid_o, clk_i, rst_ni)
 
 endmodule

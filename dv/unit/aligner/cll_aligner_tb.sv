@@ -58,6 +58,7 @@ module cll_aligner_tb
       .word_i          (word_i),
       .lane_locked_o   (lane_locked_o),
       .deskewed_o      (deskewed_o),
+      .ts_col_o        (),
       .ts_valid_o      (ts_valid_o),
       .ts_o            (ts),
       .col_valid_o     (col_valid_o),

@@ -200,6 +200,7 @@ module cll_train_side_tb
   logic align_marker;
   logic [MAX_LANES-1:0] lane_locked;
   logic deskewed;
+  logic ts_col;
   logic [MAX_LANES-1:0] ts_valid;
   cll_ts_word_t [MAX_LANES-1:0] ts_word;
   logic col_valid;
@@ -220,6 +221,7 @@ module cll_train_side_tb
       .word_i          (rx_word),
       .lane_locked_o   (lane_locked),
       .deskewed_o      (deskewed),
+      .ts_col_o        (ts_col),
       .ts_valid_o      (ts_valid),
       .ts_o            (ts_word),
       .col_valid_o     (col_valid),
@@ -274,6 +276,7 @@ module cll_train_side_tb
       .lane_in_reset_i (!lane_rst_core_n),
       .lane_locked_i   (lane_locked),
       .deskewed_i      (deskewed),
+      .ts_col_i        (ts_col),
       .ts_valid_i      (ts_valid),
       .ts_i            (ts_word),
       .align_restart_o (align_restart),

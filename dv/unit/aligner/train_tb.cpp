@@ -57,6 +57,7 @@ uint32_t zlib_crc32(const uint8_t* bytes, int count) {
 
 constexpr uint64_t kTsSync = 0x1E78E1875A3CC3A5ull;
 constexpr int kTsCheckBytes = 28;
+constexpr uint32_t kTsStart = 3;
 
 struct LaneWord {
   int64_t due;
@@ -173,6 +174,9 @@ class Bench {
 
   // Words towards end s are lost on every lane while lock and signal stay up
   void mute(int s, bool on) { mute_[s] = on; }
+
+  // TS_START words towards end s arrive with a wrong check
+  void spoil_start(int s, bool on) { spoil_start_[s] = on; }
 
   void init() {
     for (int s = 0; s < 2; s++) {
@@ -335,6 +339,7 @@ class Bench {
         for (int b = 0; b < kTsCheckBytes; b++) bytes[b] = uint8_t(w.data[b / 4] >> (8 * (b % 4)));
         ts_words[s]++;
         if (w.data[7] != zlib_crc32(bytes, kTsCheckBytes)) ts_bad_check[s]++;
+        if (spoil_start_[1 - s] && (w.data[2] & 0xFF) == kTsStart) w.data[7] ^= 1;
       }
       channel_[1 - s][cross_[i]].push_back(w);
     }
@@ -367,6 +372,7 @@ class Bench {
   std::array<std::array<int, kLanes>, 2> skew_{};
   std::array<Phy, 2> phy_{};
   std::array<bool, 2> mute_{};
+  std::array<bool, 2> spoil_start_{};
   std::array<std::array<std::deque<LaneWord>, kLanes>, 2> channel_{};
   int64_t now_ = 0;
 };
@@ -591,14 +597,16 @@ void configure_race(uint32_t seed, uint32_t timeout_b, Checks& checks) {
 
 // End B chooses its width and lane maps from A's first TS_CONFIG while A is
 // muted, and A then times out and comes back through lock with one more
-// receive lane lost (at MAX_LANES 2 the lost lane moves instead). A's mask
+// receive lane lost (at MAX_LANES 2 the lost lane moves instead), or with
+// lane 0 failed both ways, so that B's receive lane 0 goes down as well. A's mask
 // differs but its width byte equals B's choice, so B must see A's TS_LOCK,
 // drop its choice and choose again from A's new TS_CONFIG. B enters configure
 // 6000 cycles after A, so with a normal timeout B's step outlasts A's retrain.
 // With B's timeout at zero nothing else can get the link out, and with a
 // normal timeout the link must pass flits before B's timeout could play a part.
-void configure_mask(uint32_t seed, uint32_t timeout_b, Checks& checks) {
-  const std::string tag = "configure mask, B timeout " + std::to_string(timeout_b) + ":";
+void configure_mask(uint32_t seed, uint32_t timeout_b, bool both_ways, Checks& checks) {
+  const std::string tag = std::string("configure mask") + (both_ways ? ", lane 0 failed both ways" : "") +
+                          ", B timeout " + std::to_string(timeout_b) + ":";
   const int first_lost = kLanes - 1;
   const int width = kLanes / 2;
   Bench b(seed);
@@ -629,9 +637,10 @@ void configure_mask(uint32_t seed, uint32_t timeout_b, Checks& checks) {
                "state " + std::to_string(b.end(1).state_o) + ", x" + std::to_string(1 << b.end(1).width_log2_o));
 
   // A's timeout lowers its cap to B's width, and its new mask lacks lane 0
-  b.lose_lane(1, 0);
-  if (kLanes == 2) b.restore_lane(1, first_lost);
   bool left = b.run_until(60000, [&] { return b.end(0).state_o != kConfigure; });
+  b.lose_lane(1, 0);
+  if (both_ways) b.lose_lane(0, 0);
+  if (kLanes == 2) b.restore_lane(1, first_lost);
   b.mute(0, false);
   checks.check(left && b.end(0).state_o == kRetrain && b.end(1).state_o == kConfigure,
                tag + " end A times out alone",
@@ -651,6 +660,10 @@ void configure_mask(uint32_t seed, uint32_t timeout_b, Checks& checks) {
                tag + " one training failure, at end A only",
                std::to_string(b.events[0][event_bit(kEvTrainFail)]) + " and " +
                    std::to_string(b.events[1][event_bit(kEvTrainFail)]));
+  // B took A's TS_CONFIG with fresh before its restart, and A returns with
+  // fresh clear, so B must still restart for a fresh partner
+  checks.check(b.partner_fresh[0] == 1 && b.partner_fresh[1] == 1, tag + " partner_fresh once at each end",
+               std::to_string(b.partner_fresh[0]) + " and " + std::to_string(b.partner_fresh[1]));
   std::printf("INFO %s retrain events %d at end A and %d at end B\n", tag.c_str(),
               b.events[0][event_bit(kEvRetrain)], b.events[1][event_bit(kEvRetrain)]);
   if (!flowing) return;
@@ -666,6 +679,98 @@ void configure_mask(uint32_t seed, uint32_t timeout_b, Checks& checks) {
                  tag + " flits intact and in order at end " + std::string(1, char('A' + s)),
                  std::to_string(r.flits - settled[s]) + " flits, " + std::to_string(r.bad_data) + " bad, " +
                      std::to_string(r.bad_order) + " out of order");
+  }
+}
+
+// Every TS_START word towards B is spoiled, so B goes active without finding
+// A's marker and then sees A's flits, while A frames B's flits. With both
+// timeouts at zero only the missing training words can tell B. Once B has
+// retrained the markers get through.
+void marker_lost(uint32_t seed, Checks& checks) {
+  const std::string tag = "marker lost, timeouts 0:";
+  Bench b(seed);
+  b.init();
+  b.end(0).train_timeout_i = 0;
+  b.end(1).train_timeout_i = 0;
+  b.spoil_start(1, true);
+  b.run(20);
+  b.release(0);
+  b.release(1);
+  b.run(20);
+  b.end(0).link_enable_i = 1;
+  b.end(1).link_enable_i = 1;
+
+  bool active = b.run_until(40000, [&] { return both_active(b); });
+  checks.check(active, tag + " both ends reach active");
+  if (!active) return;
+  bool retrained = b.run_until(20000, [&] { return b.events[1][event_bit(kEvRetrain)] > 0; });
+  b.spoil_start(1, false);
+  checks.check(retrained && b.rx[1].flits == 0, tag + " end B retrains without having framed a flit",
+               std::to_string(b.rx[1].flits) + " flits at B");
+  bool flowing = b.run_until(20000, [&] { return both_active(b) && b.rx[1].flits > 20; });
+  checks.check(flowing, tag + " flits reach B after the retrain",
+               "states " + std::to_string(b.end(0).state_o) + " " + std::to_string(b.end(1).state_o));
+  checks.check(b.events[0][event_bit(kEvTrainFail)] == 0 && b.events[1][event_bit(kEvTrainFail)] == 0,
+               tag + " no training failure");
+  if (!flowing) return;
+  const int before[2] = {b.rx[0].flits, b.rx[1].flits};
+  b.run(3000);
+  for (int s = 0; s < 2; s++) {
+    auto& r = b.rx[s];
+    checks.check(r.flits > before[s] + 100 && r.bad_data == 0 && r.bad_order == 0,
+                 tag + " flits intact and in order at end " + std::string(1, char('A' + s)),
+                 std::to_string(r.flits - before[s]) + " flits, " + std::to_string(r.bad_data) + " bad");
+  }
+}
+
+// End B's lane domain is reset while B waits in configure, which empties its
+// lane FIFOs under the aligner's deskew. B must go through retrain without a
+// training failure, and the link must come up at full width with both
+// timeouts at zero.
+void configure_lane_reset(uint32_t seed, Checks& checks) {
+  const std::string tag = "lane reset in configure, timeouts 0:";
+  Bench b(seed);
+  b.set_random_skew();
+  b.init();
+  b.end(0).train_timeout_i = 0;
+  b.end(1).train_timeout_i = 0;
+  b.run(20);
+  b.release(0);
+  b.release(1);
+  b.run(20);
+  b.end(0).link_enable_i = 1;
+  b.end(1).link_enable_i = 1;
+
+  bool locking = b.run_until(40000, [&] { return b.end(1).state_o == kLock; });
+  checks.check(locking, tag + " end B reaches lock");
+  if (!locking) return;
+  b.mute(0, true);
+  bool configuring = b.run_until(40000, [&] { return b.end(1).state_o == kConfigure; });
+  checks.check(configuring, tag + " end B reaches configure while A hears nothing");
+  if (!configuring) return;
+  b.run(200);
+  b.reset(1, false, true);
+  bool retrain = b.run_until(100, [&] { return b.end(1).state_o == kRetrain; });
+  b.run(30);
+  b.release(1);
+  b.mute(0, false);
+  checks.check(retrain, tag + " end B leaves configure through retrain");
+
+  bool flowing = b.run_until(40000, [&] { return both_active(b) && b.rx[0].flits > 20 && b.rx[1].flits > 20; });
+  checks.check(flowing, tag + " flits pass both ways",
+               "states " + std::to_string(b.end(0).state_o) + " " + std::to_string(b.end(1).state_o));
+  checks.check(b.events[0][event_bit(kEvTrainFail)] == 0 && b.events[1][event_bit(kEvTrainFail)] == 0,
+               tag + " no training failure");
+  if (!flowing) return;
+  checks.check((1 << b.end(0).width_log2_o) == kLanes && b.end(0).width_log2_o == b.end(1).width_log2_o,
+               tag + " full width", "x" + std::to_string(1 << b.end(0).width_log2_o));
+  const int before[2] = {b.rx[0].flits, b.rx[1].flits};
+  b.run(3000);
+  for (int e = 0; e < 2; e++) {
+    auto& r = b.rx[e];
+    checks.check(r.flits > before[e] + 100 && r.bad_data == 0 && r.bad_order == 0,
+                 tag + " flits intact and in order at end " + std::string(1, char('A' + e)),
+                 std::to_string(r.flits - before[e]) + " flits, " + std::to_string(r.bad_data) + " bad");
   }
 }
 
@@ -724,8 +829,11 @@ int main(int argc, char** argv) {
   configure_race(seed + 3, 20000, checks);
   configure_race(seed + 4, 40000, checks);
   down_quiet(seed + 5, checks);
-  configure_mask(seed + 6, 0, checks);
-  configure_mask(seed + 7, 20000, checks);
+  configure_mask(seed + 6, 0, false, checks);
+  configure_mask(seed + 7, 20000, false, checks);
+  configure_mask(seed + 8, 20000, true, checks);
+  marker_lost(seed + 9, checks);
+  configure_lane_reset(seed + 10, checks);
   std::printf("%d passed, %d failed\n", checks.passed, checks.failed);
   return checks.failed == 0 ? 0 : 1;
 }

@@ -430,3 +430,133 @@ sequencer's RTL by reading it.
        counter, so a lower interval takes effect at once. The interface now
        says so
      - Not covered by a test
+
+
+Review of the configure restart
+===============================
+
+After the configure restart of LR2-2 was written, the requirements, the link
+training specification, the related sections of the interface specification
+and the change itself were given to a review that had no part in them. It read
+no RTL or test code and simulated nothing. Besides the rows below it worked
+nine cases through and found them sound: a core reset of either side during
+the other's configure, both sides returning through lock at once, a TS_START
+in lock from an earlier attempt, a choice made from words sent before the
+partner's restart, the width fall rule, training words in the payload of a
+failed flit, the width descent to down, the configure timeout with a
+returning partner and a start column written in the same cycle as a restart.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 33 10 30 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - LR3-1
+     - B writes its first start column in the cycle it sees A's first
+       TS_LOCK, so B is in active before A's marker, and only A's later
+       TS_LOCK columns can retrain it. The Training word section and the
+       note under Retrain said that in active a lane word counts as a
+       training word only inside a failed flit. Read that way the new cause
+       never fires, and with train_timeout 0 at both ends and no data at B
+       (or REPLAY_TIMEOUT 0) B stays active while A waits in lock
+     - documentation, hang if built as written
+     - Both sections now say that until the partner's marker has arrived
+       the columns on the lanes of the width are checked for training words
+       in active as in configure, and that the failed-flit rule applies from
+       the partner's marker on. The RTL already worked so
+     - Not covered by a bench case that puts the start column in the same
+       cycle. cll_ltssm asserts that a side which does not restart on a
+       TS_LOCK has entered active (relock_only_after_start_a) and that a
+       TS_LOCK in active before the marker retrains it
+       (withdrawn_partner_retrains_a), in every training bench run
+   * - LR3-2
+     - The example of the Configure section with A's lane 0 failed in both
+       directions. B's receive lane 0 carries nothing, so B's aligner, which
+       holds lane 0 whether narrowed or restarted, never deskews again and B
+       waits in configure for ever at train_timeout 0. With timeouts, B's
+       step fails and the link may come up at x1 although x2 was available.
+       The restart also stopped a receive lane outside B's width that had
+       gone down since the choice from being ignored
+     - hang with train_timeout 0, performance otherwise
+     - In configure, a lane of the side's own rx_lane_mask whose lock or
+       signal detect falls ends the step through retrain without a training
+       failure and with the cap kept, so detect leaves it out and the
+       partner sees the new mask. This is not done in lock, where a lane
+       that does not lock is left out on the timeout as before, because a
+       PHY whose lock drops while the partner resets its lanes in detect
+       could otherwise send the two sides through detect in turn without
+       end. With train_timeout 0 detect still waits for every enabled lane,
+       as the Detect section says, so a lane that failed for good must be
+       set in lane_disable
+     - Training bench configure_mask with lane 0 failed both ways (make
+       test, training, training_lanes2 and training_lanes8): up at x2 with
+       flits intact both ways and no training failure at B
+   * - LR3-3
+     - At a 400 ns round trip A's lock step is shorter than the round trip,
+       so A reads B's words from before B's restart, which still show
+       rx_ready and the same width, and starts its marker. When B has chosen
+       again before A's TS_START arrives, B takes A's marker, and A then sees
+       B's TS_CONFIG without rx_ready and retrains, which B sees as bad
+       flits. Both ends go through lock once more
+     - performance
+     - None. An attempt bit echoed in TS_CONFIG and TS_START would let A
+       wait for B's new choice, but it changes the training word. Listed as
+       a known issue
+     - Seen in the first two runs of the training bench configure_mask,
+       where each end raises one retrain event after A's return
+   * - LR3-4
+     - After A resets its PHY lanes, the skew between them may move, or one
+       of B's lanes may drop out for the few columns A spends in lock. B's
+       aligner then pairs TS_LOCK words of unequal index or none. The
+       specification did not say whether one TS_LOCK word counts or only a
+       whole column, and under the column reading B misses A's return,
+       which is LR2-2 again
+     - documentation, hang with both timeouts 0 under one reading
+     - The Configure section now says that one valid TS_LOCK word on any
+       lane counts, with no index check, as the RTL already did. A partner
+       TS_CONFIG or TS_START with an rx_lane_mask other than the one taken
+       now restarts the step as well
+     - Not covered by a bench case. The mask comparison is covered only by
+       relock_restarts_step_a, which checks what any restart does
+   * - LR3-5
+     - Every start column of A reaches B with a corrupted word on some lane
+       of the width. A frames B's flits and stays active, B frames nothing.
+       The only cause for a lost marker was the no-flit-framed
+       train_timeout, so with train_timeout and REPLAY_TIMEOUT 0 neither side
+       ever retrains. This predates the configure restart
+     - hang with train_timeout and REPLAY_TIMEOUT both 0
+     - A new retrain cause needs no timer. In active before the partner's
+       marker, 16 training columns in a row, each with some lane of the
+       width holding no valid training word, retrain the link, because
+       before its marker the partner sends training words only
+     - Training bench marker_lost (make test, training, training_lanes2
+       and training_lanes8) with both timeouts 0
+   * - LR3-6
+     - B's lane domain is reset while B is in configure with its choice
+       made. The lane FIFOs are emptied but the aligner keeps its delayed
+       words, so afterwards it pairs words several indices apart and no
+       column of A's marker holds TS_START on every lane. A lane reset had a
+       meaning only in active
+     - documentation, one train_timeout lost, hang at train_timeout 0
+     - A lane domain reset in lock or configure now ends the step through
+       retrain without a training failure and with the cap kept, and detect
+       waits for the reset to end
+     - Training bench configure_lane_reset (make test, training,
+       training_lanes2 and training_lanes8) with both timeouts 0
+   * - LR3-7
+     - A's core is reset. B takes A's TS_CONFIG with fresh, A clears fresh
+       on B's fresh_ack, fails configure and returns through lock with fresh
+       clear. If B's restart dropped the record that its partner was fresh
+       along with the partner's parameters, B would resume its old window
+       against A's reset state, the corruption of DR-11
+     - documentation, data corruption if built that way
+     - The Configure section now says that a restart keeps fresh_ack and the
+       pending restart for a fresh partner, which end only once the side has
+       entered active and written its marker. The RTL already kept them
+     - Training bench configure_mask, which starts from a core reset of
+       both ends, checks that partner_fresh pulses once at each end after B
+       took A's TS_CONFIG with fresh and A returned with fresh clear

@@ -1155,9 +1155,11 @@ Training words are lane words of 256 bits, with byte 0 at bits 7:0.
      - CRC-32 of bytes 0 to 27 as ``zlib.crc32`` computes it, little-endian
 
 A word is a valid training word when its sync pattern and check are both
-right. While the link is active, a lane word counts as a training word only
-inside a flit that failed its CRC, because a payload may hold any bytes,
-including a valid training word.
+right. Once the partner's start marker has arrived, a lane word counts as a
+training word only inside a flit that failed its CRC, because a payload may
+hold any bytes, including a valid training word. Before that, training words
+are recognised on every lane being trained, in active as well (see
+`Retrain`_).
 
 .. include:: interface_training.rst
 

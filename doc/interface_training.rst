@@ -40,7 +40,8 @@ States
      - flits (the start marker is finished first)
      - retrain on any retrain cause
    * - retrain
-     - from active, or after a training step timed out above x1
+     - from active, after a training step timed out above x1, or when a
+       lane was lost in lock or configure (see `Lane loss during training`_)
      - nothing
      - detect after 24 core cycles, once no lane domain is in reset
    * - down
@@ -113,9 +114,16 @@ mask, cap and lane numbers may all have changed. The side then restarts its
 configure step. It clears rx_ready, drops the partner's parameters and its
 own choice, and restarts the aligner on every lane it locked in lock, so that
 lanes the first choice took out of the aligner lock and deskew again. It
-chooses again from the partner's next TS_CONFIG as described above. A side
-that has already written its first start column is in active, and retrains
-there instead (see `Retrain`_).
+chooses again from the partner's next TS_CONFIG as described above. One valid
+TS_LOCK word on any lane is enough, whatever its index, because the aligner
+may pair words of unequal index once the partner's lanes have been reset. A
+partner TS_CONFIG or TS_START whose rx_lane_mask differs from the one taken
+restarts the step in the same way, which catches a return whose TS_LOCK
+words were all missed. The restart keeps fresh_ack and the pending restart
+for a fresh partner, which end only once the side has entered active and
+written its marker (see `Fresh handshake`_). A side that has already written
+its first start column is in active, and retrains there instead (see
+`Retrain`_).
 
 For example, at MAX_LANES = 4 with A's receive lane 3 lost, B chooses x2 on
 lanes 0 and 1 from A's first TS_CONFIG. A then times out in configure and
@@ -169,6 +177,17 @@ then send nothing.
 
 A partner that still sends TS_LOCK restarts the configure timeout, since it is
 making progress. If ``train_timeout`` passes otherwise, the step has failed.
+
+Lane loss during training
+-------------------------
+
+A lane domain reset in lock or configure, or in configure a lane of this
+side's rx_lane_mask whose lock or signal detect falls, ends the step at once.
+The side goes through retrain to detect, as after a retrain cause in active,
+but counts no training failure, keeps its cap and raises no event. Detect then
+leaves a failed lane out (after one eighth of ``train_timeout``), and the
+partner sees the new mask. A side that writes its first start column in the
+same cycle enters active and retrains there on the same cause.
 
 Lane numbering and reversal
 ---------------------------
@@ -241,17 +260,24 @@ Retrain
        the partner's start marker has arrived
      - the partner went back through lock or restarted its configure step,
        so its marker will not come
+   * - 16 training columns in a row before the partner's start marker has
+       arrived, each with some lane of the width holding no valid training
+       word
+     - the partner's marker was missed and its flits follow, since before its
+       marker the partner sends training words only
 
 Retrain pulses ``flush``, clears ``active`` and raises the retrain event. The
 flush empties the lane FIFOs at both ends, the transmit pipeline after the
 flit mux and the receive pipeline up to the reorder engine, and restarts the
 aligner. Nothing else is reset, as described in `Retrain and resume`_.
 
-A partner that retrains after its marker has arrived is seen from active as
-bad flits holding training words, which ends in a retrain here too. Note that
-while active, a lane word counts as a training word only inside a flit that
-failed its CRC, so payload that happens to look like a training word causes
-nothing.
+Until the partner's marker has arrived, the aligner still passes columns of
+training words, and in active those on the lanes of the width are checked for
+training words as in configure. From the partner's marker on, a lane word
+counts as a training word only inside a flit that failed its CRC, so payload
+that happens to look like a training word causes nothing. A partner that
+retrains after its marker has arrived is therefore seen from active as bad
+flits holding training words, which ends in a retrain here too.
 
 Fresh handshake
 ---------------

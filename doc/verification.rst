@@ -250,7 +250,13 @@ reorder_d32_l8 and 1 for the others), and tx_seq runs at seed 1.
        its partner return through lock with the same width byte and one more
        receive lane lost, with its own timeout at 0 and at 20000, and flits
        must pass both ways within 20000 cycles with no training failure at
-       that end. Training words carry the CRC-32 of bytes 0 to 27
+       that end, partner_fresh must pulse once at each end, and a third run
+       fails lane 0 in both directions. In marker_lost every TS_START word
+       towards B is spoiled with both timeouts at 0, and B must retrain on
+       the missing training words and the link come up. In
+       configure_lane_reset B's lane domain is reset in configure with both
+       timeouts at 0, and B must go through retrain without a training
+       failure and the link come up at full width. Training words carry the CRC-32 of bytes 0 to 27
        as zlib computes it. An end that hears nothing fails lock at every
        width and ends in down with the link down event, and sends no more
        lane words after entering down than after entering retrain
@@ -2320,6 +2326,16 @@ rows below are known from the runs above or from reading the code.
        RX_VC_SLOTS 512 covers less than the credit loop at one channel's
        port rate. No target applies to one channel, so this is recorded and
        not checked
+   * - An extra round through lock after a configure restart
+     - A partner that returns through lock faster than the round trip can
+       start its marker on our words from before our restart, and both ends
+       then go through lock once more (design review LR3-3). The training
+       bench's configure_mask shows one retrain event at each end after the
+       partner's return. Open, as a cost in training time only
+   * - A failed lane with train_timeout 0
+     - Detect leaves a lane out only after one eighth of train_timeout, so at
+       0 it waits for a lane that has failed for good until the lane is set
+       in lane_disable (design review LR3-2). Open
    * - Harness limits
      - The builds other than the default run only clean_x4, errors and
        reset_lane_a at seed 1, apart from the rate, rate_rt400, degrade,

@@ -208,6 +208,13 @@ Not run, or run only in part:
   which then never retrains while the lane FIFOs are emptied (found by a probe
   in the training bench). The interface specification requires every reset
   to be held for 8 ns, which the core always sees.
+- When a partner returns through lock faster than the round trip, it can
+  start its marker on our words from before our configure restart. Both ends
+  then go through lock once more before the link comes up (design review
+  LR3-3, seen in the training bench's configure_mask).
+- With train_timeout at 0, detect waits for every enabled lane, so a lane
+  that has failed for good stops training in detect until it is set in
+  lane_disable (design review LR3-2).
 - Laid out alone, the sequencer misses hold at CTS after two attempts
   (-275.2 ps when the hold repair reached its buffer limit, on the paths from
   its ports to its input flit register), and the reorder engine (-275.8 ps)

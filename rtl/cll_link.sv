@@ -168,8 +168,10 @@ module cll_link
   logic [MAX_LANES-1:0][LANE_W-1:0] rx_word;
   logic align_restart;
   logic [MAX_LANES-1:0] align_lanes;
+  logic align_marker;
   logic [MAX_LANES-1:0] lane_locked;
   logic deskewed;
+  logic ts_col;
   logic [MAX_LANES-1:0] ts_valid;
   cll_ts_word_t [MAX_LANES-1:0] ts_word;
   logic col_valid;
@@ -316,10 +318,12 @@ module cll_link
       .link_ctrl_i     (link_ctrl),
       .restart_i       (align_restart),
       .lanes_i         (align_lanes),
+      .take_marker_i   (align_marker),
       .word_valid_i    (rx_word_valid),
       .word_i          (rx_word),
       .lane_locked_o   (lane_locked),
       .deskewed_o      (deskewed),
+      .ts_col_o        (ts_col),
       .ts_valid_o      (ts_valid),
       .ts_o            (ts_word),
       .col_valid_o     (col_valid),
@@ -407,10 +411,12 @@ module cll_link
       .lane_in_reset_i (lane_in_reset),
       .lane_locked_i   (lane_locked),
       .deskewed_i      (deskewed),
+      .ts_col_i        (ts_col),
       .ts_valid_i      (ts_valid),
       .ts_i            (ts_word),
       .align_restart_o (align_restart),
       .align_lanes_o   (align_lanes),
+      .align_marker_o  (align_marker),
       .train_mode_o    (train_mode),
       .train_word_o    (train_word),
       .train_ready_i   (train_ready),

@@ -76,6 +76,7 @@ module cll_ltssm
   logic fresh_q, fresh_d;
   logic seen_fresh_q, seen_fresh_d;
   logic [MAX_LANES-1:0] phy_req_q, phy_req_d;
+  logic [MAX_LANES-1:0] last_up_q, last_up_d;
   logic [MAX_LANES-1:0] align_lanes_q, align_lanes_d;
   logic narrowed_q, narrowed_d;
   logic restart_q, restart_d;
@@ -191,10 +192,10 @@ module cll_ltssm
       partner_width_ok && (partner_log2 < width_log2_q);
 
   // A partner TS_LOCK after its TS_CONFIG, or another mask, means that it
-  // trained again from lock, so we drop what we took from it and
-  // restart the aligner on every lane we locked. A partner TS_START before we
-  // set rx_ready was started on our words from before such a restart, and we
-  // keep the aligner from taking that marker.
+  // trained again from lock, so we drop what we took from it and restart the
+  // aligner on every lane we locked. A partner TS_START before we set rx_ready
+  // was started on our words from before such a restart. The aligner does not
+  // take that marker, and we restart it to lock again on what follows.
   logic partner_relock;
   logic partner_early_start;
   logic step_restart;
@@ -274,6 +275,7 @@ module cll_ltssm
   logic [MAX_LANES-1:0] lanes_up;
   logic timeout;
   logic detect_timeout;
+  logic detect_done;
   logic lock_done;
   logic lock_loss;
   logic bad_flits;
@@ -290,6 +292,11 @@ module cll_ltssm
   // Lanes that are slow to come up are left behind early, so the partner's
   // later steps do not time out while we wait for them
   assign detect_timeout = (cfg_i.train_timeout != '0) && (timer_q >= (cfg_i.train_timeout >> 3));
+  // With the timeout off nothing would leave a failed lane out, so we wait
+  // only for the lanes that were up when the last detect ended
+  assign detect_done = ((enabled != '0) && (lanes_up == enabled)) ||
+      ((lanes_up != '0) && (detect_timeout ||
+      ((cfg_i.train_timeout == '0) && ((enabled & last_up_q & ~lanes_up) == '0))));
   assign lock_done = !restart_q && (align_lanes_q != '0) && (locked_lanes == align_lanes_q) && deskewed_i &&
       ((align_lanes_q & ~field_ok_q) == '0);
   assign lock_loss = (align_lanes_q & ~(phy_lock_i & phy_sig_det_i)) != '0;
@@ -320,6 +327,7 @@ module cll_ltssm
     fresh_d         = fresh_q;
     seen_fresh_d    = seen_fresh_q;
     phy_req_d       = phy_req_q;
+    last_up_d       = last_up_q;
     align_lanes_d   = align_lanes_q;
     narrowed_d      = narrowed_q;
     restart_d       = 1'b0;
@@ -416,10 +424,11 @@ module cll_ltssm
 
       LT_DETECT: begin
         phy_req_d = phy_req_q & ~phy_rst_ack_i;
-        if (((enabled != '0) && (lanes_up == enabled)) || (detect_timeout && (lanes_up != '0))) begin
+        if (detect_done) begin
           state_d       = LT_LOCK;
           timer_d       = '0;
           phy_req_d     = '0;
+          last_up_d     = lanes_up;
           restart_d     = 1'b1;
           align_lanes_d = lanes_up;
           narrowed_d    = 1'b0;
@@ -581,6 +590,7 @@ module cll_ltssm
       start_d            = 1'b0;
       rx_ready_d         = 1'b0;
       phy_req_d          = '0;
+      last_up_d          = '1;
       cap_d              = FULL_WIDTH_LOG2;
       last_width_d       = FULL_WIDTH_LOG2;
       events_d           = '0;
@@ -597,6 +607,7 @@ module cll_ltssm
       fresh_q         <= 1'b1;
       seen_fresh_q    <= 1'b0;
       phy_req_q       <= '0;
+      last_up_q       <= '1;
       align_lanes_q   <= '0;
       narrowed_q      <= 1'b0;
       restart_q       <= 1'b0;
@@ -636,6 +647,7 @@ module cll_ltssm
       fresh_q         <= fresh_d;
       seen_fresh_q    <= seen_fresh_d;
       phy_req_q       <= phy_req_d;
+      last_up_q       <= last_up_d;
       align_lanes_q   <= align_lanes_d;
       narrowed_q      <= narrowed_d;
       restart_q       <= restart_d;
@@ -745,13 +757,11 @@ module cll_ltssm
                                               |-> restart_q, clk_i, rst_ni)
   `CLL_ASSERT(withdrawn_partner_retrains_a, $past(partner_withdrawn && cfg_i.link_enable)
                                             |-> (state_q == LT_RETRAIN) && !active_q, clk_i, rst_ni)
-  `CLL_ASSERT(lost_marker_retrains_a, $past
-                                      (marker_lost && (state_q == LT_ACTIVE) && cfg_i.link_enable)
+  `CLL_ASSERT(lost_marker_retrains_a, $past(marker_lost && active_q && cfg_i.link_enable)
                                       |-> state_q == LT_RETRAIN, clk_i, rst_ni)
   `CLL_ASSERT(step_lane_loss_keeps_cap_a,
-              $past
-              ((state_q == LT_CONFIGURE) && !start_now && trained_lane_loss && cfg_i.link_enable)
-              |-> cap_q == $past(cap_q), clk_i, rst_ni)
+              $past(trained_lane_loss && (state_q == LT_CONFIGURE) && cfg_i.link_enable)
+              |-> (cap_q == $past(cap_q)) && !events_q.train_fail, clk_i, rst_ni)
   `CLL_ASSERT_KNOWN(link_ctrl_known_a, link_ctrl_o, clk_i, rst_ni)
   `CLL_ASSERT_KNOWN(state_known_a, state_q, clk_i, rst_ni)
 

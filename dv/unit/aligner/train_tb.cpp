@@ -774,6 +774,46 @@ void configure_lane_reset(uint32_t seed, Checks& checks) {
   }
 }
 
+// End A's receive lane 1 is lost, so A's detect leaves it out after one
+// eighth of the timeout and the link runs narrower. With A's timeout then set
+// to zero, a retrain must not wait in detect for the lost lane.
+void detect_zero_timeout(uint32_t seed, Checks& checks) {
+  const std::string tag = "detect with timeout 0 after a lost lane:";
+  Bench b(seed);
+  b.init();
+  b.lose_lane(1, 1);
+  b.run(20);
+  b.release(0);
+  b.release(1);
+  b.run(20);
+  b.end(0).link_enable_i = 1;
+  b.end(1).link_enable_i = 1;
+
+  bool active = b.run_until(40000, [&] { return both_active(b); });
+  checks.check(active, tag + " both ends reach active without lane 1");
+  if (!active) return;
+  const int width = kLanes == 2 ? 1 : kLanes / 2;
+  b.end(0).train_timeout_i = 0;
+  b.end(1).train_timeout_i = 0;
+  b.run(200);
+  const int retrains = b.events[0][event_bit(kEvRetrain)];
+  const int before[2] = {b.rx[0].flits, b.rx[1].flits};
+  b.end(0).retrain_req_i = 1;
+  b.run(2);
+  b.end(0).retrain_req_i = 0;
+  bool flowing = b.run_until(20000, [&] {
+    return both_active(b) && b.events[0][event_bit(kEvRetrain)] > retrains && b.rx[0].flits > before[0] + 20 &&
+           b.rx[1].flits > before[1] + 20;
+  });
+  checks.check(flowing, tag + " retrain requested at A comes back with flits both ways",
+               "states " + std::to_string(b.end(0).state_o) + " " + std::to_string(b.end(1).state_o));
+  if (!flowing) return;
+  checks.check((1 << b.end(0).width_log2_o) == width && b.end(0).width_log2_o == b.end(1).width_log2_o,
+               tag + " both ends at x" + std::to_string(width), "x" + std::to_string(1 << b.end(0).width_log2_o));
+  checks.check(b.rx[0].bad_data == 0 && b.rx[1].bad_data == 0 && b.rx[0].bad_order == 0 && b.rx[1].bad_order == 0,
+               tag + " flits intact and in order");
+}
+
 // End A hears nothing, so lock times out at every width and training ends
 // in down with the link down event
 void down_quiet(uint32_t seed, Checks& checks) {
@@ -834,6 +874,7 @@ int main(int argc, char** argv) {
   configure_mask(seed + 8, 20000, true, checks);
   marker_lost(seed + 9, checks);
   configure_lane_reset(seed + 10, checks);
+  detect_zero_timeout(seed + 11, checks);
   std::printf("%d passed, %d failed\n", checks.passed, checks.failed);
   return checks.failed == 0 ? 0 : 1;
 }

@@ -489,12 +489,14 @@ returning partner and a start column written in the same cycle as a restart.
        that does not lock is left out on the timeout as before, because a
        PHY whose lock drops while the partner resets its lanes in detect
        could otherwise send the two sides through detect in turn without
-       end. With train_timeout 0 detect still waits for every enabled lane,
-       as the Detect section says, so a lane that failed for good must be
-       set in lane_disable
+       end. With train_timeout 0, detect now waits only for the lanes that
+       were up when the last detect ended. A lane that fails for the first
+       time in detect or lock at train_timeout 0 is still waited for until it
+       is set in lane_disable, which is listed as a known issue
      - Training bench configure_mask with lane 0 failed both ways (make
        test, training, training_lanes2 and training_lanes8): up at x2 with
-       flits intact both ways and no training failure at B
+       flits intact both ways and no training failure at B. Training bench
+       detect_zero_timeout for the detect rule
    * - LR3-3
      - At a 400 ns round trip A's lock step is shorter than the round trip,
        so A reads B's words from before B's restart, which still show

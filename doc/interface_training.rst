@@ -61,7 +61,11 @@ until its acknowledge is seen, then dropped. A lane is up once its acknowledge
 has dropped again and both lock and signal detect are high. Training moves to
 lock when every enabled lane is up, or when one eighth of ``train_timeout``
 has passed and at least one lane is up. In the second case the lanes that are
-not up are left out of this training. With no lane up, detect starts over
+not up are left out of this training. With ``train_timeout`` at 0, training
+also moves to lock once every enabled lane that was up when the last detect
+ended is up again, so a lane that has failed for good is not waited for.
+After a reset, and while ``link_enable`` is low, every lane counts as up in
+the last detect. With no lane up, detect starts over
 with new reset requests, without counting a failure, because the partner may
 not be there yet.
 
@@ -185,8 +189,9 @@ A lane domain reset in lock or configure, or in configure a lane of this
 side's rx_lane_mask whose lock or signal detect falls, ends the step at once.
 The side goes through retrain to detect, as after a retrain cause in active,
 but counts no training failure, keeps its cap and raises no event. Detect then
-leaves a failed lane out (after one eighth of ``train_timeout``), and the
-partner sees the new mask. A side that writes its first start column in the
+leaves a failed lane out once one eighth of ``train_timeout`` has passed, and
+the partner sees the new mask. With ``train_timeout`` at 0 detect waits for
+such a lane until it is set in ``lane_disable``. A side that writes its first start column in the
 same cycle enters active and retrains there on the same cause.
 
 Lane numbering and reversal

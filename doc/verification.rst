@@ -256,7 +256,10 @@ reorder_d32_l8 and 1 for the others), and tx_seq runs at seed 1.
        the missing training words and the link come up. In
        configure_lane_reset B's lane domain is reset in configure with both
        timeouts at 0, and B must go through retrain without a training
-       failure and the link come up at full width. Training words carry the CRC-32 of bytes 0 to 27
+       failure and the link come up at full width. In detect_zero_timeout
+       A's receive lane 1 is lost, the timeouts are then set to 0 and a
+       retrain is requested, and detect must not wait for the lost lane.
+       Training words carry the CRC-32 of bytes 0 to 27
        as zlib computes it. An end that hears nothing fails lock at every
        width and ends in down with the link down event, and sends no more
        lane words after entering down than after entering retrain
@@ -2333,9 +2336,10 @@ rows below are known from the runs above or from reading the code.
        bench's configure_mask shows one retrain event at each end after the
        partner's return. Open, as a cost in training time only
    * - A failed lane with train_timeout 0
-     - Detect leaves a lane out only after one eighth of train_timeout, so at
-       0 it waits for a lane that has failed for good until the lane is set
-       in lane_disable (design review LR3-2). Open
+     - At train_timeout 0 detect skips only lanes that were already down when
+       the last detect ended, and lock has no way to leave a lane out. A lane
+       that fails for the first time in detect or lock is waited for until
+       it is set in lane_disable (design review LR3-2). Open
    * - Harness limits
      - The builds other than the default run only clean_x4, errors and
        reset_lane_a at seed 1, apart from the rate, rate_rt400, degrade,

@@ -212,9 +212,9 @@ Not run, or run only in part:
   start its marker on our words from before our configure restart. Both ends
   then go through lock once more before the link comes up (design review
   LR3-3, seen in the training bench's configure_mask).
-- With train_timeout at 0, detect waits for every enabled lane, so a lane
-  that has failed for good stops training in detect until it is set in
-  lane_disable (design review LR3-2).
+- With train_timeout at 0, a lane that fails in detect or lock before it has
+  ever been left out is waited for until it is set in lane_disable, because
+  only a timeout leaves such a lane out (design review LR3-2).
 - Laid out alone, the sequencer misses hold at CTS after two attempts
   (-275.2 ps when the hold repair reached its buffer limit, on the paths from
   its ports to its input flit register), and the reorder engine (-275.8 ps)

@@ -13,6 +13,7 @@ namespace tb {
 bool Checks::check(bool ok, const std::string& name, const std::string& detail) {
   if (ok) {
     passed_++;
+    if (quiet_passes) return ok;
     std::printf("PASS %s%s%s\n", name.c_str(), detail.empty() ? "" : ": ", detail.c_str());
   } else {
     failed_++;

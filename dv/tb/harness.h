@@ -113,6 +113,7 @@ class Checks {
   void note(const std::string& text);
   int passed() const { return passed_; }
   int failed() const { return failed_; }
+  bool quiet_passes = false;  // print failures only
 
  private:
   int passed_ = 0;

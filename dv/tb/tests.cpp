@@ -20,6 +20,8 @@ int test_nak_train_lost(Checks& checks, uint64_t seed, bool trace);
 int test_configure_race(Checks& checks, uint64_t seed, bool trace);
 int test_stale_replay_wrap(Checks& checks, uint64_t seed, bool trace);
 int test_ack_behind_resume(Checks& checks, uint64_t seed, bool trace);
+int test_lane_loss_sweep(Checks& checks, uint64_t seed, bool trace);
+int test_lane_loss_remask(Checks& checks, uint64_t seed, bool trace);
 namespace {
 
 constexpr uint64_t kTrainCycles = 300000;  // core cycles allowed for one training
@@ -809,6 +811,8 @@ const std::vector<TestEntry>& registry() {
       {"configure_race", test_configure_race},
       {"stale_replay_wrap", test_stale_replay_wrap},
       {"ack_behind_resume", test_ack_behind_resume},
+      {"lane_loss_sweep", test_lane_loss_sweep},
+      {"lane_loss_remask", test_lane_loss_remask},
       {"regs_top", test_regs_top},
       {"regs_top_down", test_regs_top_down},
       {"regs_top_skew", test_regs_top_skew},

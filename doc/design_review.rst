@@ -398,7 +398,8 @@ sequencer's RTL by reading it.
      - performance, hang with both timeouts off
      - None in this release. The fix would treat any partner TS_LOCK after a
        choice as a restart of the step. Listed as a known issue
-     - Not covered
+     - Top-level lane_loss_remask (make test, link_lane_remask), a listed
+       known failure
    * - LR2-3
      - The specification counted a resend once renak_interval cycles had
        passed, while the design's registered flag opens two cycles later.

@@ -211,7 +211,14 @@ Not run, or run only in part:
 - After a choice in configure, a side keeps its lane maps when the partner
   comes back through lock with the same width but a different lane mask. The
   link then retrains only after train_timeout, and hangs if train_timeout and
-  REPLAY_TIMEOUT are both 0 (design review LR2-2, no test).
+  REPLAY_TIMEOUT are both 0 (design review LR2-2, `make test`,
+  link_lane_remask, a listed known failure).
+- With TRAIN_TIMEOUT at 0, as the interface specification has it, a lane lost
+  for good stalls detect at the side receiving on it. With 0 at one side only,
+  a partner that loses a receive lane after sending rx_ready and before
+  seeing this side's can leave this side active without a framed flit for
+  ever while the partner goes down (found by lane_loss_sweep, which checks it
+  as the specified outcome).
 - Laid out alone, the sequencer misses hold at CTS after two attempts
   (-275.2 ps when the hold repair reached its buffer limit, on the paths from
   its ports to its input flit register), and the reorder engine (-275.8 ps)

@@ -597,7 +597,8 @@ repeated on this version and are not given here.
        and after its choice, TS_START and flits (each run prints both
        sides' phase at the loss)
      - passes (link_plan), 72 runs at seed 1, 8 of them ending in the
-       specified stall, in about 110 s
+       specified stall. Run alone, it took 108 s, and 142 s in a line
+       coverage build, where its 73 pairs leave 146 coverage files (23 MB)
    * - lane_loss_remask
      - TRAIN_TIMEOUT 2000 at both ends and traffic on every channel. A clean
        retrain gives R. In a second retrain B's receive lane 3 is lost once

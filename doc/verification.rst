@@ -598,7 +598,9 @@ repeated on this version and are not given here.
        sides' phase at the loss)
      - passes (link_plan), 72 runs at seed 1, 8 of them ending in the
        specified stall. Run alone, it took 108 s, and 142 s in a line
-       coverage build, where its 73 pairs leave 146 coverage files (23 MB)
+       coverage build, where its 73 pairs leave 146 coverage files (23 MB).
+       Run outside ``make test`` at seeds 2 and 3, all 69 runs of each passed
+       (7 and 8 specified stalls)
    * - lane_loss_remask
      - TRAIN_TIMEOUT 2000 at both ends and traffic on every channel. A clean
        retrain gives R. In a second retrain B's receive lane 3 is lost once
@@ -620,7 +622,7 @@ repeated on this version and are not given here.
        no-flit-framed timeout, so the link is up 3,531 cycles after the loss
        against a bound of 1,628, with retrains A +2 and B +3. With the
        timeouts at 0 both sides stay active at x2 and the watchdog ends the
-       run
+       run. Seeds 2 and 3, run outside ``make test``, fail the same way
    * - stale_replay_wrap
      - Backlog until A's flit 990, then A stops and sends idle flits. Eight
        idle flits fail, so B NAKs A's next number X from its NAK front, and A

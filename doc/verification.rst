@@ -246,7 +246,17 @@ reorder_d32_l8 and 1 for the others), and tx_seq runs at seed 1.
        and the configure race (one end times out in configure alone and
        comes back with a lower cap, with the other end's timeout equal to
        or twice its own, and the link must come up one width narrower
-       without link down). Training words carry the CRC-32 of bytes 0 to 27
+       without link down). In configure_mask the end that has chosen sees
+       its partner return through lock with the same width byte and one more
+       receive lane lost, with its own timeout at 0 and at 20000, and flits
+       must pass both ways within 20000 cycles with no training failure at
+       that end, partner_fresh must pulse once at each end, and a third run
+       fails lane 0 in both directions. In marker_lost every TS_START word
+       towards B is spoiled with both timeouts at 0, and B must retrain on
+       the missing training words and the link come up. In
+       configure_lane_reset B's lane domain is reset in configure with both
+       timeouts at 0, and B must go through retrain without a training
+       failure and the link come up at full width. Training words carry the CRC-32 of bytes 0 to 27
        as zlib computes it. An end that hears nothing fails lock at every
        width and ends in down with the link down event, and sends no more
        lane words after entering down than after entering retrain
@@ -338,7 +348,14 @@ each counterexample.
 
 The model sends three data items. With four, once the NAK of a failed flit
 was added, a run passed the five-minute limit on two threads, so the model
-was cut to three.
+was cut to three. The replay count interval was first modeled as a flag with
+a free rule that ends the interval. That run passed the five-minute limit on
+two threads after 8.9 million states, and with a failing lane allowed at any
+time it was stopped after 224 s and 11.6 million states, with states still
+queued. The model now chooses at each resend whether the interval has
+ended, which needs no state, and allows the failing lane only before any
+other loss. A failing lane after a loss, or during the go-back-N after a
+retrain, is therefore not checked.
 
 .. list-table::
    :header-rows: 1
@@ -347,8 +364,8 @@ was cut to three.
    * - Run
      - Result
    * - make model, MODEL_THREADS=2
-     - 4,596,955 states in 287 s, with no invariant, assertion or liveness
-       failure
+     - 5,550,506 states and 32,304,950 rules fired in 191 s, with no
+       invariant, assertion or liveness failure
 
 Top-level tests
 ===============
@@ -1653,7 +1670,9 @@ an earlier ``make formal`` run, with a load average of about 16, the limit
 stopped it at step 15 of 16 and that run failed. Run alone afterwards, next
 to one other proof, it passed in 293 s, and an earlier run recorded 173 s.
 Its solver time grows by about a minute with each step from step 12 on. We
-changed neither its depth nor the limit.
+changed neither its depth nor the limit. Run alone at a load average of about
+17 it needed 206 s of CPU time but 542 s of wall time, so the other stages of
+``make ci`` run at a lower priority than the proofs.
 
 The bounded proofs hold only up to their depth, counted in core cycles from
 reset. The rx_reorder and tx_seq depths are where the run time became too
@@ -2356,6 +2375,13 @@ rows below are known from the runs above or from reading the code.
      - rx_reorder is three bounded proofs. The release and exactly-once
        properties hold for the first 12 cycles from reset, the NAK properties
        for 10 and the engine's own assertions for 8 (see `Formal`_)
+   * - The protocol model is cut down
+     - It sends three data items, and its lane that fails every forward
+       flit comes only before any other loss, to finish within five minutes
+       (see `Protocol model`_). It has no training, no lane widths and no
+       timer values, so the configure re-choice is not model-checked, and it
+       cannot show that the replay count interval keeps a go-back-N from
+       using up the replay limit
    * - credit_mgr.fresh_field is close to the time limit
      - It took 309 s in the last ``make formal`` run, but the 420 s limit
        stopped it at step 15 of 16 in an earlier run, on a more loaded
@@ -2403,6 +2429,16 @@ rows below are known from the runs above or from reading the code.
        RX_VC_SLOTS 512 covers less than the credit loop at one channel's
        port rate. No target applies to one channel, so this is recorded and
        not checked
+   * - An extra round through lock after a configure restart
+     - A partner that returns through lock faster than the round trip can
+       start its marker on our words from before our restart, and both ends
+       then go through lock once more (design review LR3-3). The training
+       bench's configure_mask shows one retrain event at each end after the
+       partner's return. Open, as a cost in training time only
+   * - A failed lane with train_timeout 0
+     - Detect leaves a lane out only after one eighth of train_timeout, so at
+       0 it waits for a lane that has failed for good until the lane is set
+       in lane_disable (design review LR3-2). Open
    * - Harness limits
      - The builds other than the default run only clean_x4, errors and
        reset_lane_a at seed 1, apart from the rate, rate_rt400, degrade,
@@ -2468,6 +2504,13 @@ net, ``make test`` passed 44 entries with link_unequal and link_lanes8_rate
 failing as listed, ``make coverage`` gave the figures of `Coverage`_,
 ``make formal`` passed every proof and Verilator run, and ``make mutants``
 killed 37 rows, waived m10 and m16 and reported m32 as the listed survivor.
+Since that run ``make ci`` starts lint, elab, ``make test COVERAGE=1`` with
+``make coverage`` after it, formal and mutants side by side, each with its own
+jobs, and prints the output of each stage when it ends. Tests and mutants run
+at nice 10, so they take little time from the proofs, which have a time limit,
+and the longest proofs start first. ``make test`` starts its entries in the
+order of ``dv/tests.order``, and the Verilator builds go through ccache, with
+the cache in ``build/ccache``.
 
 Harness builds are most of the cost of ``make test``. It builds the harness
 ten times: the default build, shared by every default-build link entry, the

@@ -2,7 +2,8 @@
 // words with consecutive indices. Once every lane in lanes_i is locked, lanes
 // whose oldest held word has the lower index drop it until all lanes agree, and
 // from then on a column leaves when every lane in lanes_i has a word. The start
-// marker ends training and the columns after it are flit columns.
+// marker, taken only while take_marker_i is set, ends training and the columns
+// after it are flit columns.
 
 `include "cll_assert.svh"
 
@@ -20,6 +21,7 @@ module cll_rx_aligner
     input cll_link_ctrl_t                 link_ctrl_i,
     input logic                           restart_i,
     input logic           [MAX_LANES-1:0] lanes_i,
+    input logic                           take_marker_i,
 
     // Lane words from the receive lane adapter
     input logic [MAX_LANES-1:0]             word_valid_i,
@@ -28,6 +30,7 @@ module cll_rx_aligner
     // Training status
     output logic         [MAX_LANES-1:0] lane_locked_o,
     output logic                         deskewed_o,
+    output logic                         ts_col_o,
     output logic         [MAX_LANES-1:0] ts_valid_o,
     output cll_ts_word_t [MAX_LANES-1:0] ts_o,
 
@@ -269,7 +272,7 @@ module cll_rx_aligner
       if (align_done) begin
         deskewed_q <= 1'b1;
       end
-      if (col && !flit_mode_q) begin
+      if (col && !flit_mode_q && take_marker_i) begin
         // The marker is four columns from an index that is a multiple of four,
         // so any one of them tells where the first flit starts
         if (!start_seen_q && start_col) begin
@@ -288,6 +291,7 @@ module cll_rx_aligner
   end
 
   // Output register
+  logic ts_col_q;
   logic [MAX_LANES-1:0] ts_valid_q;
   logic col_valid_q;
   logic col_first_q;
@@ -296,11 +300,13 @@ module cll_rx_aligner
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      ts_col_q         <= 1'b0;
       ts_valid_q       <= '0;
       col_valid_q      <= 1'b0;
       col_first_q      <= 1'b0;
       col_train_seen_q <= 1'b0;
     end else begin
+      ts_col_q         <= col && !flit_mode_q && !clear;
       ts_valid_q       <= {MAX_LANES{col && !flit_mode_q && !clear}} & lanes_i & head_ts;
       col_valid_q      <= col && flit_mode_q && !clear;
       col_first_q      <= col && flit_mode_q && !clear && (col_count_q == '0);
@@ -316,6 +322,7 @@ module cll_rx_aligner
 
   assign lane_locked_o = locked_q;
   assign deskewed_o = deskewed_q;
+  assign ts_col_o = ts_col_q;
   assign ts_valid_o = ts_valid_q;
   assign col_valid_o = col_valid_q;
   assign col_first_o = col_first_q;
@@ -343,8 +350,11 @@ module cll_rx_aligner
   end
   `CLL_ASSERT_NEVER(pop_without_head_a, |(pop & ~head_valid), clk_i, rst_ni)
   `CLL_ASSERT_NEVER(flit_before_deskew_a, flit_mode_q && !deskewed_q, clk_i, rst_ni)
+  `CLL_ASSERT(marker_taken_when_allowed_a, $rose(start_seen_q) |-> $past(take_marker_i), clk_i,
+              rst_ni)
   `CLL_ASSERT(first_only_with_valid_a, !col_first_o || col_valid_o, clk_i, rst_ni)
   `CLL_ASSERT_NEVER(ts_in_flit_mode_a, (ts_valid_o != '0) && col_valid_o, clk_i, rst_ni)
+  `CLL_ASSERT(ts_only_in_column_a, (ts_valid_o == '0) || ts_col_o, clk_i, rst_ni)
   `CLL_ASSERT_KNOWN(col_valid_known_a, col_valid_o, clk_i, rst_ni)
 
 endmodule

@@ -91,11 +91,9 @@ struct Timeline {
 };
 
 struct Tally {
-  int runs = 0, passed = 0, late = 0, hangs = 0, stalls = 0;
+  int runs = 0, passed = 0, late = 0, hangs = 0;
 };
 
-// Ends a run whose stall the specification gives
-struct StallSeen {};
 
 struct Counts {
   uint32_t retrains = 0, failures = 0, down = 0, protocol = 0;
@@ -197,8 +195,9 @@ bool run_case(Checks& outer, uint64_t seed, const LossCase& loss, uint64_t allow
     }
 
   std::string detail;
-  bool up = false, in_bound = false, steady = false, hang = false, stall = false;
+  bool up = false, in_bound = false, steady = false, hang = false;
   uint64_t up_cycles = 0, bound = 0;
+  uint32_t failures_allowed[kSides] = {};
   Counts before[kSides], after[kSides];
   try {
     if (!bring_up(pair, "training")) {
@@ -243,11 +242,14 @@ bool run_case(Checks& outer, uint64_t seed, const LossCase& loss, uint64_t allow
       start = pair.now();
       count_accepted(pair, accepted);
 
-      // A side that loses a lane while it runs flits only waits for detect to leave
-      // the lane out. At any other point one lock or configure step may time out first,
-      // at both sides together.
-      bool active = at_loss[1] == kFlits && (!loss.both || at_loss[0] == kFlits);
-      bound = allowance + kStepTimeout / 8 + (active ? 0 : uint64_t(kStepTimeout));
+      // A lane lost in configure or active ends the step at once, and detect leaves it
+      // out after an eighth of the timeout. Lost in retrain, detect or lock, it may
+      // first hold the lock step for a whole timeout, which may then fail.
+      auto slow = [](Phase phase) { return phase == kQuiet || phase == kLock; };
+      for (int side = 0; side < kSides; side++)
+        failures_allowed[side] = (side == 1 || loss.both) && slow(at_loss[side]) ? 1 : 0;
+      bool waits = failures_allowed[0] || failures_allowed[1];
+      bound = allowance + kStepTimeout / 8 + (waits ? uint64_t(kStepTimeout) : 0);
     } else {
       bound = 40000;
     }
@@ -263,31 +265,6 @@ bool run_case(Checks& outer, uint64_t seed, const LossCase& loss, uint64_t allow
     up = pair.run_until(trained, bound);
     in_bound = up;
 
-    // With A's train_timeout at 0, A waits in active for ever once it has started its
-    // marker on B's rx_ready while B, stalled by the loss, never sends its own. B's
-    // steps then fail at every width, and B goes down.
-    stall = !up && loss.zero_at_a && watch[0].first(kStart) && !watch[1].first(kStart);
-    if (stall) {
-      uint64_t down_bound = allowance + 3 * (kStepTimeout / 8) + 3 * uint64_t(kStepTimeout);
-      Status status[kSides];
-      uint64_t end = start + down_bound * kCorePeriod;
-      while (pair.now() < end) {
-        pair.run_cycles(250);
-        status[1] = read_status(pair, 1);
-        if (status[1].state == 6) break;
-      }
-      status[0] = read_status(pair, 0);
-      status[1] = read_status(pair, 1);
-      uint64_t errors = 0;
-      for (int side = 0; side < kSides; side++)
-        for (int vc = 0; vc < kChannels; vc++) errors += pair.board[side][vc].errors;
-      checks.check(status[0].state == 4 && status[1].state == 6 && errors == 0, "A active, B down",
-                   text_of("after %llu core cycles, bound %llu: A %s, B %s, %llu scoreboard errors",
-                           (unsigned long long)((pair.now() - start) / kCorePeriod), (unsigned long long)down_bound,
-                           describe(status[0]).c_str(), describe(status[1]).c_str(), (unsigned long long)errors));
-      detail = "; A active without B's marker and B down, as the specification gives for A's train_timeout 0";
-      throw StallSeen();
-    }
     if (!up) up = pair.run_until(trained, 2 * kHangCycles);
     up_cycles = (pair.now() - start) / kCorePeriod;
     if (timeline) {
@@ -323,10 +300,11 @@ bool run_case(Checks& outer, uint64_t seed, const LossCase& loss, uint64_t allow
     for (int side = 0; side < kSides; side++) {
       uint32_t failures = after[side].failures - before[side].failures;
       uint32_t down = after[side].down - before[side].down;
-      checks.check(after[side].valid && failures <= 1 && down == 0 && after[side].protocol == before[side].protocol,
+      checks.check(after[side].valid && failures <= failures_allowed[side] && down == 0 &&
+                       after[side].protocol == before[side].protocol,
                    "events " + side_name(side),
-                   text_of("training failures +%u, link down +%u, protocol errors +%u", failures, down,
-                           after[side].protocol - before[side].protocol));
+                   text_of("training failures +%u (at most %u), link down +%u, protocol errors +%u", failures,
+                           failures_allowed[side], down, after[side].protocol - before[side].protocol));
     }
     checks.check(in_bound, "trained in bound",
                  text_of("%s after %llu core cycles, bound %llu", up ? "up" : "not up", (unsigned long long)up_cycles,
@@ -336,7 +314,6 @@ bool run_case(Checks& outer, uint64_t seed, const LossCase& loss, uint64_t allow
       quick_drain(pair, 60000);
       pair.finish();
     }
-  } catch (const StallSeen&) {
   } catch (const TestAbort& abort) {
     hang = std::string(abort.what()).rfind("watchdog", 0) == 0;
     checks.check(false, "run", abort.what());
@@ -351,10 +328,7 @@ bool run_case(Checks& outer, uint64_t seed, const LossCase& loss, uint64_t allow
   std::string summary;
   if (loss.offset >= 0)
     summary = text_of("A %s, B %s at the loss; ", kPhaseNames[at_loss[0]], kPhaseNames[at_loss[1]]);
-  summary += hang    ? "hang (watchdog)"
-             : stall ? "not up"
-             : up    ? text_of("up after %llu cycles", (unsigned long long)up_cycles)
-                     : "not up";
+  summary += hang ? "hang (watchdog)" : up ? text_of("up after %llu cycles", (unsigned long long)up_cycles) : "not up";
   if (loss.offset >= 0) summary += text_of(" (bound %llu)", (unsigned long long)bound);
   if (up)
     summary += text_of(", x%d/x%d, failures A +%u B +%u, retrains A +%u B +%u", pair.monitor[0].width(),
@@ -367,8 +341,7 @@ bool run_case(Checks& outer, uint64_t seed, const LossCase& loss, uint64_t allow
     tally->runs++;
     tally->passed += passed;
     tally->late += up && !in_bound;
-    tally->hangs += (hang || !up) && !stall;
-    tally->stalls += stall;
+    tally->hangs += hang || !up;
   }
   if (timeline) timeline->passed = passed;
   return passed;
@@ -424,16 +397,17 @@ int test_lane_loss_sweep(Checks& checks, uint64_t seed, bool) {
     loss.zero_at_a = index % 3 == 2;
     run_case(checks, seed, loss, allowance, nullptr, &tally);
   }
-  checks.note(text_of("%d runs, %d passed, %d up late, %d not up, %d stalls that the specification gives",
-                      tally.runs, tally.passed, tally.late, tally.hangs, tally.stalls));
+  checks.note(text_of("%d runs, %d passed, %d up late, %d not up", tally.runs, tally.passed, tally.late,
+                      tally.hangs));
   return 0;
 }
 
 // The case of a side that chose in configure while its partner, already active,
 // loses one more receive lane and comes back through lock with the same width
 // byte and another lane mask. Run once with TRAIN_TIMEOUT at both ends, and once
-// with TRAIN_TIMEOUT and REPLAY_TIMEOUT 0 at A from the start and at B from its
-// return to lock, where only the lane rules can bring the link up.
+// with TRAIN_TIMEOUT and REPLAY_TIMEOUT 0 at A, the side that waits in configure.
+// B keeps its timeout in both, since its detect step needs it to leave the lost
+// lane out.
 int test_lane_loss_remask(Checks& checks, uint64_t seed, bool trace) {
   for (int zero = 0; zero < 2; zero++) {
     std::string variant = zero ? " (timeouts 0)" : " (timeouts on)";
@@ -442,12 +416,12 @@ int test_lane_loss_remask(Checks& checks, uint64_t seed, bool trace) {
     LinkPair pair(checks, setup);
     SendWatch watch[kSides];
     TrainingTrace history(checks);
-    bool hold = false, back = false;
+    bool hold = false, back = false, cut = false;
     uint8_t held_mask = 0, back_mask = 0, back_width = 0;
     pair.channel[0].word_hook = [&](int, const LaneWord& word, uint64_t now) {
       watch[0].word(word, now);
       history.word(0, word, now);
-      return false;
+      return cut && cll_ref::ts_parse(word.data(), nullptr);
     };
     pair.channel[1].word_hook = [&](int, const LaneWord& word, uint64_t now) {
       watch[1].word(word, now);
@@ -456,6 +430,7 @@ int test_lane_loss_remask(Checks& checks, uint64_t seed, bool trace) {
       if (!cll_ref::ts_parse(word.data(), &ts)) return false;
       bool ready = (ts.flags & cll_ref::kTsRxReady) != 0;
       if (ts.type == cll_ref::kTsConfig && hold) held_mask = ts.rx_lane_mask;
+      if (ts.type == cll_ref::kTsLock && ts.width < kLanes) cut = false;
       if (ts.type == cll_ref::kTsConfig && back && !back_width) {
         back_mask = ts.rx_lane_mask;
         back_width = ts.width;
@@ -498,8 +473,7 @@ int test_lane_loss_remask(Checks& checks, uint64_t seed, bool trace) {
       if (!clean) continue;
       pair.run_cycles(kWarmCycles);
 
-      // First loss, B's receive lane 3 once B has chosen in a retrain. B's configure
-      // step then fails, so B's width cap drops to x2 and the link runs x2 on lanes 0 to 2.
+      // First loss, B's receive lane 3 while active: x2 on lanes 0 to 2
       int wiring[kSides][kLanes];
       bool working[kSides][kLanes];
       for (int side = 0; side < kSides; side++)
@@ -507,35 +481,54 @@ int test_lane_loss_remask(Checks& checks, uint64_t seed, bool trace) {
           wiring[side][lane] = pair.channel[side].lane_map[lane];
           working[side][lane] = true;
         }
-      Counts start[kSides] = {read_counts(pair, 0), read_counts(pair, 1)};
-      checks.check(request_retrain(), "first retrain request" + variant, "CONTROL.RETRAIN written at B");
-      bool chosen = pair.run_until([&] { return watch[1].at(pair.now()) == kReady; }, kStepTimeout);
       const int first_lane = kLanes - 1;
       uint64_t first_loss = pair.now();
       uint64_t before_first[kSides];
       accepted(before_first);
       pair.channel[0].lost[first_lane] = true;
       working[1][first_lane] = false;
-      bool degraded = chosen && pair.run_until(
-                                    [&] {
-                                      return pair.link_up() && pair.monitor[0].width() < kLanes &&
-                                             pair.monitor[1].width() < kLanes && delivered(before_first);
-                                    },
-                                    4 * uint64_t(kStepTimeout));
-      uint64_t degrade_cycles = (pair.now() - first_loss) / kCorePeriod;
-      Counts middle[kSides] = {read_counts(pair, 0), read_counts(pair, 1)};
+      bool degraded = pair.run_until(
+          [&] {
+            return pair.link_up() && pair.monitor[0].width() < kLanes && pair.monitor[1].width() < kLanes &&
+                   delivered(before_first);
+          },
+          4 * uint64_t(kStepTimeout));
       LaneView view[kSides];
       expected_lanes(wiring, working, kLanes, view);
       std::string detail;
       bool lanes = degraded && lanes_match(pair, view, working, &detail);
-      uint32_t b_failures = middle[1].failures - start[1].failures;
-      checks.check(lanes && b_failures == 1, "first loss" + variant,
-                   text_of("B's receive lane %d lost once B sent rx_ready, up after %llu core cycles at x%d, B's "
-                           "training failures +%u (expected 1, cap x2)%s",
-                           first_lane, (unsigned long long)degrade_cycles, view[0].width, b_failures,
+      checks.check(lanes, "first loss" + variant,
+                   text_of("B's receive lane %d lost, up after %llu core cycles at x%d%s", first_lane,
+                           (unsigned long long)((pair.now() - first_loss) / kCorePeriod), view[0].width,
                            detail.c_str()));
-      if (!lanes || b_failures != 1) continue;
-      pair.run_cycles(2000);
+      if (!lanes) continue;
+      pair.run_cycles(kWarmCycles);
+
+      // B's cap down to x2: in a retrain, A's training words are lost on the way to B
+      // until B comes back from a failed step
+      Counts start[kSides] = {read_counts(pair, 0), read_counts(pair, 1)};
+      uint64_t before_cut[kSides];
+      uint64_t trainings_cut[kSides] = {pair.monitor[0].trainings, pair.monitor[1].trainings};
+      accepted(before_cut);
+      cut = true;
+      checks.check(request_retrain(), "retrain request with A's words lost" + variant,
+                   "CONTROL.RETRAIN written at B");
+      bool capped = pair.run_until(
+          [&] {
+            return !cut && pair.link_up() && pair.monitor[0].trainings > trainings_cut[0] &&
+                   pair.monitor[1].trainings > trainings_cut[1] && delivered(before_cut);
+          },
+          8 * uint64_t(kStepTimeout));
+      cut = false;
+      Counts middle[kSides] = {read_counts(pair, 0), read_counts(pair, 1)};
+      uint32_t b_failures = middle[1].failures - start[1].failures;
+      detail.clear();
+      lanes = capped && lanes_match(pair, view, working, &detail);
+      checks.check(lanes && b_failures >= 1, "B's cap lowered" + variant,
+                   text_of("B's training failures +%u, up again at x%d%s", b_failures, pair.monitor[0].width(),
+                           detail.c_str()));
+      if (!lanes || b_failures < 1) continue;
+      pair.run_cycles(kWarmCycles);
 
       if (zero) {
         written = write_reg(pair, 0, CLL_REG_TRAIN_TIMEOUT, 0) && write_reg(pair, 0, CLL_REG_REPLAY_TIMEOUT, 0);
@@ -569,32 +562,22 @@ int test_lane_loss_remask(Checks& checks, uint64_t seed, bool trace) {
       working[1][second_lane] = false;
       hold = false;
       back = true;
-      uint64_t b_lock = 0;
-      if (zero) {
-        bool locking = pair.run_until([&] { return watch[1].at(pair.now()) == kLock; }, kStepTimeout);
-        b_lock = pair.now();
-        written = locking && write_reg(pair, 1, CLL_REG_TRAIN_TIMEOUT, 0) &&
-                  write_reg(pair, 1, CLL_REG_REPLAY_TIMEOUT, 0);
-        checks.check(written, "B timeouts 0", "TRAIN_TIMEOUT and REPLAY_TIMEOUT 0 at B once it sends TS_LOCK");
-      }
 
-      // B loses a lane while active, so only its detect step waits, for an eighth of the timeout
-      uint64_t bound = allowance + kStepTimeout / 8;
+      // B loses a lane while active, so only its detect step waits, for an eighth of the
+      // timeout. One more clean retrain is allowed for the extra round through lock when
+      // B starts its marker on A's words from before A's restart.
+      uint64_t bound = allowance + allowance / 2 + kStepTimeout / 8;
       auto trained = [&] {
         return pair.link_up() && pair.monitor[0].trainings > trainings_at_loss[0] &&
                pair.monitor[1].trainings > trainings_at_loss[1] && delivered(before_second);
       };
       bool up = pair.run_until(trained, bound);
       uint64_t up_cycles = (pair.now() - second_loss) / kCorePeriod;
-      std::string lock_text =
-          zero ? text_of(", B sent TS_LOCK %llu core cycles after the loss",
-                         (unsigned long long)((b_lock - second_loss) / kCorePeriod))
-               : std::string();
       checks.check(back_width == view[1].width && back_mask != 0 && back_mask != held_mask,
                    "partner back with the same width byte and another mask" + variant,
                    text_of("B's first TS_CONFIG after the loss: width %d, mask 0x%02x; A chose x%d, B's mask before "
-                           "the loss 0x%02x%s",
-                           back_width, back_mask, view[1].width, held_mask, lock_text.c_str()));
+                           "the loss 0x%02x",
+                           back_width, back_mask, view[1].width, held_mask));
       bool late = !up && pair.run_until(trained, 2 * kHangCycles);
       up_cycles = (pair.now() - second_loss) / kCorePeriod;
       expected_lanes(wiring, working, kLanes >> 1, view);
@@ -605,18 +588,20 @@ int test_lane_loss_remask(Checks& checks, uint64_t seed, bool trace) {
                            up || late ? "up with every earlier message delivered" : "not up",
                            (unsigned long long)up_cycles, (unsigned long long)bound, view[0].width, detail.c_str()));
 
-      // B retrained for the request and the lane, A for the request only
+      // B retrained for the request and the lane, A for the request only, and each
+      // perhaps once more for the extra round through lock
       Counts after[kSides] = {read_counts(pair, 0), read_counts(pair, 1)};
       for (int side = 0; side < kSides; side++) {
         uint32_t retrains = after[side].retrains - before[side].retrains;
         uint32_t failures = after[side].failures - before[side].failures;
         uint32_t down = after[side].down - before[side].down;
-        uint32_t expected = side ? 2 : 1;
-        checks.check(after[side].valid && retrains == expected && failures == 0 && down == 0 &&
+        uint32_t least = side ? 2 : 1;
+        checks.check(after[side].valid && retrains >= least && retrains <= least + 1 && failures == 0 && down == 0 &&
                          after[side].protocol == before[side].protocol,
                      "events " + side_name(side) + variant,
-                     text_of("retrains +%u (expected %u), training failures +%u, link down +%u, protocol errors +%u",
-                             retrains, expected, failures, down, after[side].protocol - before[side].protocol));
+                     text_of("retrains +%u (expected %u or %u), training failures +%u, link down +%u, protocol "
+                             "errors +%u",
+                             retrains, least, least + 1, failures, down, after[side].protocol - before[side].protocol));
       }
       pair.channel[0].word_hook = nullptr;
       pair.channel[1].word_hook = nullptr;

@@ -408,7 +408,7 @@ sequencer's RTL by reading it.
      - Training bench configure_mask (make test, training,
        training_lanes2 and training_lanes8) with B's train_timeout at 0 and
        at 20000, where A returns with the same width and a mask without
-       lane 0, and top-level lane_loss_remask (make test, link_lane_remask)
+       lane 0, and top-level lane_loss_remask (make test, link_plan)
    * - LR2-3
      - The specification counted a resend once renak_interval cycles had
        passed, while the design's registered flag opens two cycles later.

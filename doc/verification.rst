@@ -378,8 +378,8 @@ link_goodput_s5. The later ones run in link_cases and link_fresh_retry in the
 default build, and in link_lanes8_cases, link_lanes8_rate and
 link_lanes2_rate in the MAX_LANES 8 and 2 builds. lost_flit_run,
 credit_start, empty_tlast, nak_train_lost, configure_race,
-stale_replay_wrap and lane_loss_sweep run in link_plan, lane_loss_remask in
-link_lane_remask, credit_start also in link_depth32, and
+stale_replay_wrap, lane_loss_sweep and lane_loss_remask run in link_plan,
+credit_start also in link_depth32, and
 ack_behind_resume in link_lanes2_d256, a build at MAX_LANES 2 with
 REPLAY_DEPTH and REORDER_DEPTH 256. rate_rt400 runs in
 link_rate_rt400, link_lanes2_rate_rt400 and link_lanes8_rate_rt400. The tests
@@ -595,51 +595,57 @@ repeated on this version and are not given here.
        either side of each change of what a side sends, 72 runs in all. The
        runs take lanes 3 and 0 in turn and, in turn, B's receive lane alone,
        both directions of the lane, and B's receive lane alone with
-       TRAIN_TIMEOUT and REPLAY_TIMEOUT 0 at A. Each run must come up at x2,
-       with STATUS at both ends (active, width, reversal, receive lanes of the
-       width locked and the lost lane not) as the lane rules give for the
-       lanes left, every message accepted before the loss delivered, at most
-       one training failure per side, no link down, no protocol error and no
-       retrain in the next 1,500 cycles. It must then drain with the
-       scoreboard and wire monitor clean. The bound from the loss is
-       2R + T/8 when the losing sides were sending flits, since only detect
-       waits to leave the lane out, and 2R + T/8 + T at any other moment,
-       where one lock or configure step may time out first at both sides
-       together. A hang is caught by the harness watchdog at 30,000 core
-       cycles without a message transfer. With A's TRAIN_TIMEOUT at 0, a run
-       in which A starts its marker on B's rx_ready and B never sends one
-       must instead end with A active and B down within 2R + 3T/8 + 3T, the
-       outcome the specification gives (see `Known issues and weaknesses`_)
+       TRAIN_TIMEOUT and REPLAY_TIMEOUT 0 at A. B keeps its timeout, because
+       with 0 detect waits for a failed lane (design review LR3-2). Each run
+       must come up at x2, with STATUS at both ends (active, width, reversal,
+       receive lanes of the width locked and the lost lane not) as the lane
+       rules give for the lanes left, every message accepted before the loss
+       delivered, no link down, no protocol error and no retrain in the next
+       1,500 cycles. It must then drain with the scoreboard and wire monitor
+       clean. A lane lost in configure or active ends the step at once and
+       detect leaves it out after T/8, so there the bound from the loss is
+       2R + T/8 and no training failure is allowed. A lane lost while its
+       side sends nothing or TS_LOCK (retrain, detect or lock) may first
+       hold the lock step for T, which may fail, so there the bound is
+       2R + T/8 + T and that side may count one training failure. A hang is
+       caught by the harness watchdog at 30,000 core cycles without a
+       message transfer
      - Lane lost while each side sends nothing, TS_LOCK, TS_CONFIG before
        and after its choice, TS_START and flits (each run prints both
        sides' phase at the loss)
-     - passes (link_plan), 72 runs at seed 1, 8 of them ending in the
-       specified stall. Run alone, it took 108 s, and 142 s in a line
-       coverage build, where its 73 pairs leave 146 coverage files (23 MB).
-       Run outside ``make test`` at seeds 2 and 3, all 69 runs of each passed
-       (7 and 8 specified stalls)
+     - passes (link_plan), 72 runs at seed 1. Before the configure restart
+       and the retrain causes before the partner's marker (design review
+       LR2-2, LR3-2 and LR3-5), 8 of the 24 runs with 0 at A ended with A
+       active for ever and B down, which the specification then gave, and a
+       lane lost in configure cost a training failure and a step timeout.
+       Run alone, the test takes 109 s (83 s of CPU time). On the earlier
+       RTL it took 142 s in a line coverage build, where its 73 pairs leave
+       146 coverage files (23 MB). Run outside ``make test`` at seeds 2 and
+       3, all 69 runs of each passed
    * - lane_loss_remask
      - TRAIN_TIMEOUT 2000 at both ends and traffic on every channel. A clean
-       retrain gives R. In a second retrain B's receive lane 3 is lost once
-       B sends rx_ready, so B's configure step fails, its width cap drops to
-       x2 and the link comes up at x2 on lanes 0 to 2. A third retrain is
-       requested at B with every B->A training word carrying rx_ready lost, so
-       A chooses x2 and waits in configure while B goes active. As B sends
-       its first flit, B's receive lane 1 is lost and the words pass again.
-       B must come back through lock with width byte 2 and another
-       rx_lane_mask (0x05 after 0x07), and the link must then be up at x2 on
-       the lanes the rules give, with every earlier message delivered, within
-       2R + T/8, with retrains A +1 and B +2 and no training failure. A second
-       run does the same with TRAIN_TIMEOUT and REPLAY_TIMEOUT 0 at A from
-       before the third request and at B from its first TS_LOCK after the
-       loss, where a hang is caught by the watchdog (design review LR2-2)
+       retrain gives R. B's receive lane 3 is lost while active, and the
+       link comes up at x2 on lanes 0 to 2. In a second retrain every A->B
+       training word is lost until B comes back from a failed step, so B's
+       width cap drops to x2. A third retrain is requested at B with every
+       B->A training word carrying rx_ready lost, so A chooses x2 and waits
+       in configure while B goes active. As B sends its first flit, B's
+       receive lane 1 is lost and the words pass again. B must come back
+       through lock with width byte 2 and another rx_lane_mask (0x05 after
+       0x07), and the link must then be up at x2 on the lanes the rules
+       give, with every earlier message delivered, within 3R + T/8, with no
+       training failure. That is 2R + T/8 as in lane_loss_sweep and one
+       more R for the extra round through lock that the specification
+       allows when B starts its marker on A's words from before A's restart
+       (design review LR3-3), which also allows one more retrain at each
+       side than the two at B and one at A. A second run does the same with
+       TRAIN_TIMEOUT and REPLAY_TIMEOUT 0 at A (design review LR2-2)
      - Partner back through lock with the same width byte and another mask
-     - fails (link_lane_remask), known issue. With the timeouts on, both
-       sides start the marker, nothing is framed, and A retrains on its
-       no-flit-framed timeout, so the link is up 3,531 cycles after the loss
-       against a bound of 1,628, with retrains A +2 and B +3. With the
-       timeouts at 0 both sides stay active at x2 and the watchdog ends the
-       run. Seeds 2 and 3, run outside ``make test``, fail the same way
+     - passes (link_plan). The same test on a copy of the RTL from before
+       the configure restart fails: the link came up 3,527 cycles after the
+       loss against a bound of 2,317, only after A's no-flit-framed timeout,
+       and with A's timeouts at 0 the watchdog ended the run with A active
+       and B down. Seeds 2 and 3, run outside ``make test``, pass
    * - stale_replay_wrap
      - Backlog until A's flit 990, then A stops and sends idle flits. Eight
        idle flits fail, so B NAKs A's next number X from its NAK front, and A
@@ -2306,8 +2312,7 @@ a heavier load.
 Known issues and weaknesses
 ===========================
 
-``dv/known_failures.list`` names link_unequal, link_lanes8_rate and
-link_lane_remask, and
+``dv/known_failures.list`` names link_unequal and link_lanes8_rate, and
 ``dv/mutants/survivors.list`` names mutant m32. The other
 rows below are known from the runs above or from reading the code.
 
@@ -2326,33 +2331,16 @@ rows below are known from the runs above or from reading the code.
        Nothing is lost or repeated, neither side reaches its replay limit
        and the link does not retrain. reorder_overflow passes in the same
        pair (see `Builds`_). Open as a limit of the test
-   * - A partner back from lock with the same width byte and another lane
-       mask (link_lane_remask)
-     - Design review LR2-2. A side that has chosen in configure keeps its
-       lane maps when the partner, having lost one more receive lane, comes
-       back through lock with the width byte it chose. Both start the marker
-       on maps that do not match, and the link retrains only on the
-       no-flit-framed train_timeout, or hangs with TRAIN_TIMEOUT and
-       REPLAY_TIMEOUT 0 (see lane_loss_remask in `Top-level tests`_). Open
-   * - TRAIN_TIMEOUT 0 at one side can leave the link stalled
-     - The specification turns every training timeout off at 0, so a lane
-       lost for good stalls the detect step of the side that receives on it.
-       lane_loss_sweep therefore sets 0 at A only, and loses B's receive
-       lane. Even so, when B's lane is lost after B sent rx_ready and before
-       B saw A's, A starts its marker while B, its aligner stalled, never
-       sends one. A has framed no flit, the no-flit-framed cause is off, and A
-       stays active for ever while B fails lock at x2 and x1 (A sends flits,
-       not training words) and goes down. This is what the specification
-       gives and what the RTL does (8 of the 24 runs with 0 at A), so the
-       test checks it as the expected outcome. The specification may want a
-       way out for A. Open
    * - lane_loss_sweep covers one retrain at one seed
      - The moments are those of one retrain requested at B, at seed 1 with
        its lane skew and clock phases, 12 lane cycles apart away from the
        changes of phase. The three kinds of loss and the two lanes rotate, so
        a given kind and lane recur every 36 lane cycles. Losses are for good,
        and a lane that comes back is not swept. The initial training after
-       reset and retrains requested at A are not swept
+       reset and retrains requested at A are not swept. TRAIN_TIMEOUT 0 is
+       set at A only, never at a side that loses a lane, and lane_disable is
+       not used. The phase of each side at a loss is read from what it
+       sends, which lags its state by a few cycles
    * - NAK renewal during a go-back-N
      - While a go-back-N passes a receiver that misses flit X, every copy
        above X is a resend below S and renews the NAK of X, so X is NAKed on

@@ -380,8 +380,9 @@ the entries link, link_resets, link_reorder_overflow and link_goodput to
 link_goodput_s5. The later ones run in link_cases and link_fresh_retry in the
 default build, and in link_lanes8_cases, link_lanes8_rate and
 link_lanes2_rate in the MAX_LANES 8 and 2 builds. lost_flit_run,
-credit_start, empty_tlast, nak_train_lost, configure_race and
-stale_replay_wrap run in link_plan, credit_start also in link_depth32, and
+credit_start, empty_tlast, nak_train_lost, configure_race,
+stale_replay_wrap, lane_loss_sweep and lane_loss_remask run in link_plan,
+credit_start also in link_depth32, and
 ack_behind_resume in link_lanes2_d256, a build at MAX_LANES 2 with
 REPLAY_DEPTH and REORDER_DEPTH 256. rate_rt400 runs in
 link_rate_rt400, link_lanes2_rate_rt400 and link_lanes8_rate_rt400. The tests
@@ -392,8 +393,8 @@ of their own (see `Builds`_).
 
 Each status is the result at seed 1 in the last full ``make test`` run, with
 the entry that ran it. lost_flit_run, credit_start, empty_tlast,
-nak_train_lost, configure_race, stale_replay_wrap and ack_behind_resume are
-newer than that run, and their status is from their entries' commands run
+nak_train_lost, configure_race, stale_replay_wrap, ack_behind_resume,
+lane_loss_sweep and lane_loss_remask are newer than that run, and their status is from their entries' commands run
 alone at seed 1. Some tests were also run at seeds 2 and 3 outside
 ``make test`` on earlier versions of the design. Those runs have not been
 repeated on this version and are not given here.
@@ -584,6 +585,70 @@ repeated on this version and are not given here.
      - passes (link_plan). Before the configure rule that follows the
        partner's latest width byte, A and B timed out again and the link
        came up at x1
+   * - lane_loss_sweep
+     - Traffic on every channel both ways, TRAIN_TIMEOUT (T below) 2000 at
+       both ends and a retrain requested at B. A first retrain without a
+       loss gives the moments at which each side first sends nothing,
+       TS_LOCK, TS_CONFIG, TS_CONFIG with rx_ready (its choice made),
+       TS_START and flits, and the time R from the request until both sides
+       are up with every earlier message delivered (687 core cycles at
+       seed 1). Each further run repeats the seed and loses one lane for good
+       at a moment of that window: every 12 lane cycles from the request to
+       64 lane cycles after the later side's first flit, and one lane cycle
+       either side of each change of what a side sends, 72 runs in all. The
+       runs take lanes 3 and 0 in turn and, in turn, B's receive lane alone,
+       both directions of the lane, and B's receive lane alone with
+       TRAIN_TIMEOUT and REPLAY_TIMEOUT 0 at A. B keeps its timeout, because
+       with 0 detect waits for a failed lane (design review LR3-2). Each run
+       must come up at x2, with STATUS at both ends (active, width, reversal,
+       receive lanes of the width locked and the lost lane not) as the lane
+       rules give for the lanes left, every message accepted before the loss
+       delivered, no link down, no protocol error and no retrain in the next
+       1,500 cycles. It must then drain with the scoreboard and wire monitor
+       clean. A lane lost in configure or active ends the step at once and
+       detect leaves it out after T/8, so there the bound from the loss is
+       2R + T/8 and no training failure is allowed. A lane lost while its
+       side sends nothing or TS_LOCK (retrain, detect or lock) may first
+       hold the lock step for T, which may fail, so there the bound is
+       2R + T/8 + T and that side may count one training failure. A hang is
+       caught by the harness watchdog at 30,000 core cycles without a
+       message transfer
+     - Lane lost while each side sends nothing, TS_LOCK, TS_CONFIG before
+       and after its choice, TS_START and flits (each run prints both
+       sides' phase at the loss)
+     - passes (link_plan), 72 runs at seed 1. Before the configure restart
+       and the retrain causes before the partner's marker (design review
+       LR2-2, LR3-2 and LR3-5), 8 of the 24 runs with 0 at A ended with A
+       active for ever and B down, which the specification then gave, and a
+       lane lost in configure cost a training failure and a step timeout.
+       Run alone, the test takes 109 s (83 s of CPU time). On the earlier
+       RTL it took 142 s in a line coverage build, where its 73 pairs leave
+       146 coverage files (23 MB). Run outside ``make test`` at seeds 2 and
+       3, all 69 runs of each passed
+   * - lane_loss_remask
+     - TRAIN_TIMEOUT 2000 at both ends and traffic on every channel. A clean
+       retrain gives R. B's receive lane 3 is lost while active, and the
+       link comes up at x2 on lanes 0 to 2. In a second retrain every A->B
+       training word is lost until B comes back from a failed step, so B's
+       width cap drops to x2. A third retrain is requested at B with every
+       B->A training word carrying rx_ready lost, so A chooses x2 and waits
+       in configure while B goes active. As B sends its first flit, B's
+       receive lane 1 is lost and the words pass again. B must come back
+       through lock with width byte 2 and another rx_lane_mask (0x05 after
+       0x07), and the link must then be up at x2 on the lanes the rules
+       give, with every earlier message delivered, within 3R + T/8, with no
+       training failure. That is 2R + T/8 as in lane_loss_sweep and one
+       more R for the extra round through lock that the specification
+       allows when B starts its marker on A's words from before A's restart
+       (design review LR3-3), which also allows one more retrain at each
+       side than the two at B and one at A. A second run does the same with
+       TRAIN_TIMEOUT and REPLAY_TIMEOUT 0 at A (design review LR2-2)
+     - Partner back through lock with the same width byte and another mask
+     - passes (link_plan). The same test on a copy of the RTL from before
+       the configure restart fails: the link came up 3,527 cycles after the
+       loss against a bound of 2,317, only after A's no-flit-framed timeout,
+       and with A's timeouts at 0 the watchdog ended the run with A active
+       and B down. Seeds 2 and 3, run outside ``make test``, pass
    * - stale_replay_wrap
      - Backlog until A's flit 990, then A stops and sends idle flits. Eight
        idle flits fail, so B NAKs A's next number X from its NAK front, and A
@@ -2269,6 +2334,16 @@ rows below are known from the runs above or from reading the code.
        Nothing is lost or repeated, neither side reaches its replay limit
        and the link does not retrain. reorder_overflow passes in the same
        pair (see `Builds`_). Open as a limit of the test
+   * - lane_loss_sweep covers one retrain at one seed
+     - The moments are those of one retrain requested at B, at seed 1 with
+       its lane skew and clock phases, 12 lane cycles apart away from the
+       changes of phase. The three kinds of loss and the two lanes rotate, so
+       a given kind and lane recur every 36 lane cycles. Losses are for good,
+       and a lane that comes back is not swept. The initial training after
+       reset and retrains requested at A are not swept. TRAIN_TIMEOUT 0 is
+       set at A only, never at a side that loses a lane, and lane_disable is
+       not used. The phase of each side at a loss is read from what it
+       sends, which lags its state by a few cycles
    * - NAK renewal during a go-back-N
      - While a go-back-N passes a receiver that misses flit X, every copy
        above X is a resend below S and renews the NAK of X, so X is NAKed on

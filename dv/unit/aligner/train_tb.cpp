@@ -88,6 +88,9 @@ struct FlitCheck {
   }
 
   int dropped = 0;
+  // Set at a core reset of the sender, whose numbers then start again at a
+  // flit that need not be 0 when the first ones were lost in training
+  bool restart_allowed = false;
 
   void beat_in(const uint32_t* data, bool first, bool last_beat, bool bad) {
     if (first) {
@@ -115,7 +118,10 @@ struct FlitCheck {
       }
     }
     if (have_last) {
-      if (n == 0 && last != 0) {
+      if (restart_allowed && n <= last) {
+        restarts++;
+        restart_allowed = false;
+      } else if (n == 0 && last != 0) {
         restarts++;
       } else if (n <= last) {
         bad_order++;
@@ -166,6 +172,16 @@ class Bench {
     core_rst_[s] = false;
     lane_rst_[s] = false;
   }
+
+  // Reset pulse of end s from the first edge of that end at or after start,
+  // released at its first edge at least width later
+  void pulse(int s, int64_t start, int64_t width, bool core, bool lane) {
+    pulse_[s] = Pulse{start, width, 0, core, lane, true, false};
+  }
+
+  bool pulse_done(int s) const { return !pulse_[s].armed; }
+
+  int64_t now() const { return now_; }
 
   // Lane loss in the direction from end s on its transmit lane
   void lose_lane(int s, int lane) { phy_[1 - s].lost[cross_[lane]] = true; }
@@ -251,6 +267,18 @@ class Bench {
       if (lane_rise) lane_inputs(s);
       if (core_edge) e.clk_i = !e.clk_i;
       if (lane_edge) e.lane_clk_i = !e.lane_clk_i;
+      auto& p = pulse_[s];
+      if (p.armed && !p.on && now_ >= p.start) {
+        p.on = true;
+        p.stop = now_ + p.width;
+        if (p.core) core_rst_[s] = true;
+        if (p.lane) lane_rst_[s] = true;
+      } else if (p.on && now_ >= p.stop) {
+        p.on = false;
+        p.armed = false;
+        if (p.core) core_rst_[s] = false;
+        if (p.lane) lane_rst_[s] = false;
+      }
       e.rst_ni = !core_rst_[s];
       e.lane_rst_ni = !lane_rst_[s];
       e.eval();
@@ -360,6 +388,16 @@ class Bench {
   std::array<std::unique_ptr<Vcll_train_side_tb>, 2> end_;
   std::array<int64_t, 2> core_phase_{};
   std::array<int64_t, 2> lane_phase_{};
+  struct Pulse {
+    int64_t start = 0;
+    int64_t width = 0;
+    int64_t stop = 0;
+    bool core = false;
+    bool lane = false;
+    bool armed = false;
+    bool on = false;
+  };
+  std::array<Pulse, 2> pulse_{};
   std::array<bool, 2> core_rst_{};
   std::array<bool, 2> lane_rst_{};
   std::array<int, kLanes> cross_{};
@@ -629,6 +667,126 @@ void down_quiet(uint32_t seed, Checks& checks) {
                    " after retrain");
 }
 
+// Resets and retrains of end A while flits are in flight, each at a start
+// that moves by 250 ps against both clocks: lane resets of 8, 12 and 20 ns,
+// a retrain request, a core reset alone and both resets overlapping. After
+// each one the link must come back with every flit intact and in order at
+// both ends.
+void reset_sweep(uint32_t seed, Checks& checks) {
+  const std::string tag = "reset sweep:";
+  Bench b(seed);
+  b.init();
+  b.run(20);
+  b.release(0);
+  b.release(1);
+  b.run(20);
+  b.end(0).link_enable_i = 1;
+  b.end(1).link_enable_i = 1;
+  bool trained = b.run_until(40000, [&] { return both_active(b); });
+  checks.check(trained, tag + " both ends reach active");
+  if (!trained) return;
+  b.run(600);
+
+  enum Kind { kLane8, kLane12, kLane20, kRetrainReq, kCore, kBoth, kKinds };
+  const char* names[kKinds] = {"lane reset 8 ns", "lane reset 12 ns", "lane reset 20 ns", "retrain request",
+                               "core reset", "core and lane reset"};
+  const int kStarts = 16;
+  for (int kind = 0; kind < kKinds; kind++) {
+    int recovered = 0;
+    for (int i = 0; i < kStarts; i++) {
+      int fresh_before = b.partner_fresh[1];
+      int retrains = b.events[1][event_bit(kEvRetrain)];
+      int64_t start = b.now() + 4000 + i * 250;
+      switch (kind) {
+        case kLane8: b.pulse(0, start, 8000, false, true); break;
+        case kLane12: b.pulse(0, start, 12000, false, true); break;
+        case kLane20: b.pulse(0, start, 20000, false, true); break;
+        case kCore:
+          b.pulse(0, start, 8000 + i * 500, true, false);
+          b.rx[1].restart_allowed = true;
+          break;
+        case kBoth:
+          b.pulse(0, start, 8000 + i * 500, true, true);
+          b.rx[1].restart_allowed = true;
+          break;
+        default: break;
+      }
+      if (kind == kRetrainReq) {
+        b.run(1 + i % 3);
+        b.end(0).retrain_req_i = 1;
+        b.run(1);
+        b.end(0).retrain_req_i = 0;
+      } else {
+        b.run_until(100, [&] { return b.pulse_done(0); });
+      }
+      bool back = b.run_until(80000, [&] {
+        return both_active(b) && (b.events[1][event_bit(kEvRetrain)] > retrains || b.partner_fresh[1] > fresh_before);
+      });
+      if (!back) break;
+      int before[2] = {b.rx[0].flits, b.rx[1].flits};
+      b.run(400);
+      if (b.rx[0].flits > before[0] + 10 && b.rx[1].flits > before[1] + 10) recovered++;
+    }
+    checks.check(recovered == kStarts, tag + " " + names[kind] + " at " + std::to_string(kStarts) + " starts, link back",
+                 std::to_string(recovered) + " recovered");
+  }
+
+  for (int s = 0; s < 2; s++) {
+    auto& r = b.rx[s];
+    checks.check(r.bad_data == 0 && r.bad_order == 0,
+                 tag + " flits intact and in order at end " + std::string(1, char('A' + s)),
+                 std::to_string(r.flits) + " flits, " + std::to_string(r.bad_data) + " bad, " +
+                     std::to_string(r.bad_order) + " out of order, " + std::to_string(r.dropped) + " dropped");
+  }
+}
+
+// Lane 0 of end A disabled through the control register in mid-flit, then a
+// retrain request. The lane stays out of training, so the link must come back
+// narrower.
+void lane_disable(uint32_t seed, Checks& checks) {
+  const std::string tag = "lane disable:";
+  Bench b(seed);
+  b.init();
+  b.run(20);
+  b.release(0);
+  b.release(1);
+  b.run(20);
+  b.end(0).link_enable_i = 1;
+  b.end(1).link_enable_i = 1;
+  bool trained = b.run_until(40000, [&] { return both_active(b); });
+  checks.check(trained, tag + " both ends reach active");
+  if (!trained) return;
+  b.run(600);
+  int retrains = b.events[1][event_bit(kEvRetrain)];
+  b.run(3);
+  b.end(0).lane_disable_i = 1;
+  b.run(200);
+  b.end(0).retrain_req_i = 1;
+  b.run(1);
+  b.end(0).retrain_req_i = 0;
+  // The bench has no replay timer, so B, which stops receiving flits, is sent
+  // into retrain through its register as its replay limit would do
+  b.run(2000);
+  b.end(1).retrain_req_i = 1;
+  b.run(1);
+  b.end(1).retrain_req_i = 0;
+  bool back = b.run_until(300000, [&] { return both_active(b) && b.events[1][event_bit(kEvRetrain)] > retrains; });
+  checks.check(back, tag + " link back after the retrain",
+               "states " + std::to_string(b.end(0).state_o) + " " + std::to_string(b.end(1).state_o));
+  if (back) {
+    int before[2] = {b.rx[0].flits, b.rx[1].flits};
+    b.run(1000);
+    checks.check(b.rx[0].flits > before[0] + 50 && b.rx[1].flits > before[1] + 50,
+                 tag + " flits after the lane disable", "x" + std::to_string(1 << b.end(0).width_log2_o));
+  }
+  for (int s = 0; s < 2; s++) {
+    auto& r = b.rx[s];
+    checks.check(r.bad_data == 0 && r.bad_order == 0,
+                 tag + " flits intact and in order at end " + std::string(1, char('A' + s)),
+                 std::to_string(r.flits) + " flits");
+  }
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -643,6 +801,8 @@ int main(int argc, char** argv) {
   configure_race(seed + 3, 20000, checks);
   configure_race(seed + 4, 40000, checks);
   down_quiet(seed + 5, checks);
+  reset_sweep(seed + 6, checks);
+  lane_disable(seed + 7, checks);
   std::printf("%d passed, %d failed\n", checks.passed, checks.failed);
   return checks.failed == 0 ? 0 : 1;
 }

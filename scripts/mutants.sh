@@ -101,26 +101,19 @@ baseline() {
 
 # Judges one row: applies it to a copy, builds and runs its test, and writes
 # the verdict and its message to the row's folder
-judge() {
-  local out=$1 id=$2
-  local unit kind file line old new test
-  IFS=$'\t' read -r _ unit kind file line old new test < <(awk -F'\t' -v id="$id" '$1 == id' "$table")
-  local dir="$out/$id"
-  rm -rf "$dir"
+# Copies rtl/ to DIR/rtl and applies one row there. Prints the line it took,
+# or nothing when the line is gone.
+apply_row() {
+  local dir=$1 id=$2
+  local file line old new at
+  IFS=$'\t' read -r _ _ _ file line old new _ < <(awk -F'\t' -v id="$id" '$1 == id' "$table")
+  [[ -n $file ]] || return 0
+  rm -rf "$dir/rtl"
   mkdir -p "$dir"
   cp -r rtl "$dir/rtl"
-  verdict() {
-    printf '%s\n%s\n' "$1" "$2" > "$dir/verdict"
-  }
-  local at
   drawn_copy "$id" "$file" "$dir/drawn.sv"
   at=$(locate "$dir/$file" "$line" "$old" "$([[ -f $dir/drawn.sv ]] && echo "$dir/drawn.sv")")
-  if [[ -z $at ]]; then
-    verdict invalid "mutant $id: line gone ($file no longer holds the table's old text)"
-    return
-  fi
-  local moved=""
-  [[ $at != "$line" ]] && moved="mutant $id: $file:$line has moved to line $at. "
+  [[ -z $at ]] && return 0
   python3 - "$dir/$file" "$at" "$old" "$new" <<'PY'
 import sys
 path, number, old, new = sys.argv[1], int(sys.argv[2]), sys.argv[3], sys.argv[4]
@@ -128,6 +121,27 @@ lines = open(path).read().split("\n")
 lines[number - 1] = lines[number - 1].replace(old, new, 1)
 open(path, "w").write("\n".join(lines))
 PY
+  echo "$at"
+}
+
+judge() {
+  local out=$1 id=$2
+  local unit kind file line old new test
+  IFS=$'\t' read -r _ unit kind file line old new test < <(awk -F'\t' -v id="$id" '$1 == id' "$table")
+  local dir="$out/$id"
+  rm -rf "$dir"
+  mkdir -p "$dir"
+  verdict() {
+    printf '%s\n%s\n' "$1" "$2" > "$dir/verdict"
+  }
+  local at
+  at=$(apply_row "$dir" "$id")
+  if [[ -z $at ]]; then
+    verdict invalid "mutant $id: line gone ($file no longer holds the table's old text)"
+    return
+  fi
+  local moved=""
+  [[ $at != "$line" ]] && moved="mutant $id: $file:$line has moved to line $at. "
   local module
   module=$(basename "$file" .sv)
   if ! verilator --lint-only -Wno-fatal -Wno-lint -Wno-style --top-module "$module" \
@@ -221,10 +235,15 @@ run() {
 }
 
 export table waivers
-export -f locate drawn_copy test_command run_test baseline judge
+export -f locate drawn_copy apply_row test_command run_test baseline judge
 
 case $1 in
   draw) shift; draw "$@" ;;
   run) shift; run "${1:-build/mutants}" "${@:2}" ;;
-  *) echo "usage: [MUTANT_KIND=data|control] mutants.sh draw UNIT COUNT SEED TEST FILES... | run [DIR] [ID...]"; exit 2 ;;
+  apply)
+    # The mutated copy that an equivalence proof reads, in DIR/rtl
+    [[ $# -eq 3 ]] || { echo "usage: mutants.sh apply DIR ID"; exit 2; }
+    [[ -n $(apply_row "$2" "$3") ]] || { echo "mutants: $3 not applied, no such row or its line is gone"; exit 1; }
+    ;;
+  *) echo "usage: [MUTANT_KIND=data|control] mutants.sh draw UNIT COUNT SEED TEST FILES... | run [DIR] [ID...] | apply DIR ID"; exit 2 ;;
 esac

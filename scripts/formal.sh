@@ -30,8 +30,35 @@ known_failed=0
 # time-outs always fail.
 jobs=${FORMAL_JOBS:-2}
 proofs=()
+
+# A proof in formal/mutant_ID compares a unit with the mutated copy of that
+# row of the mutant table, made by scripts/mutants.sh and renamed MODULE_ID.
+# It runs from a tree in the build folder that holds the copy beside the proof.
+stage_mutant() {
+  local dir=$1 id file module tree
+  id=${dir#formal/mutant_}
+  file=$(awk -F'\t' -v id="$id" '$1 == id {print $4}' dv/mutants/mutants.tsv)
+  [[ -n $file ]] || { echo "formal: $dir names no row of the mutant table" >&2; return 1; }
+  module=$(basename "$file" .sv)
+  tree="$out/tree"
+  mkdir -p "$tree/formal"
+  ln -sfn "$root/rtl" "$tree/rtl"
+  ln -sfn "$root/formal/common" "$tree/formal/common"
+  rm -rf "$tree/$dir" "$out/copy_$id"
+  cp -r "$dir" "$tree/$dir"
+  bash scripts/mutants.sh apply "$out/copy_$id" "$id" >&2 || return 1
+  sed "s/^module $module\$/module ${module}_$id/" "$out/copy_$id/$file" > "$tree/$dir/${module}_$id.sv"
+  echo "$tree/$dir"
+}
+
+# FORMAL_ONLY="DIR..." runs the proofs of those folders under formal/ alone
+only=" ${FORMAL_ONLY:-} "
 for sby_file in formal/*/*.sby; do
   dir=$(dirname "$sby_file")
+  [[ $only != "  " && $only != *" $(basename "$dir") "* ]] && continue
+  if [[ $dir == formal/mutant_* ]]; then
+    dir=$(stage_mutant "$dir") || { echo "formal: no mutated copy for $sby_file"; failed=$((failed + 1)); continue; }
+  fi
   base=$(basename "$sby_file" .sby)
   tasks=$(cd "$dir" && sby --dumptasks "$base.sby")
   for task in ${tasks:--}; do
@@ -40,7 +67,7 @@ for sby_file in formal/*/*.sby; do
 done
 
 run_proof() {
-  local dir=$1 base=$2 task=$3 name task_arg start rc result seconds config mode depth how
+  local dir=$1 base=$2 task=$3 name task_arg start rc result seconds config mode depth engine how
   if [[ $task == "-" ]]; then
     name=$base
     task_arg=()
@@ -51,8 +78,9 @@ run_proof() {
   config=$(cd "$dir" && sby --dumpcfg "$base.sby" "${task_arg[@]}")
   mode=$(awk '/^mode /{print $2}' <<< "$config")
   depth=$(awk '/^depth /{print $2}' <<< "$config")
+  engine=$(awk 'found && NF {print; exit} /^\[engines\]/ {found = 1}' <<< "$config")
   case $mode in
-    prove) how="prove, k-induction length $depth" ;;
+    prove) [[ $engine == *pdr* ]] && how="prove, PDR, unbounded" || how="prove, k-induction length $depth" ;;
     bmc) how="bmc, depth $depth" ;;
     *) how="mode $mode, depth $depth" ;;
   esac
@@ -106,6 +134,7 @@ done
 # The same properties as concurrent SVA in Verilator
 while read -r name command; do
   [[ -z $name || $name == \#* ]] && continue
+  [[ $only != "  " && $only != *" $name "* ]] && continue
   log="$out/sva_$name.log"
   start=$(date +%s)
   if BUILD_DIR="$out/sva" bash -c "$command" > "$log" 2>&1; then

@@ -119,7 +119,8 @@ build() {
     +define+CLL_MAX_LANES="$lanes" +define+CLL_NUM_VC="$channels"
     -CFLAGS "-O2 -std=c++17 -DTB_MAX_LANES=$lanes -DTB_NUM_VC=$channels -I$root/dv/ref -I$root/sw"
     -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O2"
-    -I"$rtl" "$rtl/lint.vlt" "$rtl/cll_pkg.sv" "$rtl/cll_gf_pkg.sv" "$rtl/cll_link.sv" -y "$rtl")
+    -I"$rtl" "$rtl/lint.vlt" "$rtl/cll_pkg.sv" "$rtl/cll_gf_pkg.sv" "$rtl/cll_link.sv" -y "$rtl"
+    "$root/dv/formal_sva/cll_link_mutant_rules.sv")
   local extra=()
   ((trace)) && extra+=(--trace-fst -CFLAGS -DTB_TRACE)
   mapfile -t -O "${#extra[@]}" extra < <(param_args - "${list[@]}")

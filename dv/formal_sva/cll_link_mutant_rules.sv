@@ -1,4 +1,4 @@
-// Rules that the equivalence proofs of mutants m10 and m32 assume, checked in every link test
+// Rules that the mutant proofs and the m16 waiver rely on, checked in every link test
 
 `include "cll_assert.svh"
 
@@ -96,6 +96,34 @@ module cll_link_mutant_rules
               !(col_valid || stream_open_q) ||
                   (out_of_reset_q && (link_ctrl.width_log2 == rx_width_q) &&
                    (link_ctrl.rx_lane_map == rx_map_q)), clk_i, rst_ni)
+
+  // Link state seen by the sequencer. Active falls only with a flush, and
+  // resume raises it after more than a flit's beats of idle cycles.
+  localparam int unsigned IDLE_W = 3;
+
+  logic active_q;
+  logic [IDLE_W-1:0] idle_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      active_q <= 1'b0;
+      idle_q   <= '0;
+    end else begin
+      active_q <= link_ctrl.active;
+      if (link_ctrl.active) begin
+        idle_q <= '0;
+      end else if (idle_q != '1) begin
+        idle_q <= idle_q + 1'b1;
+      end
+    end
+  end
+
+  `CLL_ASSERT(active_falls_with_flush_a, !(active_q && !link_ctrl.active) || link_ctrl.flush, clk_i,
+              rst_ni)
+  `CLL_ASSERT(resume_after_idle_a,
+              !link_ctrl.resume || (!active_q && (32'(idle_q) > BEATS_PER_FLIT) && !link_ctrl.flush &&
+                                    link_ctrl.active), clk_i, rst_ni)
+  `CLL_ASSERT(fresh_with_resume_a, !link_ctrl.partner_fresh || link_ctrl.resume, clk_i, rst_ni)
 
   `CLL_ASSERT(issue_with_room_a, !tx_issue || tx_room, clk_i, rst_ni)
   `CLL_ASSERT(beat_owed_a, !fill_beat_valid || ((owed_q != '0) && !link_ctrl.flush), clk_i, rst_ni)

@@ -1514,7 +1514,9 @@ are those of the last ``make formal`` run on this version, where every proof
 and every Verilator run passed, with no listed known failure. It was made
 while the machine was shared with other jobs (load average 10 to 14 on 8
 cores). The times in parentheses are from the same run, which took 11 min in
-all, and the seven Verilator runs took 1 to 15 s each.
+all, and the seven Verilator runs took 1 to 15 s each. The four mutant rows
+at the end were added later and come from a run of those proofs alone (see
+`CI and sign-off targets`_).
 
 .. list-table::
    :header-rows: 1
@@ -1588,6 +1590,26 @@ all, and the seven Verilator runs took 1 to 15 s each.
        within four flit slots, and nothing leaves while the link is inactive
      - bmc, 14
      - pass (145 s)
+   * - mutant_m10.prove
+     - De-striper against mutant m10, outputs equal (see `Proofs of the
+       unkilled rows`_)
+     - PDR, unbounded
+     - proved (5 s)
+   * - mutant_m10.cover
+     - The two copies part after a flush and a beat leaves later
+     - cover, 12
+     - reached (5 s)
+   * - mutant_m32.original
+     - Transmit lane adapter at MAX_LANES 4, both clocks free. The torn flag
+       is never set while every lane FIFO takes words, assuming the lane
+       FIFO's own assertions and no full lane FIFO outside a clear
+     - k-induction, 20
+     - proved (35 s)
+   * - mutant_m32.miter
+     - The adapter against mutant m32, outputs equal, given the result of
+       the original task
+     - k-induction, 4
+     - proved (60 s)
 
 credit_mgr.fresh_field is close to the 420 s limit on a loaded machine. In
 an earlier ``make formal`` run, with a load average of about 16, the limit
@@ -1952,6 +1974,14 @@ named rows. ``dv/mutants/waived.list`` takes at most two waivers, each with a
 reason. Note that the unit tests read their benches from the working tree,
 so a bench must not be edited while rows are judged.
 
+A row that no legal stimulus kills is proved equivalent instead. ``bash
+scripts/mutants.sh apply DIR ID`` makes the same mutated copy of ``rtl/`` in
+``DIR/rtl`` that judging uses, and a proof in ``formal/mutant_ID`` compares
+the unit against that copy. ``make formal`` builds the copy for every such
+folder, renames the mutated module to ``MODULE_ID`` so that both copies can be
+read together, and runs the proof with the others. A waiver names the proof
+that backs it.
+
 Results
 -------
 
@@ -2009,17 +2039,15 @@ bench (not in the suite) reset the lane domain of end A from the edge after a
 core rising edge to the next edge of A's clocks, under traffic at x4. Neither
 version retrained. The unchanged RTL stopped sending from A, because the torn
 flag waits for a flush that never comes, while the mutant went on sending and
-B received every flit after a one-flit gap. We did not prove equivalence for
-longer lane resets. eqy compares the module alone, where the flush is a free
-input and the two versions differ, and an mcy or SymbiYosys miter with the
-lane reset and the flush as assumptions was not written. Both waivers are used
-by m10 and m16, so m32 is an unkilled row beyond the two that the
-requirements allow. It is listed with its reason in
+B received every flit after a one-flit gap. eqy compares the module alone,
+where the flush is a free input and the two versions differ. At that point
+m10 and m16 held both waivers, so m32 was listed with its reason in
 ``dv/mutants/survivors.list``, which ``make mutants`` reads as it reads
 ``dv/known_failures.list`` for tests: a listed survivor is reported on every
 run without failing it, an unlisted survivor fails the run, and a listed row
-that is killed is reported so that the list can be cut. The requirement of
-at most two unkilled rows is not met.
+that is killed is reported so that the list can be cut. m32 has since been
+proved equivalent under the specification's rules and m10 as well, and m16
+took its place in the list (see `Proofs of the unkilled rows`_).
 
 The whole table was then judged with ``MUTANT_JOBS=2 VERILATOR_JOBS=1 JOBS=1
 make mutants``. 37 rows were killed, m10 and m16 were waived and m32
@@ -2060,13 +2088,115 @@ The whole table was then judged once more on the merged tree with
 37 rows killed, m10 and m16 waived and m32 survived. That run took 2,088 s,
 409 s of it for the baselines, and the times of its rows add up to 3,175 s.
 
-The two waivers change a reset value that is rewritten before it is read
-under every input the design produces. Each rule they rely on is checked by a
-bench assertion (stream_opens_with_first_a and resume_after_idle_a), which was
-shown to fire on a deliberately broken copy. Neither was proved equivalent
-with eqy. Earlier survivors got the bench cases packer arbitration_order (m01),
+m10 and m16 change a reset value that is rewritten before it is read under
+every input the design produces. Each rule they rely on is checked by a bench
+assertion (stream_opens_with_first_a and resume_after_idle_a), which was shown
+to fire on a deliberately broken copy. Earlier survivors got the bench cases packer arbitration_order (m01),
 packer startup_fresh (m03), training configure timeout (m11), tx_seq
 flit_events (m15) and reorder nak_order_top_entry (m17).
+
+Proofs of the unkilled rows
+---------------------------
+
+The three rows that no test kills are m10, m16 and m32. For m32 we first
+looked again for a stimulus within the interface specification that tells the
+mutant apart. The training bench gained a reset sweep (``reset_sweep`` in
+``dv/unit/aligner/train_tb.cpp``). With flits in flight at x4 it applies, to
+end A, lane resets of 8, 12 and 20 ns, a retrain request, a core reset alone
+and a core and lane reset together, each at 16 starts 250 ps apart, so the
+start moves across the flit and across both clocks. After each one the link
+must come back, and every flit received at either end must be intact and in
+order. A second case disables lane 0 of end A through the control register in
+mid-flit and then requests a retrain. The bench has no replay timer, so end B,
+which stops receiving flits, is sent into retrain through its register as its
+replay limit would do, and the link must come back narrower. The unchanged
+RTL passes all of it, and so does the m32 mutant. In every case the
+core sees the lane reset within two core cycles and flushes in the third,
+while a lane FIFO stays held for the reset, its release through two
+synchronizers and the clear handshake, so the torn flag is cleared before it
+could matter.
+
+The proofs are SymbiYosys miters of the unit against its mutated copy, with
+the same inputs and an assertion that the outputs are equal. Their
+environment restates the interface specification, and each rule that another
+unit provides is also checked as a concurrent assertion in every link test
+(``dv/formal_sva/cll_link_mutant_rules.sv``, bound into ``cll_link`` and the
+lane FIFOs by the link harness).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 46 46
+
+   * - Row
+     - Proof (make formal)
+     - Assumptions and where they are checked
+   * - m10
+     - ``mutant_m10.prove``: de-striper at MAX_LANES 4, outputs equal (beat
+       valid always, beat and training flag when valid). Proved by PDR,
+       unbounded. ``mutant_m10.cover`` reaches a flush after which the two
+       copies' ``in_flit_q`` differ, and a beat after that, so the assumptions
+       leave the fault reachable. Without the first assumption below the
+       miter fails
+     - After reset and after a flush the first column is a first column,
+       every flit's first column is marked and no other, and width and lane
+       map are set a cycle before a column and held while the stream is open
+       (``stream_opens_with_first_a``, ``first_at_flit_start_a``,
+       ``rx_maps_held_a``)
+   * - m32
+     - Transmit lane adapter at MAX_LANES 4 with its four lane FIFOs, both
+       clocks free within the ratio below. ``mutant_m32.original`` proves on
+       the original alone that its torn flag is never set while every lane
+       FIFO takes words (k-induction, length 20). ``mutant_m32.miter`` proves
+       equal room, training ready, PHY valid and PHY data where valid, given
+       that (k-induction, length 4)
+     - Each solver step moves the core clock, the lane clock or both, the
+       core clock rises once or twice between two lane rising edges and the
+       lane clock at most once between two core rising edges (360 against
+       250 MHz at any phase). Each reset starts asserted and is held over at
+       least two rising edges of either clock (8 ns). A flit is issued only
+       with room (``issue_with_room_a``), its beats follow in order
+       (``beat_owed_a``, ``beat_framing_a``), a flush drops the beats still
+       owed, training columns, width and lane maps wait for a flush once a
+       flit is issued (``train_after_flush_a``, ``maps_after_flush_a``), and
+       a lane reset seen by the core flushes in the next cycle
+       (``lane_reset_flushes_a``). The original task also assumes the lane
+       FIFO's own assertions, checked by the async_fifo proofs to depth 44 and
+       in every simulation, and that a transmit lane FIFO is never full
+       outside a clear (``never_full_a``), which the room rule should give
+       but which is checked only in simulation
+   * - m16
+     - None in ``make formal``. A miter of the sequencer at REPLAY_DEPTH 32
+       and MAX_LANES 4 proved equal outputs by k-induction (length 6) when
+       run alone, but took 350 s, most of it in Yosys on the two replay RAMs,
+       which is too close to the 420 s limit of ``make formal``, so it was not
+       added
+     - Active falls only with a flush, resume comes after active has been low
+       for more than a flit's beats, and partner_fresh only with resume
+       (``active_falls_with_flush_a``, ``resume_after_idle_a``,
+       ``fresh_with_resume_a`` in the link tests, and
+       ``partner_fresh_with_resume_a`` in cll_ltssm)
+
+Both proofs cut the lane words to one free bit per lane (and the training
+sync pattern for m32) and start the data registers that have no reset at zero
+in both copies, because the units move data without steering on it. The m32
+proof holds for MAX_LANES 4 only. Its never-full assumption is the weak
+point. Proving it needs the read pointer synchronizer and clear handshake
+invariants of the lane FIFO, which we did not finish (an attempt with the
+budget bookkeeping as helper assertions failed induction). A cover run of
+the m32 miter with the same assumptions, outside ``make formal``, reached a
+torn flag set in the original at step 36 and one set after the lane reset
+request was released at step 39 (5.7 minutes), so the assumptions leave the
+fault reachable.
+
+With these, m10 and m32 are waived on proofs and m16 stays in
+``dv/mutants/survivors.list``. ``MUTANT_JOBS=2 VERILATOR_JOBS=1 bash
+scripts/mutants.sh run build/mutants_final m06 m07 m08 m10 m11 m12 m13 m16
+m32 m33 m34`` judged the rows of the three benches involved again after these
+changes. The training, aligner and tx_seq baselines passed, m06, m07, m08,
+m11, m12, m13, m33 and m34 were killed, m10 and m32 were waived and m16 was
+reported as the listed survivor. The other rows were not run again. Three
+rows are still unkilled, one more than the requirements allow, and m16 has
+no proof that CI runs.
 
 Two of the new rows, m36 and m40, change bookkeeping that exists only for
 assertions (inside ``ifndef SYNTHESIS``), and an assertion of the same module
@@ -2229,7 +2359,7 @@ Known issues and weaknesses
 ===========================
 
 ``dv/known_failures.list`` names link_unequal and link_lanes8_rate, and
-``dv/mutants/survivors.list`` names mutant m32. The other
+``dv/mutants/survivors.list`` names mutant m16. The other
 rows below are known from the runs above or from reading the code.
 
 .. list-table::
@@ -2335,23 +2465,22 @@ rows below are known from the runs above or from reading the code.
    * - Mutation rows are 20 control and 10 data
      - The requirement is half in control logic. The per-unit draw rounds an
        odd share toward control
-   * - Mutation waivers not proved
-     - m10 and m16 are waived on bench assertions, not on an eqy proof
+   * - Three mutants unkilled
+     - m10 and m32 are waived on proofs in ``make formal``, and m16 is
+       equivalent in use on a bench assertion only, with no proof. It is
+       listed in ``dv/mutants/survivors.list`` so that ``make mutants``
+       reports it without failing. The requirement of at most two unkilled
+       rows is not met (see `Proofs of the unkilled rows`_). Open
+   * - The m32 proof assumes the lane FIFOs are never full
+     - ``mutant_m32.original`` assumes the lane FIFO's own assertions and that
+       a transmit lane FIFO is never full outside a clear. The first are
+       proved to depth 44 by the async_fifo proofs, and both are checked in
+       simulation only (``never_full_a`` in the link tests). Open
    * - The netlist runs against a second netlist, not against the RTL
      - Icarus cannot read the RTL and Verilator cannot read the PDK's flop
        models, and a Verilator build of the whole netlist was estimated at
        13 GB and several hours. Only the default build and clean traffic are
        run (see `Netlist simulation`_)
-   * - Mutant m32 survives
-     - The transmit lane adapter's torn flag is never set. The mutant is
-       equivalent in use as long as the core sees every lane reset, which the
-       minimum reset width of the interface specification (Clocks and
-       resets) ensures, because the retrain flush then always reaches the
-       adapter before its lane FIFOs take words again. It is not proved by
-       eqy or mcy, both waivers are used, so the requirement of at most two
-       unkilled rows is not met. It is listed in ``dv/mutants/survivors.list``
-       so that ``make mutants`` reports it without failing (see `Mutation
-       testing`_). Open
    * - A lane reset shorter than one core clock period is not seen by the
        core
      - Found by a probe in the training bench. The core samples the lane
@@ -2381,6 +2510,11 @@ net, ``make test`` passed 44 entries with link_unequal and link_lanes8_rate
 failing as listed, ``make coverage`` gave the figures of `Coverage`_,
 ``make formal`` passed every proof and Verilator run, and ``make mutants``
 killed 37 rows, waived m10 and m16 and reported m32 as the listed survivor.
+That run predates the mutant proofs and the rules bound into the link
+harness. Run alone with ``FORMAL_JOBS=2 FORMAL_ONLY="mutant_m10 mutant_m32"
+bash scripts/formal.sh build/formal_mut``, the four mutant proof tasks passed
+and took 5, 5, 35 and 60 s, so they add under two minutes to ``make
+formal``.
 
 Harness builds are most of the cost of ``make test``. It builds the harness
 ten times: the default build, shared by every default-build link entry, the

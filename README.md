@@ -157,8 +157,8 @@ PHY receive port, is 400 to 408 ns.
 | The same at the 400 ns round trip | x2 99.98% and 100.01%, x4 100.00% and 100.01%, x8 100.00% and 100.00% | `make test` (link_lanes2_rate_rt400, link_rate_rt400, link_lanes8_rate_rt400, rate_rt400) |
 | Mean time from a loss to the ack that frees its replay entry, against the 128-flit window | 117.2 to 127.6 flit times over seeds 1 to 5, both directions | `make test` (link_goodput to link_goodput_s5) |
 | RTL line and branch coverage, test plan cover points | 98.37% of lines and branches (1,147 of 1,166, 26 excluded, in the default and REORDER_DEPTH 32 builds), 43 of 43 cover points over 82 passing test runs of every link entry | `make test COVERAGE=1`, then `make coverage` |
-| Formal proofs | 2 proved by k-induction (credit manager: the sender's credit never exceeds the receiver's free space), 8 bounded proofs pass (lane FIFO at depth 40 and 44; credit manager at 16; reorder engine in-order exactly-once release at 12, NAK progress after a loss at 10, its own assertions at 8; sequencer, with no replay entry freed without a covering ack and a NAKed flit replayed within four flit slots, at 14), and the 7 SVA runs of the same properties in Verilator pass | `make formal` |
-| One-line RTL faults (20 in control logic, 20 in data paths) | 37 killed, 2 waived (m10, m16), 1 known survivor (m32, see the known issues) | `make mutants` |
+| Formal proofs | 2 proved by k-induction (credit manager: the sender's credit never exceeds the receiver's free space), 8 bounded proofs pass (lane FIFO at depth 40 and 44; credit manager at 16; reorder engine in-order exactly-once release at 12, NAK progress after a loss at 10, its own assertions at 8; sequencer, with no replay entry freed without a covering ack and a NAKed flit replayed within four flit slots, at 14), and the 7 SVA runs of the same properties in Verilator pass (release CI run). Added since and run alone: the mutant proofs mutant_m10 (PDR, unbounded) and mutant_m32 (k-induction at 20 and 4) pass | `make formal` |
+| One-line RTL faults (20 in control logic, 20 in data paths) | 37 killed, 3 unkilled: m10 and m32 waived on equivalence proofs in `make formal`, m16 a known survivor (see the known issues). Release CI run, with the rows of the training, aligner and tx_seq benches judged again since | `make mutants` |
 | Protocol model at 3-bit sequence numbers | no error, 4,596,955 states in 287 s | `make model` |
 | Netlist of the whole default build in Icarus, two instances facing each other | every control output known after a reset from X; 96 of 96 messages delivered intact at x4 | `make netlist` |
 | Layout, every net routed, no DRC violation, no negative setup or hold slack at WC and BC | pass for the registers, de-striper, link training, credit manager, control fill, FEC encoder and receive lane adapter (MAX_LANES 2). The sequencer, reorder engine and unpacker miss hold at CTS, the other units are not laid out (see `syn/README.md`) | `make pnr` |
@@ -198,12 +198,15 @@ Not run, or run only in part:
 
 ## Known issues
 
-- Mutant m32 (the transmit lane adapter never marks a flit torn) survives.
-  It is equivalent in use for every lane reset of the specified minimum
-  width, but that is not proved, and with m10 and m16 waived the requirement
-  of at most two unkilled rows is not met. It is listed in
-  `dv/mutants/survivors.list`, so `make mutants` reports it without failing.
-  The two waivers rest on bench assertions, not on an equivalence proof.
+- Three mutant rows are unkilled, against at most two in the requirements.
+  m10 (de-striper) and m32 (the transmit lane adapter never marks a flit
+  torn) are waived on SymbiYosys equivalence proofs that `make formal` runs
+  (mutant_m10, mutant_m32). No stimulus within the interface specification
+  tells m32 apart, including lane resets of 8 to 20 ns at 16 starts against
+  a flit in flight. The m32 proof assumes that a transmit lane FIFO is never
+  full outside a clear, which the link tests check but no proof does. m16
+  (sequencer) is listed in `dv/mutants/survivors.list` on a bench assertion,
+  so `make mutants` reports it without failing.
 - A lane reset shorter than one core clock period can be missed by the core,
   which then never retrains while the lane FIFOs are emptied (found by a probe
   in the training bench). The interface specification requires every reset

@@ -2103,8 +2103,9 @@ looked again for a stimulus within the interface specification that tells the
 mutant apart. The training bench gained a reset sweep (``reset_sweep`` in
 ``dv/unit/aligner/train_tb.cpp``). With flits in flight at x4 it applies, to
 end A, lane resets of 8, 12 and 20 ns, a retrain request, a core reset alone
-and a core and lane reset together, each at 16 starts 250 ps apart, so the
-start moves across the flit and across both clocks. After each one the link
+and a core and lane reset together, 16 times each. Each start lies a further
+250 ps after the first flits following the previous retrain, so it moves
+across the flit and across both clocks. After each one the link
 must come back, and every flit received at either end must be intact and in
 order. A second case disables lane 0 of end A through the control register in
 mid-flit and then requests a retrain. The bench has no replay timer, so end B,
@@ -2168,8 +2169,8 @@ lane FIFOs by the link harness).
      - None in ``make formal``. A miter of the sequencer at REPLAY_DEPTH 32
        and MAX_LANES 4 proved equal outputs by k-induction (length 6) when
        run alone, but took 350 s, most of it in Yosys on the two replay RAMs,
-       which is too close to the 420 s limit of ``make formal``, so it was not
-       added
+       which is too close to the 420 s limit of ``make formal``, so it is not
+       in the repository
      - Active falls only with a flush, resume comes after active has been low
        for more than a flit's beats, and partner_fresh only with resume
        (``active_falls_with_flush_a``, ``resume_after_idle_a``,

@@ -1594,22 +1594,22 @@ at the end were added later and come from a run of those proofs alone (see
      - De-striper against mutant m10, outputs equal (see `Proofs of the
        unkilled rows`_)
      - PDR, unbounded
-     - proved (5 s)
+     - proved (2 s)
    * - mutant_m10.cover
      - The two copies part after a flush and a beat leaves later
      - cover, 12
-     - reached (5 s)
+     - reached (3 s)
    * - mutant_m32.original
      - Transmit lane adapter at MAX_LANES 4, both clocks free. The torn flag
        is never set while every lane FIFO takes words, assuming the lane
        FIFO's own assertions and no full lane FIFO outside a clear
      - k-induction, 20
-     - proved (35 s)
+     - proved (14 s)
    * - mutant_m32.miter
      - The adapter against mutant m32, outputs equal, given the result of
        the original task
      - k-induction, 4
-     - proved (60 s)
+     - proved (31 s)
 
 credit_mgr.fresh_field is close to the 420 s limit on a loaded machine. In
 an earlier ``make formal`` run, with a load average of about 16, the limit
@@ -2513,9 +2513,9 @@ failing as listed, ``make coverage`` gave the figures of `Coverage`_,
 killed 37 rows, waived m10 and m16 and reported m32 as the listed survivor.
 That run predates the mutant proofs and the rules bound into the link
 harness. Run alone with ``FORMAL_JOBS=2 FORMAL_ONLY="mutant_m10 mutant_m32"
-bash scripts/formal.sh build/formal_mut``, the four mutant proof tasks passed
-and took 5, 5, 35 and 60 s, so they add under two minutes to ``make
-formal``.
+bash scripts/formal.sh build/formal_final``, the four mutant proof tasks
+passed in 37 s of wall time (2, 3, 14 and 31 s each). An earlier run of the
+same proofs on a busier machine took 5, 5, 35 and 60 s.
 
 Harness builds are most of the cost of ``make test``. It builds the harness
 ten times: the default build, shared by every default-build link entry, the

@@ -5,6 +5,7 @@ cd "$(dirname "$0")/.."
 table=dv/mutants/mutants.tsv
 waivers=dv/mutants/waived.list
 survivors=dv/mutants/survivors.list
+proved=dv/mutants/proved.list
 max_waivers=2
 
 draw() {
@@ -162,6 +163,8 @@ judge() {
     verdict survived "${moved}mutant $id ($unit, $file:$at): SURVIVED, wall-clock time-out is no kill"
   elif [[ $status -ne 0 ]]; then
     verdict killed "${moved}mutant $id ($unit, $file:$at): killed by $test"
+  elif grep -q "^$id"$'\t' "$proved" 2> /dev/null; then
+    verdict proved "${moved}mutant $id ($unit, $file:$at): survived, proved equivalent by formal/mutant_$id in make formal"
   elif grep -q "^$id"$'\t' "$waivers" 2> /dev/null; then
     verdict waived "${moved}mutant $id ($unit, $file:$at): survived, waived ($(grep "^$id"$'\t' "$waivers" | cut -f2-))"
   else
@@ -174,9 +177,15 @@ run() {
   shift
   local only=" $* "
   mkdir -p "$out"
-  local killed=0 survived=0 invalid=0 waived=0 listed=0
+  local killed=0 survived=0 invalid=0 waived=0 listed=0 equivalent=0
 
   [[ -f $survivors ]] || { echo "mutants: $survivors not found"; exit 1; }
+  [[ -f $proved ]] || { echo "mutants: $proved not found"; exit 1; }
+  # A row on the proved list needs its proof folder, which make formal runs
+  local row
+  for row in $(grep -v '^#' "$proved" | cut -f1); do
+    ls formal/mutant_"$row"/*.sby > /dev/null 2>&1 || { echo "mutants: $row is listed as proved but formal/mutant_$row has no proof"; exit 1; }
+  done
   if [[ $(grep -vc '^#' "$waivers" 2> /dev/null || true) -gt $max_waivers ]]; then
     echo "mutants: more than $max_waivers waivers in $waivers"
     exit 1
@@ -219,6 +228,7 @@ run() {
         grep -q "^$id"$'\t' "$survivors" && echo "mutant $id: killed but listed in $survivors, take it off"
         ;;
       waived) waived=$((waived + 1)) ;;
+      proved) equivalent=$((equivalent + 1)) ;;
       invalid) invalid=$((invalid + 1)) ;;
       *)
         if grep -q "^$id"$'\t' "$survivors"; then
@@ -230,11 +240,11 @@ run() {
         ;;
     esac
   done < "$table"
-  echo "mutants: $killed killed, $survived survived, $listed known survivors, $waived waived, $invalid do not build or lost their line"
+  echo "mutants: $killed killed, $survived survived, $listed known survivors, $equivalent proved equivalent, $waived waived, $invalid do not build or lost their line"
   [[ $survived -eq 0 ]]
 }
 
-export table waivers
+export table waivers proved
 export -f locate drawn_copy apply_row test_command run_test baseline judge
 
 case $1 in

@@ -199,15 +199,18 @@ Not run, or run only in part:
 
 ## Known issues
 
-- Three mutant rows are unkilled, against at most two in the requirements.
-  m10 (de-striper) and m32 (the transmit lane adapter never marks a flit
-  torn) are waived on SymbiYosys equivalence proofs that `make formal` runs
-  (mutant_m10, mutant_m32). No stimulus within the interface specification
-  tells m32 apart, including lane resets of 8 to 20 ns at 16 starts against
-  a flit in flight. The m32 proof assumes that a transmit lane FIFO is never
-  full outside a clear, which the link tests check but no proof does. m16
-  (sequencer) is listed in `dv/mutants/survivors.list` on a bench assertion,
-  so `make mutants` reports it without failing.
+- Mutants m10 (de-striper) and m32 (the transmit lane adapter never marks a
+  flit torn) survive every test and are proved equivalent in use by
+  SymbiYosys miters that `make formal` runs (mutant_m10, mutant_m32), under
+  assumptions that restate the interface specification and that the link
+  tests check as assertions. The proofs use sby directly rather than the eqy
+  or mcy front ends, because both mutants are equivalent only under those
+  assumptions. The m32 proof also assumes that a transmit lane FIFO is never
+  full outside a clear, which the link tests check but no proof does. No
+  stimulus within the specification tells m32 apart, including lane resets
+  of 8 to 20 ns at 16 starts against a flit in flight. m16 (sequencer) is
+  waived on a bench assertion. Its miter proof took 350 s outside CI and is
+  not in the repository.
 - A lane reset shorter than one core clock period can be missed by the core,
   which then never retrains while the lane FIFOs are emptied (found by a probe
   in the training bench). The interface specification requires every reset

@@ -30,18 +30,34 @@ foreach port [all_outputs] {
   }
 }
 
+# Reference flop of a clock, or none if no flop takes that clock
+#
+# CTS balances every flop of a clock to one insertion delay within its skew,
+# and the latencies are unknown when this file is read after synthesis, so we
+# take the first flop by instance name to keep the choice repeatable.
+proc cll_reference_pin {clock} {
+  set names {}
+  foreach pin [all_registers -edge_triggered -clock $clock -clock_pins] {
+    lappend names [get_full_name $pin]
+  }
+  return [lindex [lsort -dictionary $names] 0]
+}
+
 # Port delays, a fifth of the period outside at most
 #
-# A unit laid out alone sees its inputs launched at the ideal clock edge, but
-# its own flops capture on the propagated tree. Inside cll_link every core input
-# is launched by a flop on the same tree, and we assume the same of the PHY for
-# the lane inputs, so the minimum input delay adds the least insertion delay
-# measured after CTS on the units laid out (syn/README.md).
-set core_insertion 45
-set lane_insertion 100
+# Inside cll_link every core input is launched by a flop of a neighbouring unit
+# on the same clock tree, and we assume the same of the PHY for the lane
+# inputs. A unit laid out alone therefore takes its input delays from the clock
+# arrival at a flop of its own (syn/README.md, Constraints). Before the clock is
+# propagated that arrival is the ideal edge.
+set core_reference [cll_reference_pin core_clk]
+set core_input_options [list -clock core_clk]
+if {$core_reference ne {}} {
+  lappend core_input_options -reference_pin [get_pins $core_reference]
+}
 if {[llength $core_inputs] > 0} {
-  set_input_delay -clock core_clk -max [expr {0.2 * $clk_period}] $core_inputs
-  set_input_delay -clock core_clk -min [expr {0.025 * $clk_period + $core_insertion}] $core_inputs
+  set_input_delay {*}$core_input_options -max [expr {0.2 * $clk_period}] $core_inputs
+  set_input_delay {*}$core_input_options -min [expr {0.025 * $clk_period}] $core_inputs
 }
 if {[llength $core_outputs] > 0} {
   set_output_delay -clock core_clk -max [expr {0.2 * $clk_period}] $core_outputs
@@ -49,8 +65,13 @@ if {[llength $core_outputs] > 0} {
 }
 if {[llength $lane_clock_port] > 0} {
   if {[llength $lane_inputs] > 0} {
-    set_input_delay -clock lane_clk -max [expr {0.2 * $lane_period}] $lane_inputs
-    set_input_delay -clock lane_clk -min [expr {0.025 * $lane_period + $lane_insertion}] $lane_inputs
+    set lane_input_options [list -clock lane_clk]
+    set lane_reference [cll_reference_pin lane_clk]
+    if {$lane_reference ne {}} {
+      lappend lane_input_options -reference_pin [get_pins $lane_reference]
+    }
+    set_input_delay {*}$lane_input_options -max [expr {0.2 * $lane_period}] $lane_inputs
+    set_input_delay {*}$lane_input_options -min [expr {0.025 * $lane_period}] $lane_inputs
   }
   if {[llength $lane_outputs] > 0} {
     set_output_delay -clock lane_clk -max [expr {0.2 * $lane_period}] $lane_outputs

@@ -59,3 +59,17 @@ report_checks -path_delay min -corner BC -group_path_count 3 -format end
 foreach corner {WC BC} {
   report_clock_latency -scenes $corner -digits 1
 }
+
+# Worst hold path from a data input port at each corner. Its launch starts at
+# the clock arrival on the SDC's reference flop.
+set data_inputs {}
+foreach port [all_inputs] {
+  if {[get_full_name $port] ni {clk_i lane_clk_i rst_ni lane_rst_ni}} {
+    lappend data_inputs $port
+  }
+}
+if {[llength $data_inputs] > 0} {
+  foreach corner {WC BC} {
+    report_checks -from $data_inputs -path_delay min -corner $corner -format full_clock_expanded -digits 1
+  }
+}

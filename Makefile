@@ -3,15 +3,32 @@
 SHELL := /bin/bash
 BUILD ?= build
 
-.PHONY: all ci lint elab test formal coverage model mutants synth pnr netlist clean
+# Verilator builds go through ccache where it is installed, because most of
+# them share their runtime and bench objects with another build, and mutant
+# builds differ from their baseline in one module
+ifneq ($(shell command -v ccache),)
+export OBJCACHE ?= ccache
+export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+endif
+
+.PHONY: all ci ci-tests ci-mutants lint elab test formal coverage model mutants synth pnr netlist clean
 
 all: lint elab test
 
-# The tests run once, with coverage, and make coverage only merges their counts
-ci: lint elab
-	@$(MAKE) --no-print-directory test COVERAGE=1
-	@$(MAKE) --no-print-directory coverage
-	@$(MAKE) --no-print-directory formal mutants
+# The stages of CI run side by side, each with its own jobs, and each prints
+# its output when it ends. CI fails if any stage fails.
+ci:
+	@$(MAKE) --no-print-directory -j -Otarget lint elab formal ci-tests ci-mutants
+
+# Tests and mutants run at a lower priority, because the proofs have a time
+# limit. The tests run once, with coverage, and make coverage only merges
+# their counts.
+ci-tests:
+	@nice -n 10 $(MAKE) --no-print-directory test COVERAGE=1
+	@nice -n 10 $(MAKE) --no-print-directory coverage
+
+ci-mutants:
+	@nice -n 10 $(MAKE) --no-print-directory mutants
 
 lint:
 	@bash scripts/lint.sh

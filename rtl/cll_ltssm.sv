@@ -13,7 +13,10 @@ module cll_ltssm
     parameter int unsigned REPLAY_DEPTH  = DEF_REPLAY_DEPTH,
     parameter int unsigned REORDER_DEPTH = DEF_REORDER_DEPTH,
     // Cycles in retrain before detect, enough for the lane FIFO clear handshake
-    parameter int unsigned RETRAIN_WAIT  = 24
+    parameter int unsigned RETRAIN_WAIT  = 24,
+    // Training columns in active, each missing a word on some lane of the
+    // width, after which the partner's marker is taken as lost
+    parameter int unsigned MARKER_WAIT   = 16
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -30,10 +33,12 @@ module cll_ltssm
     // Aligner
     input  logic         [MAX_LANES-1:0] lane_locked_i,
     input  logic                         deskewed_i,
+    input  logic                         ts_col_i,
     input  logic         [MAX_LANES-1:0] ts_valid_i,
     input  cll_ts_word_t [MAX_LANES-1:0] ts_i,
     output logic                         align_restart_o,
     output logic         [MAX_LANES-1:0] align_lanes_o,
+    output logic                         align_marker_o,
 
     // Training columns to the transmit lane adapter
     output logic                             train_mode_o,
@@ -71,6 +76,7 @@ module cll_ltssm
   logic fresh_q, fresh_d;
   logic seen_fresh_q, seen_fresh_d;
   logic [MAX_LANES-1:0] phy_req_q, phy_req_d;
+  logic [MAX_LANES-1:0] last_up_q, last_up_d;
   logic [MAX_LANES-1:0] align_lanes_q, align_lanes_d;
   logic narrowed_q, narrowed_d;
   logic restart_q, restart_d;
@@ -80,6 +86,7 @@ module cll_ltssm
   logic [MAX_LANES-1:0] field_ok_q, field_ok_d;
   logic [MAX_LANES-1:0] final_mask_q, final_mask_d;
   logic [BAD_W-1:0] bad_count_q, bad_count_d;
+  logic [$clog2(MARKER_WAIT+1)-1:0] missing_q, missing_d;
   logic framed_q, framed_d;
 
   // Partner parameters from its TS_CONFIG and TS_START words
@@ -112,18 +119,24 @@ module cll_ltssm
   logic any_fresh;
   logic any_fresh_ack;
   logic any_lock_word;
+  logic any_start_word;
+  logic any_unready_word;
 
   always_comb begin
-    partner_valid = 1'b0;
-    partner_word  = ts_i[0];
-    any_fresh     = 1'b0;
-    any_fresh_ack = 1'b0;
-    any_lock_word = 1'b0;
+    partner_valid    = 1'b0;
+    partner_word     = ts_i[0];
+    any_fresh        = 1'b0;
+    any_fresh_ack    = 1'b0;
+    any_lock_word    = 1'b0;
+    any_start_word   = 1'b0;
+    any_unready_word = 1'b0;
     for (int p = MAX_LANES - 1; p >= 0; p--) begin
       if (ts_valid_i[p]) begin
         any_fresh |= ts_i[p].flags[TS_FLAG_FRESH];
         any_fresh_ack |= ts_i[p].flags[TS_FLAG_FRESH_ACK];
         any_lock_word |= (ts_i[p].ts_type == TS_LOCK);
+        any_start_word |= (ts_i[p].ts_type == TS_START);
+        any_unready_word |= (ts_i[p].ts_type == TS_CONFIG) && !ts_i[p].flags[TS_FLAG_RX_READY];
         if ((ts_i[p].ts_type == TS_CONFIG) || (ts_i[p].ts_type == TS_START)) begin
           partner_valid = 1'b1;
           partner_word  = ts_i[p];
@@ -178,6 +191,19 @@ module cll_ltssm
   assign partner_narrower = (state_q == LT_CONFIGURE) && (cfg_step_q == CFG_READY) &&
       partner_width_ok && (partner_log2 < width_log2_q);
 
+  // A partner TS_LOCK after its TS_CONFIG, or another mask, means that it
+  // trained again from lock, so we drop what we took from it and restart the
+  // aligner on every lane we locked. A partner TS_START before we set rx_ready
+  // was started on our words from before such a restart. The aligner does not
+  // take that marker, and we restart it to lock again on what follows.
+  logic partner_relock;
+  logic partner_early_start;
+  logic step_restart;
+  assign partner_relock = (state_q == LT_CONFIGURE) && p_seen_q &&
+      (any_lock_word || (partner_valid && (partner_word.rx_lane_mask != p_mask_q)));
+  assign partner_early_start = ((state_q == LT_LOCK) || ((state_q == LT_CONFIGURE) && !rx_ready_q)) &&
+      any_start_word;
+
   cll_ltssm_lane_map u_lane_map (
       .usable_i      (usable_q),
       .partner_lane_i(field_q),
@@ -203,6 +229,10 @@ module cll_ltssm
       p_flags_q[TS_FLAG_RX_READY] && !p_flags_q[TS_FLAG_FRESH] && !fresh_q &&
       (p_width_q == width_lanes);
   assign start_now = start_ok && !start_q && (index_q[1:0] == 2'd0);
+  // A start column written in the same cycle wins, and the partner's later
+  // TS_LOCK columns then retrain us from active
+  assign step_restart = (state_q == LT_CONFIGURE) && (partner_relock || partner_early_start) &&
+      !(start_now && train_ready_i);
 
   always_comb begin
     if (state_q == LT_LOCK) begin
@@ -245,10 +275,14 @@ module cll_ltssm
   logic [MAX_LANES-1:0] lanes_up;
   logic timeout;
   logic detect_timeout;
+  logic detect_done;
   logic lock_done;
   logic lock_loss;
   logic bad_flits;
   logic unframed;
+  logic partner_withdrawn;
+  logic marker_lost;
+  logic trained_lane_loss;
   logic retrain_cause;
 
   assign enabled = ~cfg_i.lane_disable;
@@ -258,6 +292,11 @@ module cll_ltssm
   // Lanes that are slow to come up are left behind early, so the partner's
   // later steps do not time out while we wait for them
   assign detect_timeout = (cfg_i.train_timeout != '0) && (timer_q >= (cfg_i.train_timeout >> 3));
+  // With the timeout off nothing would leave a failed lane out, so we wait
+  // only for the lanes that were up when the last detect ended
+  assign detect_done = ((enabled != '0) && (lanes_up == enabled)) ||
+      ((lanes_up != '0) && (detect_timeout ||
+      ((cfg_i.train_timeout == '0) && ((enabled & last_up_q & ~lanes_up) == '0))));
   assign lock_done = !restart_q && (align_lanes_q != '0) && (locked_lanes == align_lanes_q) && deskewed_i &&
       ((align_lanes_q & ~field_ok_q) == '0);
   assign lock_loss = (align_lanes_q & ~(phy_lock_i & phy_sig_det_i)) != '0;
@@ -265,8 +304,19 @@ module cll_ltssm
   // Our marker went out but the partner's never framed a flit here, so the
   // partner is still training or its marker was lost; only a retrain meets it
   assign unframed = !framed_q && timeout;
+  // Training words reach us in active only until the partner's marker. A
+  // TS_LOCK or an unready TS_CONFIG there means the partner is not going to
+  // send the marker we wait for.
+  assign partner_withdrawn = (state_q == LT_ACTIVE) && (any_lock_word || any_unready_word);
+  // Before its marker the partner sends training words only, so columns
+  // without them mean that we missed the marker and it sends flits
+  assign marker_lost = 32'(missing_q) >= MARKER_WAIT;
   assign retrain_cause = replay_retrain_i || lock_loss || cfg_i.retrain_req || lane_in_reset_i ||
-      bad_flits || unframed;
+      bad_flits || unframed || partner_withdrawn || marker_lost;
+  // A lane of our mask that goes down in configure, or a lane reset in lock
+  // or configure, ends the step without a failure so that detect can leave
+  // the lane out
+  assign trained_lane_loss = (final_mask_q & ~(phy_lock_i & phy_sig_det_i)) != '0;
 
   // Next state
   always_comb begin
@@ -277,6 +327,7 @@ module cll_ltssm
     fresh_d         = fresh_q;
     seen_fresh_d    = seen_fresh_q;
     phy_req_d       = phy_req_q;
+    last_up_d       = last_up_q;
     align_lanes_d   = align_lanes_q;
     narrowed_d      = narrowed_q;
     restart_d       = 1'b0;
@@ -286,6 +337,7 @@ module cll_ltssm
     field_ok_d      = field_ok_q;
     final_mask_d    = final_mask_q;
     bad_count_d     = bad_count_q;
+    missing_d       = missing_q;
     framed_d        = framed_q || ((state_q == LT_ACTIVE) && dec_valid_i);
     p_seen_d        = p_seen_q;
     p_mask_d        = p_mask_q;
@@ -343,6 +395,15 @@ module cll_ltssm
       end
     end
 
+    // Training columns missing a word while we wait for the partner's marker
+    if ((state_q == LT_ACTIVE) && ts_col_i) begin
+      if ((align_lanes_q & ~ts_valid_i) != '0) begin
+        missing_d = marker_lost ? missing_q : missing_q + 1'b1;
+      end else begin
+        missing_d = '0;
+      end
+    end
+
     // Bad flits with training words in a row
     if ((state_q == LT_ACTIVE) && dec_valid_i && dec_i.last) begin
       if (!dec_i.status.good && dec_i.status.train_seen) begin
@@ -363,10 +424,11 @@ module cll_ltssm
 
       LT_DETECT: begin
         phy_req_d = phy_req_q & ~phy_rst_ack_i;
-        if (((enabled != '0) && (lanes_up == enabled)) || (detect_timeout && (lanes_up != '0))) begin
+        if (detect_done) begin
           state_d       = LT_LOCK;
           timer_d       = '0;
           phy_req_d     = '0;
+          last_up_d     = lanes_up;
           restart_d     = 1'b1;
           align_lanes_d = lanes_up;
           narrowed_d    = 1'b0;
@@ -378,7 +440,15 @@ module cll_ltssm
       end
 
       LT_LOCK: begin
-        if (lock_done) begin
+        if (partner_early_start) begin
+          restart_d = 1'b1;
+        end
+
+        if (lane_in_reset_i) begin
+          state_d = LT_RETRAIN;
+          timer_d = '0;
+          flush_d = 1'b1;
+        end else if (lock_done) begin
           state_d      = LT_CONFIGURE;
           timer_d      = '0;
           final_mask_d = align_lanes_q;
@@ -442,6 +512,15 @@ module cll_ltssm
           default: ;
         endcase
 
+        // Restart of the step
+        if (step_restart) begin
+          p_seen_d      = 1'b0;
+          rx_ready_d    = 1'b0;
+          cfg_step_d    = CFG_WAIT_PARTNER;
+          restart_d     = 1'b1;
+          align_lanes_d = final_mask_q;
+        end
+
         if (start_now && train_ready_i) begin
           state_d                = LT_ACTIVE;
           start_d                = 1'b1;
@@ -452,8 +531,14 @@ module cll_ltssm
           events_d.degrade       = width_log2_q < last_width_q;
           last_width_d           = width_log2_q;
           bad_count_d            = '0;
+          missing_d              = '0;
           timer_d                = '0;
           framed_d               = 1'b0;
+        end else if (lane_in_reset_i || trained_lane_loss) begin
+          state_d    = LT_RETRAIN;
+          timer_d    = '0;
+          flush_d    = 1'b1;
+          rx_ready_d = 1'b0;
         end else if (timeout) begin
           events_d.train_fail = 1'b1;
           if (cap_q != '0) begin
@@ -505,6 +590,7 @@ module cll_ltssm
       start_d            = 1'b0;
       rx_ready_d         = 1'b0;
       phy_req_d          = '0;
+      last_up_d          = '1;
       cap_d              = FULL_WIDTH_LOG2;
       last_width_d       = FULL_WIDTH_LOG2;
       events_d           = '0;
@@ -521,6 +607,7 @@ module cll_ltssm
       fresh_q         <= 1'b1;
       seen_fresh_q    <= 1'b0;
       phy_req_q       <= '0;
+      last_up_q       <= '1;
       align_lanes_q   <= '0;
       narrowed_q      <= 1'b0;
       restart_q       <= 1'b0;
@@ -530,6 +617,7 @@ module cll_ltssm
       field_ok_q      <= '0;
       final_mask_q    <= '0;
       bad_count_q     <= '0;
+      missing_q       <= '0;
       framed_q        <= 1'b0;
       p_seen_q        <= 1'b0;
       p_mask_q        <= '0;
@@ -559,6 +647,7 @@ module cll_ltssm
       fresh_q         <= fresh_d;
       seen_fresh_q    <= seen_fresh_d;
       phy_req_q       <= phy_req_d;
+      last_up_q       <= last_up_d;
       align_lanes_q   <= align_lanes_d;
       narrowed_q      <= narrowed_d;
       restart_q       <= restart_d;
@@ -568,6 +657,7 @@ module cll_ltssm
       field_ok_q      <= field_ok_d;
       final_mask_q    <= final_mask_d;
       bad_count_q     <= bad_count_d;
+      missing_q       <= missing_d;
       framed_q        <= framed_d;
       p_seen_q        <= p_seen_d;
       p_mask_q        <= p_mask_d;
@@ -594,6 +684,9 @@ module cll_ltssm
   assign phy_rst_req_o   = phy_req_q;
   assign align_restart_o = restart_q;
   assign align_lanes_o   = align_lanes_q;
+  // A partner marker is ours only once we have shown rx_ready, so one that
+  // was started on our words from before a restart or retrain frames nothing
+  assign align_marker_o  = ((state_q == LT_CONFIGURE) && rx_ready_q) || (state_q == LT_ACTIVE);
 
   always_comb begin
     link_ctrl_o               = '0;
@@ -651,6 +744,24 @@ module cll_ltssm
                     clk_i, rst_ni)
   `CLL_ASSERT(narrower_partner_drops_ready_a, !$past(partner_narrower) || !rx_ready_q, clk_i,
               rst_ni)
+  `CLL_ASSERT(relock_restarts_step_a,
+              $past(step_restart)
+              |-> !rx_ready_q && !p_seen_q && restart_q && (cfg_step_q == CFG_WAIT_PARTNER), clk_i,
+              rst_ni)
+  `CLL_ASSERT(relock_widens_aligner_a,
+              $past(step_restart) && (state_q == LT_CONFIGURE) |-> align_lanes_q == final_mask_q,
+              clk_i, rst_ni)
+  `CLL_ASSERT(relock_only_after_start_a, $past(partner_relock && !step_restart && cfg_i.link_enable)
+                                         |-> state_q == LT_ACTIVE, clk_i, rst_ni)
+  `CLL_ASSERT(early_start_restarts_aligner_a, $past(partner_early_start && cfg_i.link_enable)
+                                              |-> restart_q, clk_i, rst_ni)
+  `CLL_ASSERT(withdrawn_partner_retrains_a, $past(partner_withdrawn && cfg_i.link_enable)
+                                            |-> (state_q == LT_RETRAIN) && !active_q, clk_i, rst_ni)
+  `CLL_ASSERT(lost_marker_retrains_a, $past(marker_lost && active_q && cfg_i.link_enable)
+                                      |-> state_q == LT_RETRAIN, clk_i, rst_ni)
+  `CLL_ASSERT(step_lane_loss_keeps_cap_a,
+              $past(trained_lane_loss && (state_q == LT_CONFIGURE) && cfg_i.link_enable)
+              |-> (cap_q == $past(cap_q)) && !events_q.train_fail, clk_i, rst_ni)
   `CLL_ASSERT_KNOWN(link_ctrl_known_a, link_ctrl_o, clk_i, rst_ni)
   `CLL_ASSERT_KNOWN(state_known_a, state_q, clk_i, rst_ni)
 

@@ -159,7 +159,7 @@ PHY receive port, is 400 to 408 ns.
 | RTL line and branch coverage, test plan cover points | 98.37% of lines and branches (1,147 of 1,166, 26 excluded, in the default and REORDER_DEPTH 32 builds), 43 of 43 cover points over 82 passing test runs of every link entry | `make test COVERAGE=1`, then `make coverage` |
 | Formal proofs | 2 proved by k-induction (credit manager: the sender's credit never exceeds the receiver's free space), 8 bounded proofs pass (lane FIFO at depth 40 and 44; credit manager at 16; reorder engine in-order exactly-once release at 12, NAK progress after a loss at 10, its own assertions at 8; sequencer, with no replay entry freed without a covering ack and a NAKed flit replayed within four flit slots, at 14), and the 7 SVA runs of the same properties in Verilator pass | `make formal` |
 | One-line RTL faults (20 in control logic, 20 in data paths) | 37 killed, 2 waived (m10, m16), 1 known survivor (m32, see the known issues) | `make mutants` |
-| Protocol model at 3-bit sequence numbers | no error, 4,596,955 states in 287 s | `make model` |
+| Protocol model at 3-bit sequence numbers | no error, 5,550,506 states and 32,304,950 rules fired in 191 s on two threads | `make model` |
 | Netlist of the whole default build in Icarus, two instances facing each other | every control output known after a reset from X; 96 of 96 messages delivered intact at x4 | `make netlist` |
 | Layout, every net routed, no DRC violation, no negative setup or hold slack at WC and BC | pass for the registers, de-striper, link training, credit manager, control fill, FEC encoder and receive lane adapter (MAX_LANES 2). The sequencer, reorder engine and unpacker miss hold at CTS, the other units are not laid out (see `syn/README.md`) | `make pnr` |
 
@@ -192,9 +192,10 @@ Not run, or run only in part:
   seed 1, plus the rate, degrade, reset and first-cycle tests at MAX_LANES 8,
   the rate tests at MAX_LANES 2 and one test at MAX_LANES 2 with 256-flit
   buffers. Latency is measured at B only and goodput from A to B only.
-- `make model` was not rerun after the configure and replay count changes.
-  The protocol model counts every resend toward the replay limit, not one
-  per re-NAK interval, and has no lane widths.
+- The protocol model has no training and no lane widths, so the configure
+  re-choice and the width change are not model-checked. Its timers and
+  count interval are free choices, so it cannot show that the interval
+  keeps a go-back-N from using up the replay limit.
 
 ## Known issues
 
@@ -208,10 +209,13 @@ Not run, or run only in part:
   which then never retrains while the lane FIFOs are emptied (found by a probe
   in the training bench). The interface specification requires every reset
   to be held for 8 ns, which the core always sees.
-- After a choice in configure, a side keeps its lane maps when the partner
-  comes back through lock with the same width but a different lane mask. The
-  link then retrains only after train_timeout, and hangs if train_timeout and
-  REPLAY_TIMEOUT are both 0 (design review LR2-2, no test).
+- When a partner returns through lock faster than the round trip, it can
+  start its marker on our words from before our configure restart. Both ends
+  then go through lock once more before the link comes up (design review
+  LR3-3, seen in the training bench's configure_mask).
+- With train_timeout at 0, a lane that fails in detect or lock before it has
+  ever been left out is waited for until it is set in lane_disable, because
+  only a timeout leaves such a lane out (design review LR3-2).
 - Laid out alone, the sequencer misses hold at CTS after two attempts
   (-275.2 ps when the hold repair reached its buffer limit, on the paths from
   its ports to its input flit register), and the reorder engine (-275.8 ps)
@@ -244,7 +248,8 @@ Not run, or run only in part:
   with 256-flit buffers (link_lanes2_d256), because at x4 the receiver
   releases its stored run before training ends.
 - The protocol model sends three data items, because four ran past five
-  minutes.
+  minutes, and its lane that fails every flit comes only before any other
+  loss.
 - `make ci` took 36 minutes on an eight-core machine, against the half hour
   it aims at.
 

@@ -165,35 +165,53 @@ for that table and for the check value assertion.
 
 PHY ports (`phy_*`) are timed against the lane clock and every other port
 against the core clock. Inputs and outputs get a maximum external delay of 20%
-of the period. The minimum output delay is zero. The minimum input delay is
-2.5% of the period plus an allowance for the clock tree's insertion delay,
-45 ps on the core clock and 100 ps on the lane clock.
+of the period. The minimum input delay is 2.5% of the period and the minimum
+output delay is zero.
 
-The allowance matters only to a unit laid out alone. Its inputs are launched at
-the ideal clock edge while its flops capture on the propagated tree, so every
-port-to-flop path starts with a hold deficit of the whole insertion delay.
-Inside `cll_link` a core input is launched by a flop of the neighbouring unit on
-the same tree, so both ends see that delay. For the lane inputs we assume the
-same of the PHY, which launches from the lane clock it supplies. The allowance
-is the least latency of any clock sink, at either corner, in the units laid out
-before the change, measured with `report_clock_latency` on propagated clocks
-and rounded down to 5 ps:
+The input delays count from the clock arrival at a reference flop of the unit,
+not from the ideal clock edge. Inside `cll_link` every core input is launched
+by a flop of the neighbouring unit on the same clock tree, so the launch and
+the capture both carry the tree's insertion delay. A unit laid out alone with
+its input delays on the ideal edge would start every port-to-flop path with a
+hold deficit of the whole insertion delay (no clock sink of the reorder engine
+or the unpacker is reached in less than 354 ps at WC), and its input setup
+checks would be optimistic by as much. With `set_input_delay -reference_pin`, OpenSTA adds the
+clock arrival at the reference flop, at each corner, to both the minimum and
+the maximum input delay once the clock is propagated. Before CTS the clocks
+are ideal and the reference adds nothing. The lane inputs work the same way
+against a flop on the lane clock, because we assume the PHY launches its data
+from the lane clock it supplies.
 
-| Clock | Least sink latency | Unit and stage | Allowance |
-|---|---|---|---|
-| `core_clk` | 49.0 ps at BC (106.0 ps at WC) | credit manager, routed | 45 ps |
-| `lane_clk` | 101.7 ps at BC (172.9 ps at WC) | receive lane adapter at MAX_LANES 2, routed | 100 ps |
+The SDC picks, for each clock, the first edge-triggered flop of that clock by
+instance name (in the credit manager, `advertised_q[0]`). The SDC runs once,
+on the netlist after synthesis, and the flow writes it back out after every
+stage with the pin name in place, so the same flop serves from floorplan to
+sign-off. A unit with no flop on a clock gets its input delays from the ideal
+edge. Nothing in the design gates a clock, so every flop of a clock is a leaf
+of one tree that CTS balances, and any of them carries the typical insertion
+delay.
 
-The other units measured gave a least core latency at BC of 63.0 ps (link
-training), 78.8 ps (receive lane adapter), 81.5 ps (de-striper) and 84.7 ps
-(registers). The control fill has no clocked sink. The receive lane adapter is
-the only unit with a lane clock laid out so far. Its lane clock reached
-143.4 ps at BC with the placement estimate right after CTS and 101.7 ps once
-routed, so we take the routed figure. The measurements come from
-`report_clock_latency` on the final database and parasitics of each run of
-`make pnr`, and the sign-off report (`signoff.log`) now prints them too.
-Synthesis does not check hold, so the figures of `make synth` do not depend on
-the allowance.
+The model assumes that the launching flop in the neighbouring unit sees its
+clock arrive exactly when the reference flop does. It leaves out the skew
+between those two flops in the whole design's tree, which no run of `make
+pnr` builds. The skew inside the unit, between the reference flop and each
+capturing flop, is timed. OpenSTA gives no clock reconvergence credit to a
+path launched from the reference pin, so the buffers shared by the reference
+flop and the capturing flop count with their early delay on one side and
+their late delay on the other, which is pessimistic by a few ps. The minimum
+input delay of 2.5% stands for the clock-to-output time of the launching
+unit, which no run checks from that unit's side, because the minimum output
+delay is zero.
+
+An earlier version of the SDC added a fixed allowance of 45 ps (core) and
+100 ps (lane) to the minimum input delay in place of the reference flop, the
+least sink latency measured on the small units. It covered the large units'
+insertion delay only in small part. The layout tables say which SDC each run
+had. The sign-off report (`signoff.log`) prints the least and greatest clock
+latency at each corner and the worst hold path from an input port, whose
+launch shows the reference flop's clock arrival. Synthesis does not check
+hold, and its clocks are ideal, so the figures of `make synth` do not depend
+on the reference flop.
 
 The two clocks are asynchronous. Every crossing ends in a `cll_sync` first stage
 or is an async FIFO word guarded by Gray pointers, so we bound all crossing
@@ -264,46 +282,64 @@ both sides of every feed-through path, which the whole design does not.
 
 The table gives the layouts with every check met. Each row comes from `make
 pnr` on the unit named (`bash syn/run.sh pnr DIR UNIT`, which applies the
-unit's build from `run.sh`), each a separate run, and its sign-off lines
-(`cll:` in `signoff.log`). The SDC column says whether the run had the
-insertion allowance of the Constraints section.
+unit's build from `run.sh`), each a separate run with `NUM_CORES=3`, and its
+sign-off lines (`cll:` in `signoff.log`). The SDC column names the input delay
+model of the run (see Constraints): the reference flop of the current SDC, the
+fixed insertion allowance before it, or the ideal edge before that. The least
+clock latency is that of any clock sink at BC, from `report_clock_latency` in
+the sign-off report.
 
-| Unit | Build | SDC | Cells after synthesis | DRC violations | Unrouted nets | Setup WC | Hold WC | Setup BC | Hold BC |
-|---|---|---|---|---|---|---|---|---|---|
-| Registers (`cll_regs`) | default | before | 12,289 | 0 | 0 | +985.7 ps | +29.4 ps | +1,627.4 ps | +30.7 ps |
-| De-striper (`cll_lane_destripe`) | default | with | 12,276 | 0 | 0 | +1,131.2 ps | +39.1 ps | +1,500.8 ps | +37.9 ps |
-| Link training (`cll_ltssm`) | default | with | 2,874 | 0 | 0 | +983.5 ps | +42.1 ps | +1,346.9 ps | +37.8 ps |
-| Credit manager (`cll_credit_mgr`) | default | before | 991 | 0 | 0 | +1,619.8 ps | +9.2 ps | +1,948.1 ps | +40.6 ps |
-| Control fill (`cll_tx_ctrl_fill`) | default | before | 3,353 | 0 | 0 | +870.0 ps | +69.5 ps | +1,302.7 ps | +69.5 ps |
-| Receive lane adapter (`cll_lane_adapter_rx`) | MAX_LANES 2 | before | 23,156 | 0 | 0 | +1,650.0 ps | +35.9 ps | +2,055.4 ps | +27.3 ps |
-| FEC encoder (`cll_fec_enc`) | default | with | 14,746 | 0 | 0 | +1,426.0 ps | +32.2 ps | +1,816.6 ps | +37.6 ps |
+| Unit | Build | SDC | Cells after synthesis | DRC violations | Unrouted nets | Setup WC | Hold WC | Setup BC | Hold BC | Least clock latency | Run time |
+|---|---|---|---|---|---|---|---|---|---|---|---|
+| Credit manager (`cll_credit_mgr`) | default | reference flop | 991 | 0 | 0 | +1,619.5 ps | +93.0 ps | +1,946.9 ps | +48.5 ps | 49.0 ps | 6 min 36 s |
+| Registers (`cll_regs`) | default | ideal edge | 12,289 | 0 | 0 | +985.7 ps | +29.4 ps | +1,627.4 ps | +30.7 ps | 84.7 ps | not recorded |
+| De-striper (`cll_lane_destripe`) | default | allowance | 12,276 | 0 | 0 | +1,131.2 ps | +39.1 ps | +1,500.8 ps | +37.9 ps | 81.5 ps | not recorded |
+| Link training (`cll_ltssm`) | default | allowance | 2,874 | 0 | 0 | +983.5 ps | +42.1 ps | +1,346.9 ps | +37.8 ps | 63.0 ps | not recorded |
+| Control fill (`cll_tx_ctrl_fill`) | default | ideal edge | 3,353 | 0 | 0 | +870.0 ps | +69.5 ps | +1,302.7 ps | +69.5 ps | no clocked sink | not recorded |
+| Receive lane adapter (`cll_lane_adapter_rx`) | MAX_LANES 2 | ideal edge | 23,156 | 0 | 0 | +1,650.0 ps | +35.9 ps | +2,055.4 ps | +27.3 ps | core 78.8 ps, lane 101.7 ps | not recorded |
+| FEC encoder (`cll_fec_enc`) | default | allowance | 14,746 | 0 | 0 | +1,426.0 ps | +32.2 ps | +1,816.6 ps | +37.6 ps | not recorded | not recorded |
 
-The de-striper, link training and FEC encoder figures are from the release
-RTL and SDC. The
-registers, credit manager, control fill and receive lane adapter were laid out
-with the SDC before the insertion allowance, which can only relax their input
-hold checks, and their RTL has not changed since.
+The credit manager ran on the current RTL and SDC. Its worst hold at WC went
+from +9.2 ps with the ideal edge to +93.0 ps, because the reference flop's
+clock arrival (120.0 ps at WC) now delays the launch of every input. The
+de-striper, link training and FEC encoder figures are from the release RTL,
+and the link training's RTL has changed since. The registers, control fill and
+receive lane adapter were laid out with the ideal edge, and their RTL has not
+changed since.
 
 The other units are not laid out, or missed a check. These figures come from
 the same runs of `make pnr`, read from the flow's logs (the CTS log for the
-hold repair) where the run stopped early.
+hold repair) where the run stopped early. Where a run stopped in global
+routing, the timing figures come from the database it left, with placement
+parasitics and propagated clocks, before the repair that follows global
+routing.
 
 | Unit | Build | Result | Figures |
 |---|---|---|---|
-| Sequencer (`cll_tx_seq`) | default | first attempt stopped at CTS | 15,529 cells. The hold repair reached the resizer's buffer limit (RSZ-0060) after 4,060 buffers, with the worst hold at WC moved from -381.2 ps to -320.0 ps. Every worst endpoint was a bit of `flit_q`, the input flit register that the ports feed directly |
+| Reorder engine (`cll_rx_reorder`) | default | first attempt, release RTL with the allowance, stopped at CTS | 23,066 cells and 36 macros. The hold repair reached the buffer limit (RSZ-0060) after 6,219 buffers on 5,139 failing endpoints, with the worst hold at WC moved from -348.4 ps to -275.8 ps. The worst endpoints were bits of `out_o`, the output register that takes the incoming beat from the ports on the pass-through path |
+| Reorder engine (`cll_rx_reorder`) | default | second attempt, reference flop, hold met at CTS, stopped in global routing with congestion (GRT-0116) after 81 min 47 s | 23,066 cells and 36 macros. The hold repair fixed all 1,996 failing endpoints (worst -138.6 ps, at RAM macro write data) with 5,885 buffers. After 30 congestion iterations 245 global routing cells still overflowed, most of them vertical in a band between the two rows of macros. After CTS: setup WC +185.2 ps, hold WC +54.6 ps, setup BC +1,226.2 ps, hold BC -15.8 ps. The worst input hold path (`in_i[110]` to `out_o[110]`) had +40.8 ps at BC, with the reference flop's clock at 313.7 ps. Least clock latency 258.2 ps at BC (354.1 ps at WC), at a macro |
+| Unpacker (`cll_rx_unpacker`) | NUM_VC 2 | first attempt, release RTL with the allowance, stopped at CTS | 36,614 cells and 32 macros. The hold repair reached the buffer limit after 8,557 buffers, with the worst hold at WC moved from -346.7 ps to -158.6 ps. Every worst endpoint was a bit of `extract_slot_q`, which takes the slots of the incoming beat from the ports |
+| Unpacker (`cll_rx_unpacker`) | NUM_VC 2 | second attempt, reference flop, hold met at CTS, stopped in global routing with congestion (GRT-0116) after 76 min 36 s | 36,614 cells and 32 macros. The hold repair fixed all 685 failing endpoints (worst -159.4 ps, at RAM macro write data) with 3,043 buffers. After 30 congestion iterations 65 global routing cells still overflowed, most of them vertical near the top edge. After CTS: setup WC +938.4 ps, hold WC +23.6 ps, setup BC +1,204.7 ps, hold BC -0.2 ps. The worst input hold path (`in_i[928]` to `extract_slot_q[928]`) had +10.2 ps at BC. Least clock latency 262.2 ps at BC (354.5 ps at WC), at a macro |
+| Sequencer (`cll_tx_seq`) | default | first attempt stopped at CTS | 15,529 cells. The hold repair reached the resizer's buffer limit after 4,060 buffers, with the worst hold at WC moved from -381.2 ps to -320.0 ps. Every worst endpoint was a bit of `flit_q`, the input flit register that the ports feed directly |
 | Sequencer (`cll_tx_seq`) | default | second attempt, release RTL with the allowance, stopped at CTS | 15,557 cells. The hold repair reached the buffer limit after 4,101 buffers on 2,251 failing endpoints, with the worst hold at WC moved from -317.8 ps to -275.2 ps, again on `flit_q` |
 | CRC-64 generator (`cll_crc64_gen`) | default | stopped in detail routing to free memory | 20,745 cells, router iteration 1 at 80% with 3,773 violations after 27 minutes |
-| Unpacker (`cll_rx_unpacker`) | NUM_VC 2 | stopped at CTS | 36,614 cells and 32 macros, with the allowance. The hold repair reached the buffer limit after 8,557 buffers, with the worst hold at WC moved from -346.7 ps to -158.6 ps. Every worst endpoint was a bit of `extract_slot_q`, which takes the slots of the incoming beat from the ports |
-| Reorder engine (`cll_rx_reorder`) | default | one attempt, release RTL with the allowance, stopped at CTS | 23,066 cells and 36 macros. The hold repair reached the buffer limit after 6,219 buffers on 5,139 failing endpoints, with the worst hold at WC moved from -348.4 ps to -275.8 ps. The worst endpoints were bits of `out_o`, the output register that takes the incoming beat from the ports on the pass-through path |
 | Packer channel lane (`cll_tx_pack_lane`), FEC decoder (`cll_fec_dec`), CRC-64 checker (`cll_crc64_chk`) | default | not run | |
 | Transmit lane adapter (`cll_lane_adapter_tx`), aligner (`cll_rx_aligner`) | MAX_LANES 2 | past 40,000 cells, not laid out | 72,562 and 61,473 cells |
 
-The sequencer missed after two attempts, and the reorder engine and the
-unpacker after one each. Its first attempt ran from the RTL
-before the release and the SDC before the allowance. All three fail a hold check between their ports and a wide input register of the unit
-alone, against the insertion delay of the unit's own clock tree, which the
-45 ps allowance covers only in small part. Inside `cll_link` the sequencer's flit
-comes from the packer, the reorder engine's beat from the decode section and
-the unpacker's beat from the reorder engine, all clocked from the same tree. The first layout of the link training unit, before
+The reorder engine and the unpacker missed after two attempts, and the
+sequencer after two attempts with the earlier SDCs. With the fixed allowance
+all three failed a hold check between their ports and a wide input register,
+against the insertion delay of the unit's own clock tree, which the allowance
+covered only in small part. With the reference flop the hold repair of the
+reorder engine and the unpacker finished, and the worst hold before repair
+moved to the RAM macros' write data, whose clock arrives up to about 200 ps
+after the flops' (the macros have a tree of their own). Both then failed
+global routing on local congestion, with about 30% of the routing resources
+used overall. Neither of these is a timing path, so we have nothing to send
+back to the RTL. A third attempt would need a lower core utilization for units
+with macros. That changes the one configuration, so every unit would have to
+be laid out again.
+
+The first layout of the link training unit, before
 its training word CRC became a balanced tree, missed setup at WC by 726.9 ps
 on the feed-through from `lane_locked_i` to `train_word_o`.

@@ -301,7 +301,7 @@ the sign-off report.
 
 The credit manager ran on the current RTL and SDC. Its worst hold at WC went
 from +9.2 ps with the ideal edge to +93.0 ps, because the reference flop's
-clock arrival (120.0 ps at WC) now delays the launch of every input. The
+clock arrival (about 120 ps at WC) now delays the launch of every input. The
 de-striper, link training and FEC encoder figures are from the release RTL,
 and the link training's RTL has changed since. The registers, control fill and
 receive lane adapter were laid out with the ideal edge, and their RTL has not

@@ -55,7 +55,7 @@ foreach corner {WC BC} {
 report_checks -path_delay max -corner WC -group_path_count 3 -format end
 report_checks -path_delay min -corner BC -group_path_count 3 -format end
 
-# Clock insertion delay, the source of the SDC's minimum input delay allowance
+# Clock insertion delay at each corner
 foreach corner {WC BC} {
   report_clock_latency -scenes $corner -digits 1
 }

@@ -188,8 +188,6 @@ Not run, or run only in part:
 - `make netlist` runs two netlists facing each other, not a netlist against
   the RTL. Icarus cannot read the RTL and Verilator cannot read the PDK's
   flop models. Only the default build and clean traffic are simulated.
-- At MAX_LANES 8 the unpacker's synthesis was stopped after 16 minutes and
-  the decode section was not synthesized, so neither is timed at that width.
 - The builds other than the default run three or four top-level tests each at
   seed 1, plus the rate, degrade, reset and first-cycle tests at MAX_LANES 8,
   the rate tests at MAX_LANES 2 and one test at MAX_LANES 2 with 256-flit
@@ -227,8 +225,11 @@ Not run, or run only in part:
   MAX_LANES 2 (72,562 and 61,473 cells) and have no split the one SDC can
   time, so they are not laid out.
 - Synthesized alone at MAX_LANES 8, the reorder engine misses the core clock
-  by 141.3 ps before placement, on the update of the NAK front. The default
-  build meets timing.
+  by 141.3 ps before placement, on the update of the NAK front, and the
+  decode section by 59.4 ps, from `flush_i` to `read_valid_q` through two
+  unbuffered nets of 47 and 46 loads. The unpacker's synthesis at MAX_LANES 8
+  was stopped twice in ABC (after 16 and 70 minutes), so it is not timed at
+  that width. The default build meets timing.
 - A receiver with REORDER_DEPTH 32 facing a 128-flit window falls back to
   go-back-N at every reorder overflow. Nothing is lost or repeated and
   neither side reaches its replay limit, but the replays exceed the errors

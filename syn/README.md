@@ -129,16 +129,23 @@ MAX_LANES 8, where a whole flit is one beat
 | Unit | Cells | Macros | Worst setup slack | Worst path |
 |---|---|---|---|---|
 | De-striper (`cll_lane_destripe`) | 36,036 | 0 | +1,351.4 ps | `col_first_i` to `beat_o[2049]` |
-| Decode section with the FEC decoder (`cll_rx_decode`) | not run | | | |
+| Decode section with the FEC decoder (`cll_rx_decode`) | 152,722 | 45 | -59.4 ps | `flush_i` to `read_valid_q`, through two unbuffered nets of 47 and 46 loads |
 | Reorder engine (`cll_rx_reorder`) | 26,008 | 34 | -141.3 ps | the NAK front update from `release_q` (-814.9 ps before the restructure) |
-| Unpacker (`cll_rx_unpacker`) | stopped after 16 minutes in ABC | | | |
+| Unpacker (`cll_rx_unpacker`) | stopped after 70 minutes in ABC | | | |
 | CRC-64 generator (`cll_crc64_gen`) | 41,326 | 0 | +1,518.3 ps | `beat_i[1249]` to `beat_o[1857]` |
 | CRC-64 checker (`cll_crc64_chk`) | 31,954 | 0 | +1,546.7 ps | `beat_i[870]` to `residue_o[30]` |
 | FEC encoder (`cll_fec_enc`) | 26,312 | 0 | +1,640.4 ps | `beat_i[1606]` to `beat_o[1987]` |
 
 At MAX_LANES 8 the reorder engine still misses timing alone, by 141.3 ps on
-the NAK front update, after two attempts (814.9 ps before its restructure). The unpacker run was stopped after 16 minutes, still in
-ABC, and the decode section was not run at MAX_LANES 8 for lack of time.
+the NAK front update, after two attempts (814.9 ps before its restructure).
+The decode section misses by 59.4 ps, on the path from `flush_i` to
+`read_valid_q`. Before placement the two nets on it are unbuffered, with 47
+and 46 loads, and take 777 ps and 756 ps on single gates. The net of 46 loads
+feeds the read enables of the beat buffer macros. Its area is 26,154.5 um^2
+(21,558.0 um^2 of standard cells and 4,596.5 um^2 of macros), and the run took
+about 35 minutes. The unpacker was stopped twice in ABC, after 16 minutes and
+after 70 minutes. These three figures come from the release RTL before the
+change to the training units, which touches none of them.
 
 ### Paths fixed
 

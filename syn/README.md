@@ -330,7 +330,8 @@ routing.
 | Sequencer (`cll_tx_seq`) | default | first attempt stopped at CTS | 15,529 cells. The hold repair reached the resizer's buffer limit after 4,060 buffers, with the worst hold at WC moved from -381.2 ps to -320.0 ps. Every worst endpoint was a bit of `flit_q`, the input flit register that the ports feed directly |
 | Sequencer (`cll_tx_seq`) | default | second attempt, release RTL with the allowance, stopped at CTS | 15,557 cells. The hold repair reached the buffer limit after 4,101 buffers on 2,251 failing endpoints, with the worst hold at WC moved from -317.8 ps to -275.2 ps, again on `flit_q` |
 | CRC-64 generator (`cll_crc64_gen`) | default | stopped in detail routing to free memory | 20,745 cells, router iteration 1 at 80% with 3,773 violations after 27 minutes |
-| Packer channel lane (`cll_tx_pack_lane`), FEC decoder (`cll_fec_dec`), CRC-64 checker (`cll_crc64_chk`) | default | not run | |
+| FEC decoder (`cll_fec_dec`) | TAG_W 67 | first attempt, reference flop, stopped in detail routing after 29 min 52 s to keep the two layouts under 16 GB | 30,122 cells. No hold violation at CTS, and global routing left no overflow. The detailed router had reached 8.0 GB and 50% of its first iteration, with 1,206 violations. After global routing: setup WC +1,403.7 ps, hold WC +73.6 ps, setup BC +1,789.1 ps, hold BC +24.6 ps. The worst input hold path (`beat_i[1024]` to `u_syndrome.done_o`) had +64.9 ps at BC. Least clock latency 142.6 ps at BC (222.4 ps at WC) |
+| Packer channel lane (`cll_tx_pack_lane`), CRC-64 checker (`cll_crc64_chk`) | default | not run | |
 | Transmit lane adapter (`cll_lane_adapter_tx`), aligner (`cll_rx_aligner`) | MAX_LANES 2 | past 40,000 cells, not laid out | 72,562 and 61,473 cells |
 
 The reorder engine and the unpacker missed after two attempts, and the

@@ -316,10 +316,10 @@ changed since.
 
 The other units are not laid out, or missed a check. These figures come from
 the same runs of `make pnr`, read from the flow's logs (the CTS log for the
-hold repair) where the run stopped early. Where a run stopped in global
-routing, the timing figures come from the database it left, with placement
-parasitics and propagated clocks, before the repair that follows global
-routing.
+hold repair) where the run stopped early. The timing figures of a run that
+stopped come from the last database it wrote, with placement parasitics and
+propagated clocks. A run that failed global routing wrote its database before
+the repair that follows global routing, so its figures are those after CTS.
 
 | Unit | Build | Result | Figures |
 |---|---|---|---|

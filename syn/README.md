@@ -329,25 +329,30 @@ the repair that follows global routing, so its figures are those after CTS.
 | Unpacker (`cll_rx_unpacker`) | NUM_VC 2 | second attempt, reference flop, hold met at CTS, stopped in global routing with congestion (GRT-0116) after 76 min 36 s | 36,614 cells and 32 macros. The hold repair fixed all 685 failing endpoints (worst -159.4 ps, at RAM macro write data) with 3,043 buffers. After 30 congestion iterations 65 global routing cells still overflowed, most of them vertical near the top edge. After CTS: setup WC +938.4 ps, hold WC +23.6 ps, setup BC +1,204.7 ps, hold BC -0.2 ps. The worst input hold path (`in_i[928]` to `extract_slot_q[928]`) had +10.2 ps at BC. Least clock latency 262.2 ps at BC (354.5 ps at WC), at a macro |
 | Sequencer (`cll_tx_seq`) | default | first attempt stopped at CTS | 15,529 cells. The hold repair reached the resizer's buffer limit after 4,060 buffers, with the worst hold at WC moved from -381.2 ps to -320.0 ps. Every worst endpoint was a bit of `flit_q`, the input flit register that the ports feed directly |
 | Sequencer (`cll_tx_seq`) | default | second attempt, release RTL with the allowance, stopped at CTS | 15,557 cells. The hold repair reached the buffer limit after 4,101 buffers on 2,251 failing endpoints, with the worst hold at WC moved from -317.8 ps to -275.2 ps, again on `flit_q` |
+| Sequencer (`cll_tx_seq`) | default | third attempt, reference flop, hold met at CTS, stopped in detail routing after 27 min 8 s, to free memory for a netlist simulation and because it could not finish in the time left | 15,557 cells. The hold repair at CTS fixed all 287 failing endpoints (worst -30.4 ps, at RAM macro write data) with 543 buffers, and the one after global routing added 1,407. Global routing left no overflow. The detailed router had reached 40% of its first iteration with 986 violations, at 8.3 GB. After global routing: setup WC +111.9 ps, hold WC +53.4 ps, setup BC +1,057.1 ps, hold BC +6.2 ps. The worst input hold path (`flit_i[1262]` to `flit_q[1262]`) had +54.6 ps at BC, with the reference flop's clock at 312.1 ps. Least clock latency 273.1 ps at BC (371.1 ps at WC) |
 | CRC-64 generator (`cll_crc64_gen`) | default | first attempt, stopped in detail routing to free memory | 20,745 cells, router iteration 1 at 80% with 3,773 violations after 27 minutes |
 | CRC-64 generator (`cll_crc64_gen`) | default | second attempt, reference flop, stopped in detail routing after 42 min 39 s, to free memory for a netlist simulation and because it could not finish in the time left | 20,745 cells. No hold violation at CTS, and global routing left no overflow. The detailed router ended its first iteration with 5,138 violations after 16 min 42 s and had reached 60% of the second with 3,353, at 8.6 GB. After global routing: setup WC +1,111.3 ps, hold WC +85.4 ps, setup BC +1,672.8 ps, hold BC +39.7 ps. The worst input hold path (`beat_i[576]` to `beat_o[576]`) had +74.3 ps at BC. Least clock latency 129.7 ps at BC (197.1 ps at WC) |
 | FEC decoder (`cll_fec_dec`) | TAG_W 67 | first attempt, reference flop, stopped in detail routing after 29 min 52 s to keep the two layouts under 16 GB | 30,122 cells. No hold violation at CTS, and global routing left no overflow. The detailed router had reached 8.0 GB and 50% of its first iteration, with 1,206 violations. After global routing: setup WC +1,403.7 ps, hold WC +73.6 ps, setup BC +1,789.1 ps, hold BC +24.6 ps. The worst input hold path (`beat_i[1024]` to `u_syndrome.done_o`) had +64.9 ps at BC. Least clock latency 142.6 ps at BC (222.4 ps at WC) |
 | Packer channel lane (`cll_tx_pack_lane`), CRC-64 checker (`cll_crc64_chk`) | default | not run | |
 | Transmit lane adapter (`cll_lane_adapter_tx`), aligner (`cll_rx_aligner`) | MAX_LANES 2 | past 40,000 cells, not laid out | 72,562 and 61,473 cells |
 
-The reorder engine and the unpacker missed after two attempts, and the
-sequencer after two attempts with the earlier SDCs. With the fixed allowance
-all three failed a hold check between their ports and a wide input register,
-against the insertion delay of the unit's own clock tree, which the allowance
-covered only in small part. With the reference flop the hold repair of the
-reorder engine and the unpacker finished, and the worst hold before repair
+The reorder engine and the unpacker missed after two attempts. With the fixed
+allowance they and the sequencer failed a hold check between their ports and a
+wide input register, against the insertion delay of the unit's own clock tree,
+which the allowance covered only in small part. With the reference flop the
+hold repair of all three finished at CTS, and the worst hold before repair
 moved to the RAM macros' write data, whose clock arrives up to about 200 ps
-after the flops' (the macros have a tree of their own). Both then failed
-global routing on local congestion, with about 30% of the routing resources
-used overall. Neither of these is a timing path, so we have nothing to send
-back to the RTL. A third attempt would need a lower core utilization for units
-with macros. That changes the one configuration, so every unit would have to
-be laid out again.
+after the flops' (the macros have a tree of their own). The reorder engine
+and the unpacker then failed global routing on local congestion, with about
+30% of the routing resources used overall. A third attempt would need a lower
+core utilization for units with macros. That changes the one configuration,
+so every unit would have to be laid out again.
+
+The sequencer, the CRC-64 generator and the FEC decoder passed global routing
+and were stopped in detail routing, where each router took 8 to 9 GB, so we
+could run only one of them at a time beside other work. None of the runs with
+the reference flop shows a setup or hold failure, so we have no path to send
+back to the RTL.
 
 The first layout of the link training unit, before
 its training word CRC became a balanced tree, missed setup at WC by 726.9 ps

@@ -351,8 +351,10 @@ so every unit would have to be laid out again.
 The sequencer, the CRC-64 generator and the FEC decoder passed global routing
 and were stopped in detail routing, where each router took 8 to 9 GB, so we
 could run only one of them at a time beside other work. None of the runs with
-the reference flop shows a setup or hold failure, so we have no path to send
-back to the RTL.
+the reference flop shows a setup failure, so we have no path to send back to
+the RTL. The only negative hold figures left (-15.8 ps in the reorder engine
+and -0.2 ps in the unpacker, at BC) were measured after CTS, before the hold
+repair that follows global routing, which those two runs never reached.
 
 The first layout of the link training unit, before
 its training word CRC became a balanced tree, missed setup at WC by 726.9 ps

@@ -161,7 +161,7 @@ PHY receive port, is 400 to 408 ns.
 | One-line RTL faults (20 in control logic, 20 in data paths) | 37 killed, 2 waived (m10, m16), 1 known survivor (m32, see the known issues) | `make mutants` |
 | Protocol model at 3-bit sequence numbers | no error, 5,550,506 states and 32,304,950 rules fired in 191 s on two threads | `make model` |
 | Netlist of the whole default build in Icarus, two instances facing each other | every control output known after a reset from X; 96 of 96 messages delivered intact at x4 | `make netlist` |
-| Layout, every net routed, no DRC violation, no negative setup or hold slack at WC and BC | pass for the registers, de-striper, link training, credit manager, control fill, FEC encoder and receive lane adapter (MAX_LANES 2), the credit manager alone with the current SDC. The reorder engine and the unpacker (NUM_VC 2) meet hold but stop in global routing on congestion, the sequencer misses hold at CTS with the earlier SDC, the other units are not laid out (see `syn/README.md`) | `make pnr` |
+| Layout, every net routed, no DRC violation, no negative setup or hold slack at WC and BC | pass for the registers, de-striper, link training, credit manager, control fill, FEC encoder and receive lane adapter (MAX_LANES 2), only the credit manager with the current SDC. The reorder engine and the unpacker (NUM_VC 2) meet hold at CTS but fail global routing on congestion. The sequencer, CRC-64 generator and FEC decoder pass global routing and were stopped in detail routing. The other units are not laid out (see `syn/README.md`) | `make pnr` |
 
 A rate above 100% means that the test counted one more new data flit than
 whole flit times in its window.
@@ -173,7 +173,10 @@ The test, coverage, formal and mutant figures come from one run of `bash
 same run `make lint` found every shipped build clean under Verilator and
 slang, and `make elab` found no latch, loop, undriven or multiply driven net.
 `make synth`, `make netlist` and the layouts of the link training unit, the
-de-striper, the FEC encoder and the reorder engine ran on the release RTL. The verification plan lists every test
+de-striper and the FEC encoder ran on the release RTL, and so did every
+layout with the current SDC (credit manager, reorder engine, unpacker,
+sequencer, CRC-64 generator and FEC decoder), whose units the later training
+fix does not touch. The verification plan lists every test
 with its status and `make test` entry, and `syn/README.md` gives the timing
 and layout of each unit.
 
@@ -182,9 +185,11 @@ Not run, or run only in part:
 - `make pnr` has met every check on seven units. Only the credit manager
   was laid out with the current SDC, whose input delays count from the clock
   arrival at a reference flop of the unit. Three others had the earlier fixed
-  insertion allowance and three the ideal clock edge. The CRC-64 generator,
-  the split parts of the packer and the decode section, and the sequencer with
-  the current SDC have not been laid out to the end.
+  insertion allowance and three the ideal clock edge, and the link training
+  unit's RTL has changed since its layout. The sequencer, the CRC-64
+  generator and the FEC decoder were stopped in detail routing for memory
+  and time, and the packer's channel lane and the CRC-64 checker have not
+  been laid out.
 - `make netlist` runs two netlists facing each other, not a netlist against
   the RTL. Icarus cannot read the RTL and Verilator cannot read the PDK's
   flop models. Only the default build and clean traffic are simulated.
@@ -219,11 +224,11 @@ Not run, or run only in part:
 - Laid out alone with the current SDC, the reorder engine and the unpacker
   at NUM_VC 2 meet hold after CTS but fail global routing on local congestion
   (245 and 65 overflowing cells after 30 iterations), after two attempts
-  each. The sequencer missed hold at CTS after two attempts with the earlier
-  SDC (-275.2 ps, on the paths from its ports to its input flit register).
-  The transmit lane adapter and the aligner are past 40,000 cells even at
-  MAX_LANES 2 (72,562 and 61,473 cells) and have no split the one SDC can
-  time, so they are not laid out.
+  each. The sequencer, which missed hold at CTS twice with the earlier SDCs,
+  meets it with the current one, but its layout was stopped in detail
+  routing. The transmit lane adapter and the aligner are past 40,000 cells
+  even at MAX_LANES 2 (72,562 and 61,473 cells) and have no split the one
+  SDC can time, so they are not laid out.
 - Synthesized alone at MAX_LANES 8, the reorder engine misses the core clock
   by 141.3 ps before placement, on the update of the NAK front, and the
   decode section by 59.4 ps, from `flush_i` to `read_valid_q` through two

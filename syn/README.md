@@ -182,21 +182,24 @@ the capture both carry the tree's insertion delay. A unit laid out alone with
 its input delays on the ideal edge would start every port-to-flop path with a
 hold deficit of the whole insertion delay (no clock sink of the reorder engine
 or the unpacker is reached in less than 354 ps at WC), and its input setup
-checks would be optimistic by as much. With `set_input_delay -reference_pin`, OpenSTA adds the
-clock arrival at the reference flop, at each corner, to both the minimum and
-the maximum input delay once the clock is propagated. Before CTS the clocks
-are ideal and the reference adds nothing. The lane inputs work the same way
-against a flop on the lane clock, because we assume the PHY launches its data
-from the lane clock it supplies.
+checks would be optimistic by as much. With `set_input_delay -reference_pin`,
+OpenSTA adds the clock arrival at the reference flop, at each corner, to both
+the minimum and the maximum input delay once the clock is propagated. Before
+CTS the clocks are ideal and the reference adds nothing. The lane inputs work
+the same way against a flop on the lane clock, because we assume the PHY
+launches its data from the lane clock it supplies. In the sequencer, for
+example, the worst input hold path at BC runs from `flit_i[1262]` to
+`flit_q[1262]`. Its launch starts at 312.1 ps, the clock arrival at the
+reference flop (`a_abort_q`), and its capture at 353.1 ps.
 
 The SDC picks, for each clock, the first edge-triggered flop of that clock by
-instance name (in the credit manager, `advertised_q[0]`). The SDC runs once,
-on the netlist after synthesis, and the flow writes it back out after every
-stage with the pin name in place, so the same flop serves from floorplan to
-sign-off. A unit with no flop on a clock gets its input delays from the ideal
-edge. Nothing in the design gates a clock, so every flop of a clock is a leaf
-of one tree that CTS balances, and any of them carries the typical insertion
-delay.
+instance name (in the credit manager, `advertised_q[0]`). In the layout flow
+the SDC runs once, on the netlist after synthesis, and the flow writes it back
+out after every stage with the pin name in place, so the same flop serves from
+floorplan to sign-off. A unit with no flop on a clock gets its input delays
+from the ideal edge. Nothing in the design gates a clock, so every flop of a
+clock is a leaf of one tree that CTS balances, and any of them carries the
+typical insertion delay.
 
 The model assumes that the launching flop in the neighbouring unit sees its
 clock arrive exactly when the reference flop does. It leaves out the skew

@@ -223,7 +223,7 @@ Not run, or run only in part:
   only a timeout leaves such a lane out (design review LR3-2).
 - Laid out alone with the current SDC, the reorder engine and the unpacker
   at NUM_VC 2 meet hold after CTS but fail global routing on local congestion
-  (245 and 65 overflowing cells after 30 iterations), after two attempts
+  (a total overflow of 245 and 65 after 30 iterations), after two attempts
   each. The sequencer, which missed hold at CTS twice with the earlier SDCs,
   meets it with the current one, but its layout was stopped in detail
   routing. The transmit lane adapter and the aligner are past 40,000 cells

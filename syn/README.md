@@ -327,9 +327,9 @@ the repair that follows global routing, so its figures are those after CTS.
 | Unit | Build | Result | Figures |
 |---|---|---|---|
 | Reorder engine (`cll_rx_reorder`) | default | first attempt, release RTL with the allowance, stopped at CTS | 23,066 cells and 36 macros. The hold repair reached the buffer limit (RSZ-0060) after 6,219 buffers on 5,139 failing endpoints, with the worst hold at WC moved from -348.4 ps to -275.8 ps. The worst endpoints were bits of `out_o`, the output register that takes the incoming beat from the ports on the pass-through path |
-| Reorder engine (`cll_rx_reorder`) | default | second attempt, reference flop, hold met at CTS, stopped in global routing with congestion (GRT-0116) after 81 min 47 s | 23,066 cells and 36 macros. The hold repair fixed all 1,996 failing endpoints (worst -138.6 ps, at RAM macro write data) with 5,885 buffers. After 30 congestion iterations 245 global routing cells still overflowed, in 227 congested regions of which 141 were vertical. After CTS: setup WC +185.2 ps, hold WC +54.6 ps, setup BC +1,226.2 ps, hold BC -15.8 ps. The worst input hold path (`in_i[110]` to `out_o[110]`) had +40.8 ps at BC, with the reference flop's clock at 313.7 ps. Least clock latency 258.2 ps at BC (354.1 ps at WC), at a macro |
+| Reorder engine (`cll_rx_reorder`) | default | second attempt, reference flop, hold met at CTS, stopped in global routing with congestion (GRT-0116) after 81 min 47 s | 23,066 cells and 36 macros. The hold repair fixed all 1,996 failing endpoints (worst -138.6 ps, at RAM macro write data) with 5,885 buffers. After 30 congestion iterations global routing still had a total overflow of 245, in 227 congested regions of which 141 were vertical. After CTS: setup WC +185.2 ps, hold WC +54.6 ps, setup BC +1,226.2 ps, hold BC -15.8 ps. The worst input hold path (`in_i[110]` to `out_o[110]`) had +40.8 ps at BC, with the reference flop's clock at 313.7 ps. Least clock latency 258.2 ps at BC (354.1 ps at WC), at a macro |
 | Unpacker (`cll_rx_unpacker`) | NUM_VC 2 | first attempt, release RTL with the allowance, stopped at CTS | 36,614 cells and 32 macros. The hold repair reached the buffer limit after 8,557 buffers, with the worst hold at WC moved from -346.7 ps to -158.6 ps. Every worst endpoint was a bit of `extract_slot_q`, which takes the slots of the incoming beat from the ports |
-| Unpacker (`cll_rx_unpacker`) | NUM_VC 2 | second attempt, reference flop, hold met at CTS, stopped in global routing with congestion (GRT-0116) after 76 min 36 s | 36,614 cells and 32 macros. The hold repair fixed all 685 failing endpoints (worst -159.4 ps, at RAM macro write data) with 3,043 buffers. After 30 congestion iterations 65 global routing cells still overflowed, in 59 congested regions of which 47 were vertical. After CTS: setup WC +938.4 ps, hold WC +23.6 ps, setup BC +1,204.7 ps, hold BC -0.2 ps. The worst input hold path (`in_i[928]` to `extract_slot_q[928]`) had +10.2 ps at BC. Least clock latency 262.2 ps at BC (354.5 ps at WC), at a macro |
+| Unpacker (`cll_rx_unpacker`) | NUM_VC 2 | second attempt, reference flop, hold met at CTS, stopped in global routing with congestion (GRT-0116) after 76 min 36 s | 36,614 cells and 32 macros. The hold repair fixed all 685 failing endpoints (worst -159.4 ps, at RAM macro write data) with 3,043 buffers. After 30 congestion iterations global routing still had a total overflow of 65, in 59 congested regions of which 47 were vertical. After CTS: setup WC +938.4 ps, hold WC +23.6 ps, setup BC +1,204.7 ps, hold BC -0.2 ps. The worst input hold path (`in_i[928]` to `extract_slot_q[928]`) had +10.2 ps at BC. Least clock latency 262.2 ps at BC (354.5 ps at WC), at a macro |
 | Sequencer (`cll_tx_seq`) | default | first attempt stopped at CTS | 15,529 cells. The hold repair reached the resizer's buffer limit after 4,060 buffers, with the worst hold at WC moved from -381.2 ps to -320.0 ps. Every worst endpoint was a bit of `flit_q`, the input flit register that the ports feed directly |
 | Sequencer (`cll_tx_seq`) | default | second attempt, release RTL with the allowance, stopped at CTS | 15,557 cells. The hold repair reached the buffer limit after 4,101 buffers on 2,251 failing endpoints, with the worst hold at WC moved from -317.8 ps to -275.2 ps, again on `flit_q` |
 | Sequencer (`cll_tx_seq`) | default | third attempt, reference flop, hold met at CTS, stopped in detail routing after 27 min 8 s, to free memory for a netlist simulation and because it could not finish in the time left | 15,557 cells. The hold repair at CTS fixed all 287 failing endpoints (worst -30.4 ps, at RAM macro write data) with 543 buffers, and the one after global routing added 1,407. Global routing left no overflow. The detailed router had reached 40% of its first iteration with 986 violations, at 8.3 GB. After global routing: setup WC +111.9 ps, hold WC +53.4 ps, setup BC +1,057.1 ps, hold BC +6.2 ps. The worst input hold path (`flit_i[1262]` to `flit_q[1262]`) had +54.6 ps at BC, with the reference flop's clock at 312.1 ps. Least clock latency 273.1 ps at BC (371.1 ps at WC) |

@@ -48,8 +48,8 @@ proc cll_reference_pin {clock} {
 # Inside cll_link every core input is launched by a flop of a neighbouring unit
 # on the same clock tree, and we assume the same of the PHY for the lane
 # inputs. A unit laid out alone therefore takes its input delays from the clock
-# arrival at a flop of its own (syn/README.md, Constraints). Before the clock is
-# propagated that arrival is the ideal edge.
+# arrival at a flop of its own (Synthesis and layout, Constraints). Before the
+# clock is propagated that arrival is the ideal edge.
 set core_reference [cll_reference_pin core_clk]
 set core_input_options [list -clock core_clk]
 if {$core_reference ne {}} {

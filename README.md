@@ -161,7 +161,7 @@ PHY receive port, is 400 to 408 ns.
 | One-line RTL faults (20 in control logic, 20 in data paths) | 37 killed, 3 unkilled: m10 and m32 waived on equivalence proofs in `make formal`, m16 a known survivor (see the known issues). Release CI run, with the rows of the training, aligner and tx_seq benches judged again since | `make mutants` |
 | Protocol model at 3-bit sequence numbers | no error, 5,550,506 states and 32,304,950 rules fired in 191 s on two threads | `make model` |
 | Netlist of the whole default build in Icarus, two instances facing each other | every control output known after a reset from X; 96 of 96 messages delivered intact at x4 | `make netlist` |
-| Layout, every net routed, no DRC violation, no negative setup or hold slack at WC and BC | pass for the registers, de-striper, link training, credit manager, control fill, FEC encoder and receive lane adapter (MAX_LANES 2). The sequencer, reorder engine and unpacker miss hold at CTS, the other units are not laid out (see `syn/README.md`) | `make pnr` |
+| Layout, every net routed, no DRC violation, no negative setup or hold slack at WC and BC | pass for the registers, de-striper, link training, credit manager, control fill, FEC encoder and receive lane adapter (MAX_LANES 2), only the credit manager with the current SDC. The reorder engine and the unpacker (NUM_VC 2) meet hold at CTS but fail global routing on congestion. The sequencer, CRC-64 generator and FEC decoder pass global routing and were stopped in detail routing. The other units are not laid out (see `syn/README.md`) | `make pnr` |
 
 A rate above 100% means that the test counted one more new data flit than
 whole flit times in its window.
@@ -173,21 +173,26 @@ The test, coverage, formal and mutant figures come from one run of `bash
 same run `make lint` found every shipped build clean under Verilator and
 slang, and `make elab` found no latch, loop, undriven or multiply driven net.
 `make synth`, `make netlist` and the layouts of the link training unit, the
-de-striper, the FEC encoder and the reorder engine ran on the release RTL. The verification plan lists every test
+de-striper and the FEC encoder ran on the release RTL, and so did every
+layout with the current SDC (credit manager, reorder engine, unpacker,
+sequencer, CRC-64 generator and FEC decoder), whose units the later training
+fix does not touch. The verification plan lists every test
 with its status and `make test` entry, and `syn/README.md` gives the timing
 and layout of each unit.
 
 Not run, or run only in part:
 
-- `make pnr` has met every check on seven units, four of them with the SDC before the
-  clock insertion allowance of the minimum input delay. The CRC-64 generator
-  was stopped in detail routing, and the split parts of the packer and the
-  decode section have not been laid out.
+- `make pnr` has met every check on seven units. Only the credit manager
+  was laid out with the current SDC, whose input delays count from the clock
+  arrival at a reference flop of the unit. Three others had the earlier fixed
+  insertion allowance and three the ideal clock edge, and the link training
+  unit's RTL has changed since its layout. The sequencer, the CRC-64
+  generator and the FEC decoder were stopped in detail routing for memory
+  and time, and the packer's channel lane and the CRC-64 checker have not
+  been laid out.
 - `make netlist` runs two netlists facing each other, not a netlist against
   the RTL. Icarus cannot read the RTL and Verilator cannot read the PDK's
   flop models. Only the default build and clean traffic are simulated.
-- At MAX_LANES 8 the unpacker's synthesis was stopped after 16 minutes and
-  the decode section was not synthesized, so neither is timed at that width.
 - The builds other than the default run three or four top-level tests each at
   seed 1, plus the rate, degrade, reset and first-cycle tests at MAX_LANES 8,
   the rate tests at MAX_LANES 2 and one test at MAX_LANES 2 with 256-flit
@@ -222,16 +227,20 @@ Not run, or run only in part:
 - With train_timeout at 0, a lane that fails in detect or lock before it has
   ever been left out is waited for until it is set in lane_disable, because
   only a timeout leaves such a lane out (design review LR3-2).
-- Laid out alone, the sequencer misses hold at CTS after two attempts
-  (-275.2 ps when the hold repair reached its buffer limit, on the paths from
-  its ports to its input flit register), and the reorder engine (-275.8 ps)
-  and the unpacker at NUM_VC 2 (-158.6 ps) miss the same way after one
-  attempt each. The transmit lane adapter and
-  the aligner are past 40,000 cells even at MAX_LANES 2 (72,562 and 61,473
-  cells) and have no split the one SDC can time, so they are not laid out.
+- Laid out alone with the current SDC, the reorder engine and the unpacker
+  at NUM_VC 2 meet hold after CTS but fail global routing on local congestion
+  (a total overflow of 245 and 65 after 30 iterations), after two attempts
+  each. The sequencer, which missed hold at CTS twice with the earlier SDCs,
+  meets it with the current one, but its layout was stopped in detail
+  routing. The transmit lane adapter and the aligner are past 40,000 cells
+  even at MAX_LANES 2 (72,562 and 61,473 cells) and have no split the one
+  SDC can time, so they are not laid out.
 - Synthesized alone at MAX_LANES 8, the reorder engine misses the core clock
-  by 141.3 ps before placement, on the update of the NAK front. The default
-  build meets timing.
+  by 141.3 ps before placement, on the update of the NAK front, and the
+  decode section by 59.4 ps, from `flush_i` to `read_valid_q` through two
+  unbuffered nets of 47 and 46 loads. The unpacker's synthesis at MAX_LANES 8
+  was stopped twice in ABC (after 16 and 70 minutes), so it is not timed at
+  that width. The default build meets timing.
 - A receiver with REORDER_DEPTH 32 facing a 128-flit window falls back to
   go-back-N at every reorder overflow. Nothing is lost or repeated and
   neither side reaches its replay limit, but the replays exceed the errors

@@ -74,14 +74,14 @@ counts, the area from the LEF outlines, the worst setup slack at WC of each
 capturing clock, and for the whole design the worst endpoint in each kept unit.
 Clocks are ideal and the reset pins are not timed (see Constraints). These
 figures come from `make synth` on the release RTL at the default build, which
-took about 51 minutes on an eight-core machine shared with several layouts
-and test builds (the Yosys step 50 minutes at 1.7 GB peak; an earlier run
-peaked at 3.8 GB, and one on a quieter machine took about 35 minutes).
+took 40 minutes on an eight-core machine shared with two layouts and a CI run
+(an earlier run peaked at 3.8 GB, and one on a quieter machine took about 35
+minutes).
 
 | Figure | Whole design |
 |---|---|
-| Cells | 702,750 |
-| Area | 133,551 um^2 (94,936 standard cells, 38,615 macros) |
+| Cells | 702,716 |
+| Area | 133,492 um^2 (94,878 standard cells, 38,615 macros) |
 | Macros | 127 (4 `fakeram7_256x256`, 36 `fakeregfile_128x64`, 64 `fakeregfile_64x64`, 23 `fakeregfile_32x46`) |
 | Worst setup slack, `core_clk` | +538.3 ps, `u_rx_reorder` `release_q[1]` to `u_nak` `again_q[78]` |
 | Worst setup slack, `lane_clk` | +2,326.4 ps, a lane FIFO word of `u_lane_adapter_tx` to `phy_tx_data_o`, under the one-period crossing bound |

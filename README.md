@@ -182,15 +182,14 @@ and layout of each unit.
 
 Not run, or run only in part:
 
-- `make pnr` has met every check on seven units. Only the credit manager
-  and the control fill were laid out with the current SDC, whose input delays
+- `make pnr` has met every check on seven units. Only the credit manager and
+  the control fill were laid out with the current SDC, whose input delays
   count from the clock arrival at a reference flop of the unit. Three others
-  had the earlier fixed insertion allowance and two the ideal clock edge, and
-  the link training
-  unit's RTL has changed since its layout. The sequencer, the CRC-64
-  generator and the FEC decoder were stopped in detail routing for memory
-  and time, and the packer's channel lane and the CRC-64 checker have not
-  been laid out.
+  had the earlier fixed insertion allowance and two the ideal clock edge,
+  and the link training unit's RTL has changed since its layout. The
+  sequencer, the CRC-64 generator and the FEC decoder were stopped in detail
+  routing for memory and time, and the packer's channel lane and the CRC-64
+  checker have not been laid out.
 - `make netlist` runs two netlists facing each other, not a netlist against
   the RTL. Icarus cannot read the RTL and Verilator cannot read the PDK's
   flop models. Only the default build and clean traffic are simulated.

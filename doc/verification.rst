@@ -2441,8 +2441,14 @@ unsigned index. The loop variable is now ``int unsigned``. An elaboration of
 all seven shipped builds with the synthesis front end (read_slang, then
 proc) finds no other signed index.
 
-For the release pair Icarus took 177 s to compile, with a peak of 13.5 GB,
-and 374 s to simulate, with a peak of 5.3 GB. One instance looped back took
+The netlist of the release RTL, after the configure restart and the other
+training changes, was simulated the same way as a pair (``bash
+scripts/netlist.sh`` on the netlist of ``make synth``). It passed both
+checks, reset_from_x with no control output unknown in the 32 samples in
+reset or the 200 cycles after it, and traffic with all 96 messages delivered
+intact in 316 core cycles after the reset. Icarus took 168 s to compile,
+with a peak of 13.4 GB, and 335 s to simulate, with a peak of 5.3 GB. The
+pair before those changes took 177 s and 374 s. One instance looped back took
 161 s and 7.4 GB to compile and 236 s and 2.7 GB to simulate. The machine
 was shared with other jobs, and the same pair took 856 s to simulate under
 a heavier load.

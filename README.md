@@ -160,7 +160,7 @@ PHY receive port, is 400 to 408 ns.
 | Formal proofs | 2 proved by k-induction (credit manager: the sender's credit never exceeds the receiver's free space), 8 bounded proofs pass (lane FIFO at depth 40 and 44; credit manager at 16; reorder engine in-order exactly-once release at 12, NAK progress after a loss at 10, its own assertions at 8; sequencer, with no replay entry freed without a covering ack and a NAKed flit replayed within four flit slots, at 14), and the 7 SVA runs of the same properties in Verilator pass (release CI run). Added since and run alone: the mutant proofs mutant_m10 (PDR, unbounded) and mutant_m32 (k-induction at 20 and 4) pass | `make formal` |
 | One-line RTL faults (20 in control logic, 20 in data paths) | 37 killed, 3 unkilled: m10 and m32 waived on equivalence proofs in `make formal`, m16 a known survivor (see the known issues). Release CI run, with the rows of the training, aligner and tx_seq benches judged again since | `make mutants` |
 | Protocol model at 3-bit sequence numbers | no error, 5,550,506 states and 32,304,950 rules fired in 191 s on two threads | `make model` |
-| Netlist of the whole default build in Icarus, two instances facing each other | every control output known after a reset from X; 96 of 96 messages delivered intact at x4 | `make netlist` |
+| Netlist of the whole default build in Icarus, two instances facing each other | every control output known after a reset from X; 96 of 96 messages delivered intact at x4 in 316 core cycles | `make netlist` |
 | Layout, every net routed, no DRC violation, no negative setup or hold slack at WC and BC | pass for the registers, de-striper, link training, credit manager, control fill, FEC encoder and receive lane adapter (MAX_LANES 2), only the credit manager and the control fill with the current SDC. The reorder engine and the unpacker (NUM_VC 2) meet hold at CTS but fail global routing on congestion. The sequencer, CRC-64 generator and FEC decoder pass global routing and were stopped in detail routing. The other units are not laid out (see `syn/README.md`) | `make pnr` |
 
 A rate above 100% means that the test counted one more new data flit than

@@ -1310,7 +1310,7 @@ The figures below come from ``make coverage`` in one run of ``bash
 .ci/run`` on a clean clone of the release, after ``make test COVERAGE=1`` in
 the same run. Every link entry of ``dv/tests.list`` counts. Lines and
 branches come from the default build and its REORDER_DEPTH 32 variant, and
-cover points from every build. The report counts 82 passing test runs of the
+cover points from every build. The report counts 84 passing test runs of the
 link entries. The two tests that failed are errors in link_unequal and rate in
 link_lanes8_rate, both known failures, and their counts are left out.
 
@@ -1323,7 +1323,7 @@ link_lanes8_rate, both known failures, and their counts are left out.
      - Result (make coverage)
    * - RTL line and branch points
      - 90%
-     - 98.37% (1,147 of 1,166, with 26 excluded)
+     - 98.30% (1,158 of 1,178, with 26 excluded)
    * - Test plan cover points
      - all 43
      - 43 hit
@@ -1343,7 +1343,7 @@ The files with the lowest figures were:
    * - ``rtl/cll_regs_log.sv``
      - 92.86% (39 of 42)
    * - ``rtl/cll_ltssm.sv``
-     - 94.00% (94 of 100, with 1 excluded)
+     - 93.75% (105 of 112, with 1 excluded)
    * - ``rtl/cll_ltssm_lane_map.sv``
      - 94.44% (17 of 18)
 
@@ -2624,18 +2624,7 @@ CI and sign-off targets
 
 The CI runs ``bash .ci/run``, which installs ``dv/requirements.txt`` and runs
 ``make ci``: lint, elab, ``make test COVERAGE=1``, coverage, formal and
-mutants. Its last run, ``bash .ci/run`` on a clean clone of the release
-with an empty HOME on an eight-core machine, passed in 2,181 s (36 min). Lint
-and elab took about 1.5 minutes, ``make test COVERAGE=1`` about 15 minutes,
-``make coverage`` a few seconds, ``make formal`` about 6.5 minutes and
-``make mutants`` about 13.5 minutes, these four from the times of their
-output files. ``make lint`` found every shipped build clean under Verilator
-and slang, ``make elab`` found no latch, loop, undriven or multiply driven
-net, ``make test`` passed 44 entries with link_unequal and link_lanes8_rate
-failing as listed, ``make coverage`` gave the figures of `Coverage`_,
-``make formal`` passed every proof and Verilator run, and ``make mutants``
-killed 37 rows, waived m10 and m16 and reported m32 as the listed survivor.
-Since that run ``make ci`` starts lint, elab, ``make test COVERAGE=1`` with
+mutants. ``make ci`` starts lint, elab, ``make test COVERAGE=1`` with
 ``make coverage`` after it, formal and mutants side by side, each with its own
 jobs, and prints the output of each stage when it ends. Tests and mutants run
 at nice 10, so they take little time from the proofs, which have a time limit,
@@ -2643,11 +2632,20 @@ and the longest proofs start first. ``make test`` starts its entries in the
 order of ``dv/tests.order``, and the Verilator builds go through ccache, with
 the cache in ``build/ccache``.
 
-That run predates the mutant proofs and the rules bound into the link
-harness. Run alone with ``FORMAL_JOBS=2 FORMAL_ONLY="mutant_m10 mutant_m32"
-bash scripts/formal.sh build/formal_final``, the four mutant proof tasks
-passed in 37 s of wall time (2, 3, 14 and 31 s each). An earlier run of the
-same proofs on a busier machine took 5, 5, 35 and 60 s.
+Its last run, ``bash .ci/run`` on a clean clone of the release with an empty
+HOME on an eight-core machine that was also laying out three units, passed in
+1,900 s (31 min 40 s). ``make lint`` found every shipped build clean under
+Verilator and slang, ``make elab`` found no latch, loop, undriven or multiply
+driven net, ``make test`` passed 44 entries with link_unequal and
+link_lanes8_rate failing as listed, ``make coverage`` gave the figures of
+`Coverage`_, ``make formal`` passed its 14 proof tasks and 7 Verilator runs
+(``credit_mgr.fresh_field`` the longest at 229 s), and ``make mutants``
+killed 37 rows, counted m10 and m32 as proved equivalent and m16 as waived.
+An earlier run of the same targets, on a machine that was also running a
+synthesis, two layouts and a netlist simulation, passed in 2,558 s. The run
+before the stages were put side by side took 2,181 s with lint and elab about
+1.5 minutes, ``make test COVERAGE=1`` about 15 minutes, ``make formal`` about
+6.5 minutes and ``make mutants`` about 13.5 minutes.
 
 Harness builds are most of the cost of ``make test``. It builds the harness
 ten times: the default build, shared by every default-build link entry, the

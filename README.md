@@ -156,9 +156,9 @@ PHY receive port, is 400 to 408 ns.
 | New data flits per flit time under backlog, all channels, A to B and B to A, over the harness's default channel (least round trip 451.5 to 455.5 ns) | x2 100.01% and 99.98%, x4 100.00% and 100.00%, x8 92.93% and 93.46% | `make test` (link_lanes2_rate, link_cases, link_lanes8_rate, rate) |
 | The same at the 400 ns round trip | x2 99.98% and 100.01%, x4 100.00% and 100.01%, x8 100.00% and 100.00% | `make test` (link_lanes2_rate_rt400, link_rate_rt400, link_lanes8_rate_rt400, rate_rt400) |
 | Mean time from a loss to the ack that frees its replay entry, against the 128-flit window | 117.2 to 127.6 flit times over seeds 1 to 5, both directions | `make test` (link_goodput to link_goodput_s5) |
-| RTL line and branch coverage, test plan cover points | 98.37% of lines and branches (1,147 of 1,166, 26 excluded, in the default and REORDER_DEPTH 32 builds), 43 of 43 cover points over 82 passing test runs of every link entry | `make test COVERAGE=1`, then `make coverage` |
-| Formal proofs | 2 proved by k-induction (credit manager: the sender's credit never exceeds the receiver's free space), 8 bounded proofs pass (lane FIFO at depth 40 and 44; credit manager at 16; reorder engine in-order exactly-once release at 12, NAK progress after a loss at 10, its own assertions at 8; sequencer, with no replay entry freed without a covering ack and a NAKed flit replayed within four flit slots, at 14), and the 7 SVA runs of the same properties in Verilator pass (release CI run). Added since and run alone: the mutant proofs mutant_m10 (PDR, unbounded) and mutant_m32 (k-induction at 20 and 4) pass | `make formal` |
-| One-line RTL faults (20 in control logic, 20 in data paths) | 37 killed, 3 unkilled: m10 and m32 waived on equivalence proofs in `make formal`, m16 a known survivor (see the known issues). Release CI run, with the rows of the training, aligner and tx_seq benches judged again since | `make mutants` |
+| RTL line and branch coverage, test plan cover points | 98.30% of lines and branches (1,158 of 1,178, 26 excluded, in the default and REORDER_DEPTH 32 builds), 43 of 43 cover points over 84 passing test runs of every link entry | `make test COVERAGE=1`, then `make coverage` |
+| Formal proofs | 4 proved by k-induction (credit manager: the sender's credit never exceeds the receiver's free space, at two sizes; the m32 mutant proofs of the transmit lane adapter) and 1 by PDR (the m10 mutant proof of the de-striper, with its cover task), 8 bounded proofs pass (lane FIFO at depth 40 and 44; credit manager at 16; reorder engine in-order exactly-once release at 12, NAK progress after a loss at 10, its own assertions at 8; sequencer, with no replay entry freed without a covering ack and a NAKed flit replayed within four flit slots, at 14), and the 7 SVA runs of the same properties in Verilator pass | `make formal` |
+| One-line RTL faults (20 in control logic, 20 in data paths) | 37 killed, 2 proved equivalent in use (m10, m32, by the mutant proofs of `make formal`), 1 waived (m16, see the known issues) | `make mutants` |
 | Protocol model at 3-bit sequence numbers | no error, 5,550,506 states and 32,304,950 rules fired in 191 s on two threads | `make model` |
 | Netlist of the whole default build in Icarus, two instances facing each other | every control output known after a reset from X; 96 of 96 messages delivered intact at x4 in 316 core cycles | `make netlist` |
 | Layout, every net routed, no DRC violation, no negative setup or hold slack at WC and BC | pass for the registers, de-striper, link training, credit manager, control fill, FEC encoder and receive lane adapter (MAX_LANES 2), only the credit manager and the control fill with the current SDC. The reorder engine and the unpacker (NUM_VC 2) meet hold at CTS but fail global routing on congestion. The sequencer, CRC-64 generator and FEC decoder pass global routing and were stopped in detail routing. The other units are not laid out (see `syn/README.md`) | `make pnr` |
@@ -169,16 +169,16 @@ whole flit times in its window.
 ## What was run
 
 The test, coverage, formal and mutant figures come from one run of `bash
-.ci/run` on a clean clone of the release, with an empty HOME, which passed in 36 min 21 s on an eight-core machine. In the
-same run `make lint` found every shipped build clean under Verilator and
-slang, and `make elab` found no latch, loop, undriven or multiply driven net.
-`make synth`, `make netlist` and the layouts of the link training unit, the
-de-striper and the FEC encoder ran on the release RTL, and so did every
-layout with the current SDC (credit manager, reorder engine, unpacker,
-sequencer, CRC-64 generator and FEC decoder), whose units the later training
-fix does not touch. The verification plan lists every test
-with its status and `make test` entry, and `syn/README.md` gives the timing
-and layout of each unit.
+.ci/run` on a clean clone of the release, with an empty HOME, which passed in
+31 min 40 s on an eight-core machine that was also laying out three units.
+In the same run `make lint` found every shipped build clean under Verilator
+and slang, and `make elab` found no latch, loop, undriven or multiply driven
+net. `make synth` and `make netlist` ran on the release RTL, and so did the
+layouts of the credit manager, control fill and link training with the
+current SDC. The layouts of the reorder engine, unpacker, sequencer, CRC-64
+generator and FEC decoder ran on RTL of those units that the release has not
+changed. The verification plan lists every test with its status and `make
+test` entry, and `syn/README.md` gives the timing and layout of each unit.
 
 Not run, or run only in part:
 
@@ -265,8 +265,9 @@ Not run, or run only in part:
 - The protocol model sends three data items, because four ran past five
   minutes, and its lane that fails every flit comes only before any other
   loss.
-- `make ci` took 36 minutes on an eight-core machine, against the half hour
-  it aims at.
+- `make ci` took 31 minutes 40 seconds on an eight-core machine that was
+  also running three layouts, against the half hour it aims at. It has not
+  been timed on an otherwise idle machine.
 
 The verification plan lists these with the weaknesses of the tests
 themselves, under Known issues and weaknesses.

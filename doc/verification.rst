@@ -1583,8 +1583,8 @@ run the default-build link tests ran for about 1,470 s in total with
 coverage. At about twice the run time, ``make test COVERAGE=1`` should
 therefore take roughly 740 s more test time than ``make test``, spread over
 its parallel jobs, and about 2 minutes more for the default build. That was
-an estimate from the entries above. In the release CI run ``make test
-COVERAGE=1`` took about 15 minutes in all. After ``make test COVERAGE=1``, ``make coverage`` takes a few
+an estimate from the entries above. In the CI run before the stages were put
+side by side, ``make test COVERAGE=1`` took about 15 minutes in all. After ``make test COVERAGE=1``, ``make coverage`` takes a few
 seconds.
 
 Formal
@@ -2301,8 +2301,8 @@ times of the 40 rows add up to 5,050 s, from 19 s (tx_seq) to 357 s
 (unpacker). CI runs ``make mutants`` with its defaults, four jobs at a time
 and two compile jobs for each bench build, which we could not run here. At
 four jobs we expected roughly half the row time, about 25 to 30 minutes in
-all. In the release CI run ``make mutants`` took about 13.5 minutes on an
-otherwise idle machine (see `CI and sign-off targets`_).
+all. In the CI run before the stages were put side by side, ``make mutants``
+took about 13.5 minutes on an otherwise idle machine (see `CI and sign-off targets`_).
 
 Netlist simulation
 ==================

@@ -232,9 +232,13 @@ Not run, or run only in part:
   (a total overflow of 245 and 65 after 30 iterations), after two attempts
   each. The sequencer, which missed hold at CTS twice with the earlier SDCs,
   meets it with the current one, but its layout was stopped in detail
-  routing. The transmit lane adapter and the aligner are past 40,000 cells
-  even at MAX_LANES 2 (72,562 and 61,473 cells) and have no split the one
-  SDC can time, so they are not laid out.
+  routing. The CRC-64 generator was stopped in detail routing in both of its
+  attempts (at best 3,353 router violations at 60% of the second iteration),
+  and the FEC decoder in its one attempt, for memory and time, so neither
+  has a finished layout. The packer's channel lane and the CRC-64 checker
+  have not been laid out. The transmit lane adapter and the aligner are past
+  40,000 cells even at MAX_LANES 2 (72,562 and 61,473 cells) and have no
+  split the one SDC can time, so they are not laid out.
 - Synthesized alone at MAX_LANES 8, the reorder engine misses the core clock
   by 141.3 ps before placement, on the update of the NAK front, and the
   decode section by 59.4 ps, from `flush_i` to `read_valid_q` through two

@@ -161,7 +161,7 @@ PHY receive port, is 400 to 408 ns.
 | One-line RTL faults (20 in control logic, 20 in data paths) | 37 killed, 2 proved equivalent in use (m10, m32, by the mutant proofs of `make formal`), 1 waived (m16, see the known issues) | `make mutants` |
 | Protocol model at 3-bit sequence numbers | no error, 5,550,506 states and 32,304,950 rules fired in 191 s on two threads | `make model` |
 | Netlist of the whole default build in Icarus, two instances facing each other | every control output known after a reset from X; 96 of 96 messages delivered intact at x4 in 316 core cycles | `make netlist` |
-| Layout, every net routed, no DRC violation, no negative setup or hold slack at WC and BC | pass for the registers, de-striper, link training, credit manager, control fill, FEC encoder and receive lane adapter (MAX_LANES 2), only the credit manager and the control fill with the current SDC. The reorder engine and the unpacker (NUM_VC 2) meet hold at CTS but fail global routing on congestion. The sequencer, CRC-64 generator and FEC decoder pass global routing and were stopped in detail routing. The other units are not laid out (see `syn/README.md`) | `make pnr` |
+| Layout, every net routed, no DRC violation, no negative setup or hold slack at WC and BC | pass for the registers, de-striper, link training, credit manager, control fill, FEC encoder and receive lane adapter (MAX_LANES 2), the link training, credit manager, control fill and FEC encoder with the current SDC. The reorder engine and the unpacker (NUM_VC 2) meet hold at CTS but fail global routing on congestion. The sequencer, CRC-64 generator and FEC decoder pass global routing and were stopped in detail routing. The other units are not laid out (see `syn/README.md`) | `make pnr` |
 
 A rate above 100% means that the test counted one more new data flit than
 whole flit times in its window.
@@ -182,11 +182,12 @@ test` entry, and `syn/README.md` gives the timing and layout of each unit.
 
 Not run, or run only in part:
 
-- `make pnr` has met every check on seven units. Only the credit manager and
-  the control fill were laid out with the current SDC, whose input delays
-  count from the clock arrival at a reference flop of the unit. Three others
-  had the earlier fixed insertion allowance and two the ideal clock edge,
-  and the link training unit's RTL has changed since its layout. The
+- `make pnr` has met every check on seven units. The credit manager,
+  control fill, link training and FEC encoder were laid out on the release
+  RTL with the current SDC, whose input delays count from the clock arrival
+  at a reference flop of the unit. The de-striper had the earlier fixed
+  insertion allowance, and the registers and the receive lane adapter the
+  ideal clock edge, on RTL of theirs that the release has not changed. The
   sequencer, the CRC-64 generator and the FEC decoder were stopped in detail
   routing for memory and time, and the packer's channel lane and the CRC-64
   checker have not been laid out.

@@ -307,17 +307,18 @@ the sign-off report.
 | Link training (`cll_ltssm`) | default | reference flop | 2,990 | 0 | 0 | +938.3 ps | +80.5 ps | +1,317.3 ps | +36.1 ps | 64.1 ps | 12 min 56 s |
 | Control fill (`cll_tx_ctrl_fill`) | default | reference flop (none, no clocked sink) | 3,353 | 0 | 0 | +870.0 ps | +69.5 ps | +1,302.7 ps | +69.5 ps | no clocked sink | 6 min 24 s |
 | Receive lane adapter (`cll_lane_adapter_rx`) | MAX_LANES 2 | ideal edge | 23,156 | 0 | 0 | +1,650.0 ps | +35.9 ps | +2,055.4 ps | +27.3 ps | core 78.8 ps, lane 101.7 ps | not recorded |
-| FEC encoder (`cll_fec_enc`) | default | allowance | 14,746 | 0 | 0 | +1,426.0 ps | +32.2 ps | +1,816.6 ps | +37.6 ps | not recorded | not recorded |
+| FEC encoder (`cll_fec_enc`) | default | reference flop | 14,746 | 0 | 0 | +1,282.0 ps | +83.4 ps | +1,720.8 ps | +37.6 ps | 81.0 ps | 38 min 45 s |
 
-The credit manager, the control fill and the link training ran on the
-release RTL and the current SDC, the link training with `NUM_CORES=4` after
-the configure restart and the other training changes. The
+The credit manager, the control fill, the link training and the FEC encoder
+ran on the release RTL and the current SDC, the link training with
+`NUM_CORES=4` after the configure restart and the other training changes,
+and the FEC encoder with `NUM_CORES=2`. The FEC encoder passed with the
+fixed allowance before (setup WC +1,426.0 ps, hold WC +32.2 ps). The
 control fill has no flop, so its input delays stay on the ideal edge and its
 figures are the same as with the earlier SDCs. The credit manager's worst hold at WC went
 from +9.2 ps with the ideal edge to +93.0 ps, because the reference flop's
 clock arrival (about 120 ps at WC) now delays the launch of every input. The
-de-striper and FEC encoder figures are from the release RTL with the fixed
-allowance. The registers and the
+de-striper figures are from the release RTL with the fixed allowance. The registers and the
 receive lane adapter were laid out with the ideal edge, and their RTL has not
 changed since.
 

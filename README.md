@@ -174,8 +174,8 @@ The test, coverage, formal and mutant figures come from one run of `bash
 In the same run `make lint` found every shipped build clean under Verilator
 and slang, and `make elab` found no latch, loop, undriven or multiply driven
 net. `make synth` and `make netlist` ran on the release RTL, and so did the
-layouts of the credit manager, control fill and link training with the
-current SDC. The layouts of the reorder engine, unpacker, sequencer, CRC-64
+layouts of the credit manager, control fill, link training and FEC encoder
+with the current SDC. The layouts of the reorder engine, unpacker, sequencer, CRC-64
 generator and FEC decoder ran on RTL of those units that the release has not
 changed. The verification plan lists every test with its status and `make
 test` entry, and `syn/README.md` gives the timing and layout of each unit.

@@ -161,7 +161,7 @@ PHY receive port, is 400 to 408 ns.
 | One-line RTL faults (20 in control logic, 20 in data paths) | 37 killed, 2 proved equivalent in use (m10, m32, by the mutant proofs of `make formal`), 1 waived (m16, see the known issues) | `make mutants` |
 | Protocol model at 3-bit sequence numbers | no error, 5,550,506 states and 32,304,950 rules fired in 191 s on two threads | `make model` |
 | Netlist of the whole default build in Icarus, two instances facing each other | every control output known after a reset from X; 96 of 96 messages delivered intact at x4 in 316 core cycles | `make netlist` |
-| Layout, every net routed, no DRC violation, no negative setup or hold slack at WC and BC | pass for the registers, de-striper, link training, credit manager, control fill, FEC encoder and receive lane adapter (MAX_LANES 2), the link training, credit manager, control fill and FEC encoder with the current SDC. The reorder engine and the unpacker (NUM_VC 2) meet hold at CTS but fail global routing on congestion. The sequencer, CRC-64 generator and FEC decoder pass global routing and were stopped in detail routing. The other units are not laid out (see `syn/README.md`) | `make pnr` |
+| Layout, every net routed, no DRC violation, no negative setup or hold slack at WC and BC | pass for the registers, de-striper, link training, credit manager, control fill and FEC encoder with the current SDC, and for the receive lane adapter (MAX_LANES 2) with an earlier one. The reorder engine and the unpacker (NUM_VC 2) meet hold at CTS but fail global routing on congestion. The sequencer, CRC-64 generator and FEC decoder pass global routing and were stopped in detail routing. The other units are not laid out (see `syn/README.md`) | `make pnr` |
 
 A rate above 100% means that the test counted one more new data flit than
 whole flit times in its window.
@@ -174,23 +174,21 @@ The test, coverage, formal and mutant figures come from one run of `bash
 In the same run `make lint` found every shipped build clean under Verilator
 and slang, and `make elab` found no latch, loop, undriven or multiply driven
 net. `make synth` and `make netlist` ran on the release RTL, and so did the
-layouts of the credit manager, control fill, link training and FEC encoder
-with the current SDC. The layouts of the reorder engine, unpacker, sequencer, CRC-64
+layouts of the registers, de-striper, credit manager, control fill, link
+training and FEC encoder with the current SDC. The layouts of the reorder engine, unpacker, sequencer, CRC-64
 generator and FEC decoder ran on RTL of those units that the release has not
 changed. The verification plan lists every test with its status and `make
 test` entry, and `syn/README.md` gives the timing and layout of each unit.
 
 Not run, or run only in part:
 
-- `make pnr` has met every check on seven units. The credit manager,
-  control fill, link training and FEC encoder were laid out on the release
-  RTL with the current SDC, whose input delays count from the clock arrival
-  at a reference flop of the unit. The de-striper had the earlier fixed
-  insertion allowance, and the registers and the receive lane adapter the
-  ideal clock edge, on RTL of theirs that the release has not changed. The
-  sequencer, the CRC-64 generator and the FEC decoder were stopped in detail
-  routing for memory and time, and the packer's channel lane and the CRC-64
-  checker have not been laid out.
+- `make pnr` has met every check on seven units, six of them on the
+  release RTL with the current SDC, whose input delays count from the clock
+  arrival at a reference flop of the unit. The receive lane adapter (MAX_LANES
+  2) was laid out with the ideal clock edge, on RTL of its own that the
+  release has not changed. The sequencer, the CRC-64 generator and the FEC
+  decoder were stopped in detail routing for memory and time, and the
+  packer's channel lane and the CRC-64 checker have not been laid out.
 - `make netlist` runs two netlists facing each other, not a netlist against
   the RTL. Icarus cannot read the RTL and Verilator cannot read the PDK's
   flop models. Only the default build and clean traffic are simulated.

@@ -32,6 +32,39 @@ declare -A UNIT_PARAMS=(
   [cll_fec_dec]="TAG_W 67"
 )
 
+# Placement per unit: the highest core utilization (%), the placement density
+# and the macro halo (um) where the config's 40%, 0.55 and 2 um do not route.
+# The XOR matrices of the CRC-64 units, the FEC units and the control fill
+# fill every track around them, so they are spread at a lower density. The
+# reorder engine's 36 macros and the unpacker's 32 have a pin on every track of
+# their long edge, so they get wide halos and a lower utilization to leave
+# channels for those pins.
+declare -A UNIT_UTILIZATION=(
+  [cll_crc64_gen]=25
+  [cll_crc64_chk]=25
+  [cll_fec_enc]=30
+  [cll_fec_dec]=25
+  [cll_tx_ctrl_fill]=30
+  [cll_rx_reorder]=20
+  [cll_rx_unpacker]=20
+  [cll_tx_seq]=30
+)
+declare -A UNIT_DENSITY=(
+  [cll_crc64_gen]=0.40
+  [cll_crc64_chk]=0.40
+  [cll_fec_enc]=0.45
+  [cll_fec_dec]=0.40
+  [cll_tx_ctrl_fill]=0.45
+  [cll_rx_reorder]=0.45
+  [cll_rx_unpacker]=0.45
+  [cll_tx_seq]=0.45
+)
+declare -A UNIT_HALO=(
+  [cll_rx_reorder]="6 6"
+  [cll_rx_unpacker]="6 6"
+  [cll_tx_seq]="4 4"
+)
+
 fail() {
   echo "$mode: FAILED: $*"
   exit 1
@@ -157,15 +190,20 @@ for unit in "${units[@]}"; do
     failed=1
     continue
   fi
-  utilization=$(awk -v ports="$ports" -v area="$area" 'BEGIN {
+  cap=${UNIT_UTILIZATION[$unit]:-40}
+  density=${UNIT_DENSITY[$unit]:-0.55}
+  halo=${UNIT_HALO[$unit]:-2 2}
+  utilization=$(awk -v ports="$ports" -v area="$area" -v cap="$cap" 'BEGIN {
     side = ports * 0.099 / 4 * 1.15 - 2
-    u = side > 0 ? 100 * area / (side * side) : 40
-    if (u > 40) u = 40
+    u = side > 0 ? 100 * area / (side * side) : cap
+    if (u > cap) u = cap
     if (u < 1) u = 1
     printf "%.1f", u }')
-  echo "pnr: $unit $cells cells, $ports port bits, core utilization $utilization%"
+  echo "pnr: $unit $cells cells, $ports port bits, core utilization $utilization%," \
+    "placement density $density, macro halo $halo um"
 
-  if ! flow "$unit" finish CORE_UTILIZATION="$utilization" >> "$log" 2>&1; then
+  if ! flow "$unit" finish CORE_UTILIZATION="$utilization" PLACE_DENSITY="$density" \
+    MACRO_PLACE_HALO="$halo" >> "$log" 2>&1; then
     echo "pnr: $unit FAILED in the flow (see $log)"
     failed=1
     continue

@@ -907,12 +907,44 @@ replays recover together while flits flow.
 A replay can also show sooner that a NAK or a replay was lost. A good data
 flit m that is 1 to 511 ahead of E and below S is a resend, because a flit
 from m on was seen before it. The sender resends in the order in which it
-took the NAKs, and NAKs are sent lowest number first, so every number from E
-to m-1 that was NAKed and is still missing has lost its NAK or its replay. It
-is due for a NAK again at once, and this counts as a re-NAK. For example,
-with 3 and 5 NAKed, the replay of 5 arriving while 3 is still missing NAKs 3
-again. A re-NAK tick between the two NAKs can reverse their order, which then
-costs one extra copy that the receiver discards.
+took the NAKs, and NAKs are sent lowest number first, so a number from E to
+m-1 that was NAKed and is still missing has most likely lost its NAK or its
+replay. It is due for a NAK again at once, and this counts as a re-NAK. For
+example, with 3 and 5 NAKed, the replay of 5 arriving while 3 is still
+missing NAKs 3 again. A re-NAK tick between the two NAKs can reverse their
+order, which then costs one extra copy that the receiver discards.
+
+This renewal by a resend is taken once per missing number. The receiver marks
+a number as renewed when a resend makes its NAK due, and later resends leave a
+renewed number alone. The mark is cleared when the number's flit is stored or
+passed, when its NAK state is cleared (see `NAK of a failed flit`_), at
+every resume and at a partner restart. A re-NAK from the counter leaves it
+set. The receiver needs this because a go-back-N pass is also a run of
+resends below S, and the link control word has no room to tell its copies
+from a selective resend. When flit X is missing while a go-back-N passes,
+after a reorder overflow or an earlier go-back-N NAK, every copy above X would
+otherwise make the NAK of X due again, and X would be NAKed and resent on
+nearly every outgoing flit until a copy arrived. None of those copies shows
+that a resend of X failed. Where the two rules disagree, that is, a resend
+arrives above a renewed number that is still missing, the once-only rule
+decides and nothing is queued for that number.
+
+Recovery does not depend on the renewal. If the resend that a renewal asked
+for is lost as well, the number is NAKed again by the re-NAK counter one to
+two intervals later, and with renak_interval at zero the sender's replay
+timer resends it once it is the oldest unacknowledged flit. A resume makes
+every NAKed number due again and clears the renewed marks, so the go-back-N
+after a retrain may renew each missing number once more.
+
+This bounds the selective NAKs of one number. Take a number X that stays
+missing from its first NAK at time t0 until its flit arrives, with no resume,
+partner restart or clearing of its NAK state in between. Every selective NAK
+of X sent in the interval from t0 to t0 + T is the first one, the one
+renewal, or a re-NAK from the counter. Consecutive re-NAKs are at least
+renak_interval apart, and the first comes at least renak_interval after t0,
+so X is NAKed selectively at most 2 + floor(T / renak_interval) times in that
+interval (at most 2 with re-NAK off). Go-back-N NAKs that name X are bounded
+separately by the record described next.
 
 A go-back-N NAK follows the same timing. The receiver records the E that
 its last go-back-N NAK named when the flit carrying it was taken, and while
@@ -950,14 +982,12 @@ the replay buffer and sequence state are kept across it. At the default
 limit of 8, the ninth counted resend of one flit starts the retrain. With
 ``renak_interval`` at zero every resend counts.
 
-The interval keeps a go-back-N from using up the limit. When a receiver that
-misses flit X sees a go-back-N pass, as after a reorder overflow, every copy
-above X is a resend below S and makes the NAK of X due again (see above), so
-X can be NAKed on every outgoing flit while the go-back-N lasts. These NAKs
-come within one round trip of each other, and none of them shows that a copy
-of X failed. A flit that keeps failing is still NAKed by the re-NAK counter
-once every one to two intervals and resent by the timer, so it reaches the
-limit.
+The interval keeps resends that answer one loss from using up the limit.
+Within one round trip the oldest flit can be resent for its first NAK, for
+the renewal of that NAK, for a go-back-N NAK and by the go-back-N that passes
+it, and none of these shows that a copy of it failed. A flit that keeps
+failing is still NAKed by the re-NAK counter once every one to two intervals
+and resent by the timer, so it reaches the limit.
 
 Retrain and resume
 ------------------

@@ -240,9 +240,17 @@ int test_latency(Checks& checks, uint64_t seed, bool trace) {
   checks.note("core cycles from the B edge that takes the flit's last lane word to the B edge that makes the "
               "message's first word visible; histogram" + spread);
   char text[160];
-  std::snprintf(text, sizeof(text), "receive latency: max %d cycles (target <= 12), mean %.2f over %zu flits", worst,
-                pair.latencies.empty() ? 0.0 : sum / double(pair.latencies.size()), pair.latencies.size());
-  checks.check(pair.latencies.size() >= 200 && worst <= 12, "latency", text);
+  std::snprintf(text, sizeof(text), "receive latency x%d: max %d cycles (target <= 12 at x4), mean %.2f over %zu flits",
+                pair.monitor[0].width(), worst, pair.latencies.empty() ? 0.0 : sum / double(pair.latencies.size()),
+                pair.latencies.size());
+
+  // The target is stated at x4, so other widths are only measured
+  if (kLanes == 4) {
+    checks.check(pair.latencies.size() >= 200 && worst <= 12, "latency", text);
+  } else {
+    checks.note(std::string("MEASURED ") + text);
+    checks.check(pair.latencies.size() >= 200, "latency samples", text);
+  }
   checks.check(pair.latency_unmatched == 0, "latency probes", std::to_string(pair.latency_unmatched) +
                                                                  " flits without a receive time");
   pair.drain(200000);

@@ -41,10 +41,10 @@ struct RateFigures {
   uint64_t flits = 0;          // flits that began at the transmit port in the window
   uint64_t eligible = 0;       // flit times with credit and the window open, plus empty ones
   uint64_t eligible_new = 0;   // of those, new data flits
-  uint64_t window_bound = 0;   // sender's window full at the allowance
-  uint64_t credit_bound = 0;   // a port waited for credit within the allowance
+  uint64_t window_bound = 0;   // other flits sent with the window full at the allowance
+  uint64_t credit_bound = 0;   // other flits sent with a credit stall within the allowance
   uint64_t unknown = 0;        // no ack or no new flit seen yet
-  uint64_t new_when_full = 0;  // new data flits sent with the window full
+  uint64_t new_when_full = 0;  // new data flits sent with the window full at the allowance
 };
 
 // Each sender's view at its own PHY ports: the newest new data number at its
@@ -101,6 +101,10 @@ class SenderView {
     return range;
   }
 
+  // A new data flit shows that its window had room and its channel had credit
+  // when it was decided, so it is an eligible flit time that passes. Any other
+  // flit is excused when the window was full or credit stalled at the allowance
+  // before it, and is otherwise a bubble against the guarantee.
   RateFigures figures(int side, uint64_t allowance) const {
     RateFigures result;
     result.flit_times = (stop_ - start_) / flit_time_ps(pair_.monitor[side].width());
@@ -110,14 +114,21 @@ class SenderView {
       int64_t count = outstanding(side, i, allowance);
       bool known = count >= 0;
       bool full = known && count >= kReplayDepth[side];
-      bool credit = !credit_stalled(side, slot.time > allowance ? slot.time - allowance : 0, allowance);
-      if (!known) result.unknown++;
-      if (full) result.window_bound++;
-      if (full && slot.is_new) result.new_when_full++;
-      if (!credit) result.credit_bound++;
-      if (known && !full && credit) {
+      if (slot.is_new) {
         result.eligible++;
-        if (slot.is_new) result.eligible_new++;
+        result.eligible_new++;
+        if (full) result.new_when_full++;
+        if (!known) result.unknown++;
+        continue;
+      }
+      if (!known) {
+        result.unknown++;
+      } else if (full) {
+        result.window_bound++;
+      } else if (credit_stalled(side, slot.time > allowance ? slot.time - allowance : 0, allowance)) {
+        result.credit_bound++;
+      } else {
+        result.eligible++;
       }
     }
     // A flit time with no flit at all counts against the guarantee
@@ -206,10 +217,11 @@ bool read_stalls(LinkPair& pair, uint32_t count[kSides]) {
 
 // New data flits and slots at both senders over a window. A flit time counts
 // for the guarantee only when the sender had credit and its window was open
-// when it decided the flit. We date that decision by the sender's shortest time
-// from an ack opening the window to the new data flit it let out, plus a cycle
-// of each clock, and never by more than the bound above. With one channel the
-// credit of that channel alone may bind, and then the guarantee does not apply.
+// when it decided the flit. Every new data flit is such a flit time. For any
+// other flit we date the decision by the sender's shortest time from an ack
+// opening the window to the new data flit it let out, plus a cycle of each
+// clock, and never by more than the bound above. With one channel the credit
+// of that channel alone may bind, and then the guarantee does not apply.
 void rate_window(LinkPair& pair, Checks& checks, const std::string& name, uint64_t window, bool expect_full,
                  bool credit_may_bind) {
   SenderView view(pair);
@@ -286,14 +298,15 @@ void rate_window(LinkPair& pair, Checks& checks, const std::string& name, uint64
     };
     std::snprintf(text, sizeof(text),
                   "x%d: %llu of %llu eligible flit times carry a new data flit (%.2f%%), allowance %.1f ns "
-                  "(bound %.1f ns); of %llu flits %llu had the window full, %llu a credit stall near, %llu no ack "
-                  "yet; window full in %llu flit times with no allowance and %llu at the bound; window opened "
-                  "%s before a new data flit and %s before an idle or replayed one",
+                  "(bound %.1f ns); of %llu other flits %llu had the window full and %llu a credit stall near "
+                  "(window full for %llu with no allowance and %llu at the bound), %llu flits before any ack; "
+                  "window opened %s before a new data flit and %s before an idle or replayed one",
                   monitor.width(), (unsigned long long)figures.eligible_new, (unsigned long long)figures.eligible,
                   eligible_rate, double(allowance) / 1000.0, double(bound) / 1000.0,
-                  (unsigned long long)figures.flits, (unsigned long long)figures.window_bound,
-                  (unsigned long long)figures.credit_bound, (unsigned long long)figures.unknown,
+                  (unsigned long long)(figures.flits - figures.eligible_new),
+                  (unsigned long long)figures.window_bound, (unsigned long long)figures.credit_bound,
                   (unsigned long long)at_zero.window_bound, (unsigned long long)at_bound.window_bound,
+                  (unsigned long long)figures.unknown,
                   range_text(issued).c_str(), range_text(held).c_str());
     // A sender cannot know of an ack before it arrives, so no new data flit
     // may leave beyond the window even with no allowance
@@ -307,10 +320,7 @@ void rate_window(LinkPair& pair, Checks& checks, const std::string& name, uint64
       checks.note("MEASURED eligible rate " + name + direction +
                   ", credit bound, so flit rate and fill are not checked: " + text);
     } else {
-      // A new data flit in nearly every flit time meets the guarantee whatever
-      // the window did, so the eligibility count is needed only below that
-      checks.check(rate >= 99.0 || (figures.eligible >= 1000 && eligible_rate >= 99.0),
-                   "flit rate " + name + direction, text);
+      checks.check(figures.eligible >= 1000 && eligible_rate >= 99.0, "flit rate " + name + direction, text);
     }
     if (expect_full && !(credit_may_bind && stalls[side] > 0))
       checks.check(new_data[side] > 1000 && fill >= 97.0, "fill " + name + direction,

@@ -385,7 +385,8 @@ stale_replay_wrap, lane_loss_sweep and lane_loss_remask run in link_plan,
 credit_start also in link_depth32, and
 ack_behind_resume in link_lanes2_d256, a build at MAX_LANES 2 with
 REPLAY_DEPTH and REORDER_DEPTH 256. rate_rt400 runs in
-link_rate_rt400, link_lanes2_rate_rt400 and link_lanes8_rate_rt400. The tests
+link_rate_rt400, link_lanes2_rate_rt400 and link_lanes8_rate_rt400, and
+latency also in link_lanes8_rate. The tests
 rate, rate_rt400, degrade and the first_cycle tests take the width from the
 build they run in. The entries link_regs and link_regs_renak run the register
 tests (see `Register tests`_), and the other builds run a subset in entries
@@ -427,9 +428,10 @@ repeated on this version and are not given here.
      - Light traffic with gaps of up to 120 cycles, TREADY high, clock phases
        from the seed. Core cycles at B from the edge that takes a flit's last
        lane word to the edge that shows the first word of a message starting
-       in it
+       in it. The target of 12 cycles is judged only at MAX_LANES 4, and
+       other builds print the figure as a MEASURED line
      - Pass-through in the reorder engine and the unpacker
-     - passes (link)
+     - passes (link). Measured at x8 in link_lanes8_rate (see `Measurements`_)
    * - errors
      - Random symbol errors and single-lane bursts in both directions, with
        at most one flit in 200 replayed, then uncorrectable flits, which must
@@ -681,8 +683,8 @@ repeated on this version and are not given here.
        No channel buffer or reorder overflow and no protocol error
      - Reorder release while new flits arrive every 1.44 cycles (design
        review DR-7)
-     - passes at x2 (link_lanes2_rate) and x4 (link_cases). Fails at x8
-       (link_lanes8_rate), known issue
+     - passes at x2 (link_lanes2_rate), x4 (link_cases) and x8
+       (link_lanes8_rate)
    * - rate_rt400
      - All channels backlogged at the full width of the build over the
        specification's 400 ns round trip. The channel delays are found as in
@@ -691,7 +693,7 @@ repeated on this version and are not given here.
        window and its checks are those of rate
      - None
      - passes at x2 (link_lanes2_rate_rt400), x4 (link_rate_rt400) and x8
-       (link_lanes8_rate_rt400, on its plain rate, see `Flit rate`_)
+       (link_lanes8_rate_rt400)
    * - degrade
      - Lanes reversed both ways. Under mixed traffic B's receive lanes fail
        one after another, each time the lane carrying the last logical lane
@@ -1007,6 +1009,12 @@ those of the specification.
      - latency (make test, link)
      - 12 at most, mean 9.02, over 2,512 flits across clock phases
 
+The latency test also runs at MAX_LANES 8 in link_lanes8_rate, where the
+figure is printed as a MEASURED line and not judged, because the target is
+stated at x4. At seed 1 it gave 13 cycles at most, mean 9.02, over 2,571
+flits. Of those, 2,547 took 9 cycles, 21 took 11, one took 12 and two took
+13, so at x8 a few flits exceed the figure that x4 must meet.
+
 The unit benches measure parts of these targets on their own. The packer
 bench models the sequencer and the partner, so its fill figures do not
 replace the top-level ones.
@@ -1051,7 +1059,11 @@ guarantees, not of the x4 targets.
 
 The guarantee holds only while the sender has credit and replay space, so
 each flit time is judged by what the sender knew when it decided that flit.
-We take each sender's view at its own PHY ports. Its unacknowledged flits
+A new data flit shows by itself that the window had room and its channel had
+credit at that moment, so every new data flit is an eligible flit time that
+passes. The test has to decide only for the other flits (idle or replayed)
+whether the sender could have sent new data instead, and for that we take
+each sender's view at its own PHY ports. Its unacknowledged flits
 are the newest new data number at its transmit port less the newest ack that
 has arrived at its receive port, modulo 1024. A flit's decision is dated
 back from its first lane word by the sender's own delay from an ack arriving
@@ -1068,44 +1080,51 @@ bound is 114.7 ns at x2 (MAX_LANES 2), 98.7 ns at x4 and 94.7 ns at x8.
 The bound was 142.7 ns, 118.7 ns and 114.7 ns while the test still counted
 the queue as 7 lane words and 3 flits (5 at MAX_LANES 8), the queue before
 the recovery loop was shortened, which the specification no longer allows.
-With the tighter bound, rate and rate_rt400 were run again on this version at
-seed 1 at every width, each entry's command alone (link_cases' rate,
-link_rate_rt400, link_lanes2_rate, link_lanes2_rate_rt400, link_lanes8_rate
-and link_lanes8_rate_rt400), with the same results as in the table below.
-At x2 and x4 the window was never full, so the bound did not matter, and at
-x8 the measured delay (54.8 ns over the default channel, 66.8 ns at the
-400 ns round trip) stayed under it. link_lanes8_rate still fails in the
-B->A direction with no eligible flit time.
+At x2 and x4 the window is never full, so the bound does not matter, and at
+x8 the measured delay (54.8 ns over the default channel) stays under it.
 
-A flit time is eligible when the window was not full at that date and
-TX_CREDIT_STALLS, read back to back on both sides through the window, did not
-move in the delay before it. A flit time with no flit at all also counts as
-eligible. In each direction the test requires a new data flit either in at
-least 99% of all flit times or in at least 99% of at least 1,000 eligible
-flit times. A new data flit in nearly every flit time meets the guarantee
-whatever the window did, so the eligible count is needed only below that. It
-also requires that no new data flit is sent with REPLAY_DEPTH flits
-unacknowledged at the sender's ports, even without the delay. The plain rate
-over all flit times is printed as a MEASURED line.
+An idle or replayed flit is excused when the window was full at that date,
+or when TX_CREDIT_STALLS, read back to back on both sides through the window,
+moved in the delay before it. Otherwise it is an eligible flit time without
+new data, a bubble. A flit time with no flit at all is a bubble too. In each
+direction the test requires at least 1,000 eligible flit times, of which at
+least 99% carry a new data flit, so a window in which nothing was eligible
+fails. It also requires that no new data flit is sent with REPLAY_DEPTH
+flits unacknowledged at the sender's ports, even without the delay. The
+plain rate over all flit times is printed as a MEASURED line.
+
+Until this rule, a new data flit counted only when the window had room at
+its own dated decision. While the window binds, the ack that opens it for a
+new data flit arrives within the delay, so every flit time looked
+window-full and the x8 test over the default channel judged nothing.
+
+To show that the rule can fail, rate was run at MAX_LANES 8 with a copy of
+the harness in which the test takes the window as REPLAY_DEPTH plus 1, 2 or
+3 flits, as if the sender had stopped short of its window. The flit rate
+check failed in both directions each time. With one flit more, 972 of A's
+983 idle flits and 198 of B's 909 became bubbles (93.00% and 98.50% of
+eligible flit times with new data), and with two or three flits more every
+idle flit did.
 
 At x8 the window binds. Over the default channel (link_lanes8_rate), new data
-flits left 48 to 52 ns after the ack that opened their window, so the delay
-is 54.8 ns, and idle flits left 40 to 44 ns after it. Counted at one
-instant, at most 119 flits (A) and 123 flits (B) were unacknowledged at the
-sender's ports. The 128 flits of the window last 512 ns at x8, and they must
-cover the round trip at the PHY ports (least 451.5 ns here), the lane skew of
-the return direction (up to 16 words) and the sender's delay. New data flits
-therefore left in only 92.95% (A to B) and 93.45% (B to A) of flit times.
-From A to B 3,985 flit times were eligible and all carried a new data flit,
-but from B to A the test judged every flit time window-full and none
-eligible, so that direction fails (a known issue). At the 400 ns round trip
-(link_lanes8_rate_rt400) new data flits left in 100.00% of flit times both
-ways, so the test passes on the plain rate. The accounting again found no
-eligible flit time there, because the window opened 60 to 64 ns before each
-new data flit against a delay of 66.8 ns. At x2 and x4 the window was never
-full and every flit time was eligible.
+flits left 48 to 56 ns (A) and 48 to 52 ns (B) after the ack that opened
+their window, so the delay is 54.8 ns both ways. Idle flits left 44 to 48 ns
+(A) and 40 to 44 ns (B) after the ack that would have opened the window for
+them, which is before the sender could have seen it, so all 983 idle flits of
+A and all 909 of B were excused by a full window and none was a bubble. Counted
+at one instant, at most 118 flits (A) and 122 flits (B) were unacknowledged
+at the sender's ports. The 128 flits of the window last 512 ns at x8, and
+they must cover the round trip at the PHY ports (least 451.5 ns here), the
+lane skew of the return direction (up to 16 words) and the sender's delay.
+New data flits therefore left in only 92.93% (A to B) and 93.46% (B to A) of
+flit times. That is a measured figure of this channel, not a target, and the
+test passes because every flit time in which the window had room carried a
+new data flit. At the 400 ns round trip (link_lanes8_rate_rt400) the window
+never filled, the delay was 66.8 ns and new data flits left in 100.00% of
+flit times both ways. At x2 and x4 the window was never full either.
 
-The figures below are from seed 1 in the last full ``make test`` run.
+The figures below are from seed 1, each entry's command run alone on this
+version (link_cases with its rate test only).
 
 .. list-table::
    :header-rows: 1
@@ -1119,38 +1138,38 @@ The figures below are from seed 1 in the last full ``make test`` run.
      - Stored run released
    * - MAX_LANES 2
      - 455.5 ns (link_lanes2_rate)
-     - 99.98%, 100.01%
-     - 100% of 3,473, both ways
+     - 100.01%, 99.98%
+     - 100% of 3,472 and of 3,473
      - 100.00%
      - 35 flits in 25 flit times of 16 ns
    * - MAX_LANES 2
      - 402.0 ns (link_lanes2_rate_rt400)
-     - 100.01%, 100.01%
+     - 99.98%, 100.01%
      - 100% of 3,473, both ways
      - 100.00%
      - not run
    * - MAX_LANES 4
      - 451.5 ns (link_cases)
-     - 100.00%, 100.01%
-     - 100% of 6,946 and of 6,945
+     - 100.00%, 100.00%
+     - 100% of 6,945, both ways
      - 100.00%
      - 70 flits in 48 flit times of 8 ns
    * - MAX_LANES 4
      - 402.0 ns (link_rate_rt400)
-     - 100.01%, 100.00%
-     - 100% of 6,945 and of 6,946
+     - 100.00%, 100.01%
+     - 100% of 6,946 and of 6,945
      - 100.00%
      - not run
    * - MAX_LANES 8
      - 451.5 ns (link_lanes8_rate)
-     - 92.95%, 93.45%
-     - 100% of 3,985, and none eligible B->A (fails)
+     - 92.93%, 93.46% (window bound)
+     - 100% of 12,908 and of 12,982
      - 100.00%
      - 127 flits in 88 flit times of 4 ns
    * - MAX_LANES 8
      - 402.0 ns (link_lanes8_rate_rt400)
      - 100.00%, 100.00%
-     - none eligible, both ways (passes on the plain rate)
+     - 100% of 13,891, both ways
      - 100.00%
      - not run
 
@@ -2456,7 +2475,7 @@ a heavier load.
 Known issues and weaknesses
 ===========================
 
-``dv/known_failures.list`` names link_unequal and link_lanes8_rate, and
+``dv/known_failures.list`` names link_unequal, and
 ``dv/mutants/survivors.list`` is empty. The other
 rows below are known from the runs above or from reading the code.
 
@@ -2496,13 +2515,25 @@ rows below are known from the runs above or from reading the code.
        go-back-N copy from a selective resend. Open
    * - The window binds at x8 over the default channel (link_lanes8_rate)
      - With every channel backlogged at x8 over the default channel (least
-       round trip 451.5 ns), new data flits leave in 92.95% and 93.45% of
-       flit times. The rate test's window accounting judged every B->A flit
-       time window-full at its delay bound, so no flit time was eligible and
-       the flit issue guarantee was not judged (see `Flit rate`_). The
-       128-flit window covers a 400 ns round trip at x4 (50 flits) but not
-       the 100 flits of x8 plus the pipelines and skew. A larger
-       REPLAY_DEPTH at x8 has not been run. Open
+       round trip 451.5 ns), new data flits leave in 92.93% and 93.46% of
+       flit times. Every flit time in which the window had room carried a
+       new data flit, so the test passes, and the rate is a measured figure
+       (see `Flit rate`_). The 128-flit window covers a 400 ns round trip at
+       x4 (50 flits) but not the 100 flits of x8 plus the pipelines and
+       skew. A larger REPLAY_DEPTH at x8 has not been run. Open
+   * - The rate test measures the sender's delay itself
+     - An idle flit is judged against the sender's shortest delay seen in the
+       window from an ack to the new data flit it let out, plus one core
+       cycle and one lane cycle, and never more than the bound of `Flit
+       rate`_. A sender that is slow on every ack but stays under that bound
+       is not caught, and where the window binds it shows only as a lower
+       rate. Copies of the harness that take the window 1 to 3 flits larger
+       fail at x8, so a sender that stops one flit short of its window is
+       caught there
+   * - Receive latency at x8 reaches 13 core cycles
+     - The latency test in link_lanes8_rate measured 13 cycles at most
+       (two of 2,571 flits) at seed 1. The target of 12 is stated at x4, so
+       this is printed and not judged (see `Measurements`_)
    * - The reorder proofs are bounded
      - rx_reorder is three bounded proofs. The release and exactly-once
        properties hold for the first 12 cycles from reset, the NAK properties

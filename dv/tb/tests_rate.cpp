@@ -1,6 +1,7 @@
 // Flit rate, slot fill and replay drain at the build's full width
 
 #include <algorithm>
+#include <array>
 #include <cstdio>
 #include <vector>
 
@@ -136,6 +137,32 @@ class SenderView {
     return result;
   }
 
+  // Least credit a side had on each channel through the window, in slots, by
+  // the credit rules from the partner's credit fields and the slots taken at
+  // the side's own slave ports. -1 where no credit field arrived.
+  std::array<int, kChannels> least_credit(int side) const {
+    std::array<int, kChannels> least;
+    least.fill(-1);
+    std::vector<CreditField> fields = credits_[side];
+    std::stable_sort(fields.begin(), fields.end(),
+                     [](const CreditField& a, const CreditField& b) { return a.time < b.time; });
+    int limit[kChannels];
+    bool known[kChannels] = {};
+    size_t next = 0;
+    for (const Taken& taken : taken_[side]) {
+      for (; next < fields.size() && fields[next].time <= taken.time; next++) {
+        limit[fields[next].vc] = int(4 * fields[next].credit);
+        known[fields[next].vc] = true;
+      }
+      for (int vc = 0; vc < kChannels; vc++) {
+        if (!known[vc]) continue;
+        int available = int((uint64_t(limit[vc]) - taken.slots[vc]) & 1023);
+        if (least[vc] < 0 || available < least[vc]) least[vc] = available;
+      }
+    }
+    return least;
+  }
+
  private:
   struct Slot {
     uint64_t time;   // first word at the transmit port
@@ -173,11 +200,21 @@ class SenderView {
       slots_[side].push_back({info.first_time, last_seq_[side] >= 0 ? seq_total_[side] : -1, info.is_new});
     if (info.is_new) advance(&seq_total_[side], &last_seq_[side], info.lcw.seq);
 
+    // Slots taken at both sides' slave ports so far
+    uint64_t now = pair_.now();
+    if (now >= start_ && now < stop_)
+      for (int taker = 0; taker < kSides; taker++) {
+        Taken taken{now, {}};
+        for (int vc = 0; vc < kChannels; vc++) taken.slots[vc] = pair_.source[taker][vc].accepted_slots;
+        taken_[taker].push_back(taken);
+      }
+
     // The partner takes the ack in this flit when its last word arrives. The
     // first ack is placed on the partner's number line, which lies within half
     // the sequence space of it.
     if (corrupted) return;
     int partner = 1 - side;
+    if (info.lcw.credit_vc < kChannels) credits_[partner].push_back({received, info.lcw.credit_vc, info.lcw.credit});
     if (last_ack_[partner] < 0 && last_seq_[partner] >= 0) {
       int behind = cll_ref::seq_diff(uint16_t(last_seq_[partner]), info.lcw.ack);
       ack_total_[partner] = seq_total_[partner] - (behind < cll_ref::kSeqHalf ? behind : behind - 1024);
@@ -190,8 +227,20 @@ class SenderView {
     acks_[partner].push_back({received, ack_total_[partner]});
   }
 
+  struct Taken {
+    uint64_t time;
+    std::array<uint64_t, kChannels> slots;
+  };
+  struct CreditField {
+    uint64_t time;  // last word at the receive port
+    int vc;
+    unsigned credit;
+  };
+
   LinkPair& pair_;
   uint64_t start_ = UINT64_MAX, stop_ = UINT64_MAX;
+  std::vector<Taken> taken_[kSides];
+  std::vector<CreditField> credits_[kSides];  // by receiving side
   int64_t seq_total_[kSides] = {}, ack_total_[kSides] = {};
   int last_seq_[kSides] = {-1, -1}, last_ack_[kSides] = {-1, -1};
   std::vector<std::pair<uint64_t, int64_t>> acks_[kSides];  // by receiving side, arrival and running ack
@@ -289,6 +338,12 @@ void rate_window(LinkPair& pair, Checks& checks, const std::string& name, uint64
                   monitor.width(), (unsigned long long)new_data[side], flit_times, rate, fill,
                   double(words) / double(cycles), stalls[side], (long long)view.peak(side));
     checks.note("MEASURED rate " + name + direction + ": " + text);
+    std::string credit_text = "least credit in slots at the sender through the window, from the partner's credit "
+                              "fields and the slots taken at its ports:";
+    auto least = view.least_credit(side);
+    for (int vc = 0; vc < kChannels; vc++)
+      credit_text += " ch" + std::to_string(vc) + " " + (least[vc] < 0 ? std::string("none") : std::to_string(least[vc]));
+    checks.note("MEASURED credit " + name + direction + ": " + credit_text);
     auto range_text = [](const std::pair<uint64_t, uint64_t>& range) {
       if (range.first == UINT64_MAX) return std::string("none");
       char figure[64];

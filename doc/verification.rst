@@ -1093,6 +1093,15 @@ fails. It also requires that no new data flit is sent with REPLAY_DEPTH
 flits unacknowledged at the sender's ports, even without the delay. The
 plain rate over all flit times is printed as a MEASURED line.
 
+The credit rule above rests on the stall counter. As a check from the wire,
+the test also prints the least credit each sender had on each channel
+through the window, by the rules of Credits in the interface specification,
+from the partner's credit fields at the sender's receive port and the slots
+taken at its slave ports. With every channel backlogged it stayed between
+237 and 240 slots at x4 and between 26 and 28 slots at x8 (link_cases and
+link_lanes8_rate), so credit never bound there, as the stall counters also
+show. With channel 0 alone it fell to 0 to 2 slots.
+
 Until this rule, a new data flit counted only when the window had room at
 its own dated decision. While the window binds, the ack that opens it for a
 new data flit arrives within the delay, so every flit time looked
@@ -2529,7 +2538,9 @@ rows below are known from the runs above or from reading the code.
        is not caught, and where the window binds it shows only as a lower
        rate. Copies of the harness that take the window 1 to 3 flits larger
        fail at x8, so a sender that stops one flit short of its window is
-       caught there
+       caught there. The 99% threshold leaves room for errors in dating a
+       decision, and at x8 it would pass up to 130 bubbles among the
+       12,908 eligible flit times of A
    * - Receive latency at x8 reaches 13 core cycles
      - The latency test in link_lanes8_rate measured 13 cycles at most
        (two of 2,571 flits) at seed 1. The target of 12 is stated at x4, so

@@ -1097,10 +1097,11 @@ The credit rule above rests on the stall counter. As a check from the wire,
 the test also prints the least credit each sender had on each channel
 through the window, by the rules of Credits in the interface specification,
 from the partner's credit fields at the sender's receive port and the slots
-taken at its slave ports. With every channel backlogged it stayed between
-237 and 240 slots at x4 and between 26 and 28 slots at x8 (link_cases and
-link_lanes8_rate), so credit never bound there, as the stall counters also
-show. With channel 0 alone it fell to 0 to 2 slots.
+taken at its slave ports. Over the default channel with every channel
+backlogged it stayed at 351 or 352 slots at x2, 237 to 240 at x4 and 26 to
+28 at x8 (link_lanes2_rate, link_cases and link_lanes8_rate), so credit
+never bound there, as the stall counters also show. With channel 0 alone it
+fell to 0 to 2 slots.
 
 Until this rule, a new data flit counted only when the window had room at
 its own dated decision. While the window binds, the ack that opens it for a

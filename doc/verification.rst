@@ -1120,8 +1120,8 @@ At x8 the window binds. Over the default channel (link_lanes8_rate), new data
 flits left 48 to 56 ns (A) and 48 to 52 ns (B) after the ack that opened
 their window, so the delay is 54.8 ns both ways. Idle flits left 44 to 48 ns
 (A) and 40 to 44 ns (B) after the ack that would have opened the window for
-them, which is before the sender could have seen it, so all 983 idle flits of
-A and all 909 of B were excused by a full window and none was a bubble. Counted
+them, sooner than the sender can act on an ack, so all 983 idle flits of A
+and all 909 of B were excused by a full window and none was a bubble. Counted
 at one instant, at most 118 flits (A) and 122 flits (B) were unacknowledged
 at the sender's ports. The 128 flits of the window last 512 ns at x8, and
 they must cover the round trip at the PHY ports (least 451.5 ns here), the

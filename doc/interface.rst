@@ -864,12 +864,13 @@ would recover it. Two rules bound this:
   then every entry is cleared. No flit from S onward had been sent when the
   idle left, and after a resume the go-back-N from E resends every flit that
   was sent, so a later good flit NAKs again whichever of them goes missing.
-- At every resume, each number from E to S-1 that is NAKed and still missing
-  is due for a NAK again at once. A failed copy in the go-back-N after the
-  resume queues no NAK, so a NAK or replay lost before the retrain would
-  otherwise wait for the re-NAK. The extra copy that this can cost is
-  discarded as a duplicate. The clear of S to F-1 at a resume happens in the
-  first cycle from the resume on in which no flit reaches the reorder engine.
+- At every resume, every number that is NAKed and still missing is due for
+  a NAK again at once. A failed copy in the go-back-N after the resume queues
+  no NAK, so a NAK or replay lost before the retrain would otherwise wait for
+  the re-NAK. The clear of S to F-1 at a resume happens in the first cycle
+  from the resume on in which no flit reaches the reorder engine, so a number
+  from S on that a failed flit had NAKed can leave once more before the clear
+  takes it. Each extra copy that this costs is discarded as a duplicate.
 - The failed flit NAKs only while the link is active and only when it holds
   no training word, so the garbage around a retrain does not run F up to the
   window end.
@@ -900,7 +901,8 @@ The receiver runs one re-NAK counter for all numbers, which ticks every
 renak_interval core cycles (register RENAK_INTERVAL). A NAKed number that is
 still missing is marked at the first tick after its NAK was sent and is due
 for a NAK again at the second, so the re-NAK follows the NAK by one to two
-intervals. Each re-NAK is counted. The interval should be longer than the
+intervals. Every NAK sent of a number, the first, a renewal or a re-NAK,
+clears its mark, so the count starts again from the last one sent. Each re-NAK is counted. The interval should be longer than the
 round trip, and zero turns re-NAK off. With re-NAK on, lost NAKs and lost
 replays recover together while flits flow.
 
@@ -932,7 +934,12 @@ decides and nothing is queued for that number.
 Recovery does not depend on the renewal. If the resend that a renewal asked
 for is lost as well, the number is NAKed again by the re-NAK counter one to
 two intervals later, and with renak_interval at zero the sender's replay
-timer resends it once it is the oldest unacknowledged flit. A resume makes
+timer resends it once it is the oldest unacknowledged flit. With
+renak_interval and replay_timeout both at zero nothing recovers a resend or
+a NAK that is lost when no later good flit shows the loss, for example when
+the resend of flit 100 and its renewed resend both fail while flits 101 to
+131 wait in a 32-flit reorder buffer. At least one of the two must be
+non-zero while the link carries traffic. A resume makes
 every NAKed number due again and clears the renewed marks, so the go-back-N
 after a retrain may renew each missing number once more.
 

@@ -6,8 +6,10 @@
 #include <map>
 
 #include "case_tests.h"
+#include "cll_regs.h"
 #include "link_pair.h"
 #include "loop_probe.h"
+#include "nak_bound.h"
 #include "register_map.h"
 #include "tests_regs.h"
 
@@ -22,6 +24,7 @@ int test_stale_replay_wrap(Checks& checks, uint64_t seed, bool trace);
 int test_ack_behind_resume(Checks& checks, uint64_t seed, bool trace);
 int test_lane_loss_sweep(Checks& checks, uint64_t seed, bool trace);
 int test_lane_loss_remask(Checks& checks, uint64_t seed, bool trace);
+int test_gbn_pass(Checks& checks, uint64_t seed, bool trace, bool lose_renewal, bool renak_off);
 namespace {
 
 constexpr uint64_t kTrainCycles = 300000;  // core cycles allowed for one training
@@ -375,24 +378,85 @@ int test_errors(Checks& checks, uint64_t seed, bool trace) {
   if (!bring_up(pair, "training")) return 1;
   mixed_traffic(pair, 0.9);
 
+  // NAKs of every number, with each side as the receiver
+  const uint64_t interval = CLL_RENAK_INTERVAL_RESET;
+  NakBound naks_a(pair, 0, interval), naks_b(pair, 1, interval);
+  NakBound* naks[kSides] = {&naks_a, &naks_b};
+  pair.flit_observer = [&naks](const FlitInfo& info, bool corrupted, uint64_t received) {
+    for (NakBound* bound : naks) bound->observe(info, corrupted, received);
+  };
+
   for (auto& direction : pair.channel) {
     direction.errors.symbol_error_rate = 1e-3;
     direction.errors.burst_rate = 1e-3;
   }
-  uint64_t flits_before = pair.sent_flits[0] + pair.sent_flits[1];
-  uint64_t replays_before = pair.monitor[0].replays + pair.monitor[1].replays;
-  pair.run_cycles(30000);
-  uint64_t flits = pair.sent_flits[0] + pair.sent_flits[1] - flits_before;
-  uint64_t replays = pair.monitor[0].replays + pair.monitor[1].replays - replays_before;
+  uint64_t sent_before[kSides], replays_before[kSides], selective_before[kSides], gbn_before[kSides],
+      trainings_before[kSides];
+  for (int side = 0; side < kSides; side++) {
+    sent_before[side] = pair.sent_flits[side];
+    replays_before[side] = pair.monitor[side].replays;
+    selective_before[side] = naks[side]->selective_sent;
+    gbn_before[side] = naks[side]->gbn_sent;
+    trainings_before[side] = pair.monitor[side].trainings;
+  }
+  const uint64_t phase_cycles = 30000;
+  pair.run_cycles(phase_cycles);
+  uint64_t flits = 0, replays = 0;
+  for (int side = 0; side < kSides; side++) {
+    flits += pair.sent_flits[side] - sent_before[side];
+    replays += pair.monitor[side].replays - replays_before[side];
+  }
   uint64_t symbols = pair.channel[0].symbol_errors + pair.channel[1].symbol_errors;
   uint64_t bursts = pair.channel[0].bursts + pair.channel[1].bursts;
-  char text[200];
+  char text[320];
   std::snprintf(text, sizeof(text), "%llu symbol errors and %llu bursts over %llu flits, %llu flits replayed",
                 (unsigned long long)symbols, (unsigned long long)bursts, (unsigned long long)flits,
                 (unsigned long long)replays);
-  // About a quarter of all flits carry an error here; only the rare codeword with
-  // three or more hits may need a replay.
-  checks.check(symbols > 1000 && replays * 200 <= flits, "correctable errors", text);
+
+  // About a quarter of all flits carry an error here, and only the rare
+  // codeword with three or more hits may need a replay, so one replayed flit in
+  // 200 is allowed. A receiver whose reorder buffer is shorter than the flits
+  // in flight over one round trip must answer such a loss with go-back-N, so
+  // that direction is allowed what its NAKs can ask for instead. A selective
+  // NAK or a timer expiry resends one flit, and the timer expires at most once
+  // per REPLAY_TIMEOUT. A go-back-N NAK resends its flit and every later one
+  // sent, which are unacknowledged flits and so fewer than the sender's
+  // REPLAY_DEPTH, and a resume costs the same. NAKs are counted as the
+  // receiver sent them, which includes any lost on the way.
+  double allowance = 0;
+  std::string basis;
+  const uint64_t flit_ps = cases::flit_time_ps(pair.monitor[0].width());
+  const uint64_t in_flight = pair.rtt_samples ? (pair.rtt_min + flit_ps - 1) / flit_ps : 0;
+  for (int sender = 0; sender < kSides; sender++) {
+    int receiver = 1 - sender;
+    uint64_t sent = pair.sent_flits[sender] - sent_before[sender];
+    uint64_t resent = pair.monitor[sender].replays - replays_before[sender];
+    char part[240];
+    if (uint64_t(kReorderDepth[receiver]) < in_flight) {
+      uint64_t selective = naks[receiver]->selective_sent - selective_before[receiver];
+      uint64_t gbn = naks[receiver]->gbn_sent - gbn_before[receiver];
+      uint64_t resumes = pair.monitor[sender].trainings - trainings_before[sender];
+      uint64_t timer = phase_cycles / CLL_REPLAY_TIMEOUT_RESET + 1;
+      double cost = double(selective + timer + (gbn + resumes) * uint64_t(kReplayDepth[sender]));
+      allowance += cost;
+      std::snprintf(part, sizeof(part),
+                    "%s %llu replayed of %llu, go-back-N cost %.0f (%llu selective NAKs, %llu timer expiries at most, "
+                    "%llu go-back-N NAKs and %llu resumes at %d flits)",
+                    sender ? "B->A" : "A->B", (unsigned long long)resent, (unsigned long long)sent, cost,
+                    (unsigned long long)selective, (unsigned long long)timer, (unsigned long long)gbn,
+                    (unsigned long long)resumes, kReplayDepth[sender]);
+    } else {
+      allowance += double(sent) / 200.0;
+      std::snprintf(part, sizeof(part), "%s %llu replayed of %llu, one in 200", sender ? "B->A" : "A->B",
+                    (unsigned long long)resent, (unsigned long long)sent);
+    }
+    basis += std::string(basis.empty() ? "" : "; ") + part;
+  }
+  checks.note("correctable phase: " + basis + ", " + std::to_string(in_flight) +
+              " flits in flight over the least round trip");
+  std::printf("MEASURED errors correctable phase: %llu flits replayed of %llu, bound %.0f\n",
+              (unsigned long long)replays, (unsigned long long)flits, allowance);
+  checks.check(symbols > 1000 && double(replays) <= allowance, "correctable errors", text);
   for (int side = 0; side < kSides; side++)
     counter_check(pair, checks, side, regs::kRxCorrectedSymbols, "corrected symbols",
                   [](uint32_t value) { return value > 0; }, "above 0");
@@ -417,6 +481,25 @@ int test_errors(Checks& checks, uint64_t seed, bool trace) {
     if (read_counter(pair, side, regs::kTxReplayLimit, &limit) && read_counter(pair, side, regs::kRetrains, &retrains))
       checks.note(std::string(side ? "B" : "A") + " counters: replay limit reached " + std::to_string(limit) +
                   " times, " + std::to_string(retrains) + " retrains");
+  }
+
+  // No number NAKed more often than the re-NAK rules allow. The bound is
+  // judged where a receiver is shorter than its partner's window, and only
+  // logged elsewhere.
+  pair.flit_observer = nullptr;
+  for (int receiver = 0; receiver < kSides; receiver++) {
+    NakBound& bound = *naks[receiver];
+    bound.finish();
+    std::snprintf(text, sizeof(text),
+                  "%zu numbers NAKed by %s, %llu selective and %llu go-back-N NAKs, at most %d and %d for one number, "
+                  "%llu over the bound",
+                  bound.closed.size(), receiver ? "B" : "A", (unsigned long long)bound.selective_sent,
+                  (unsigned long long)bound.gbn_sent, bound.selective_max, bound.gbn_max,
+                  (unsigned long long)bound.violations);
+    std::printf("MEASURED errors: %s\n", text);
+    for (const auto& line : bound.violation_text) checks.note("over the bound: " + line);
+    if (kReorderDepth[receiver] < kReplayDepth[1 - receiver])
+      checks.check(bound.violations == 0, std::string("NAK bound at ") + (receiver ? "B" : "A"), text);
   }
   pair.finish();
   return 0;
@@ -789,6 +872,9 @@ const std::vector<TestEntry>& registry() {
       {"window_wrap", test_window_wrap},
       {"replay_timer", test_replay_timer},
       {"reorder_overflow", test_reorder_overflow},
+      {"gbn_resend_lost", [](Checks& c, uint64_t s, bool t) { return test_gbn_pass(c, s, t, false, false); }},
+      {"gbn_nak_lost", [](Checks& c, uint64_t s, bool t) { return test_gbn_pass(c, s, t, true, false); }},
+      {"gbn_nak_lost_timer", [](Checks& c, uint64_t s, bool t) { return test_gbn_pass(c, s, t, true, true); }},
       {"lane_fail_replay", [](Checks& c, uint64_t s, bool t) { return run_lane_loss(c, s, t, true, "lane_fail_replay"); }},
       {"lane_loss", [](Checks& c, uint64_t s, bool t) { return run_lane_loss(c, s, t, false, "lane_loss"); }},
       {"credit_corrupt", test_credit_corrupt},

@@ -1,0 +1,135 @@
+// NAKs of each missing number on a receiver's wire against the re-NAK bounds
+
+#include "nak_bound.h"
+
+#include <algorithm>
+#include <cstdio>
+
+namespace tb {
+
+NakBound::NakBound(LinkPair& pair, int receiver, uint64_t renak_interval)
+    : pair_(pair), receiver_(receiver), interval_(renak_interval) {
+  for (int side = 0; side < kSides; side++) trainings_[side] = pair.monitor[side].trainings;
+}
+
+// A record runs from the first NAK of a number until the receiver's ack covers
+// it. A resume, and a good idle flit that shows the number was not yet sent,
+// clear its NAK state and end the record early. Ending a record early only
+// splits its NAKs over two records, which can hide an excess but never make one.
+void NakBound::observe(const FlitInfo& info, bool corrupted, uint64_t received) {
+  bool trained = false;
+  for (int side = 0; side < kSides; side++)
+    if (pair_.monitor[side].trainings != trainings_[side]) {
+      trainings_[side] = pair_.monitor[side].trainings;
+      trained = true;
+    }
+  if (trained) {
+    close_all();
+    idle_arrivals_.clear();
+  }
+
+  // Good idle flits of the sender, once the receiver has taken them
+  while (!idle_arrivals_.empty() && idle_arrivals_.front().first <= info.first_time) {
+    uint16_t idle_seq = idle_arrivals_.front().second;
+    idle_arrivals_.pop_front();
+    std::vector<uint16_t> unsent;
+    for (const auto& entry : open_)
+      if (cll_ref::seq_diff(entry.first, idle_seq) < cll_ref::kSeqHalf) unsent.push_back(entry.first);
+    for (uint16_t seq : unsent) close(seq);
+  }
+
+  if (info.side != receiver_) {
+    if (!info.lcw.is_data && !corrupted) idle_arrivals_.push_back({received, info.lcw.seq});
+    return;
+  }
+
+  // Numbers the ack covers
+  const cll_ref::Lcw& lcw = info.lcw;
+  std::vector<uint16_t> covered;
+  for (const auto& entry : open_)
+    if (cll_ref::seq_diff(lcw.ack, entry.first) < cll_ref::kSeqHalf) covered.push_back(entry.first);
+  for (uint16_t seq : covered) close(seq);
+
+  if (lcw.nak_seq == lcw.ack) return;
+  auto found = open_.find(lcw.nak_seq);
+  if (found == open_.end()) {
+    Record record;
+    record.seq = lcw.nak_seq;
+    record.first = info.time;
+    found = open_.emplace(lcw.nak_seq, record).first;
+  }
+  Record& record = found->second;
+  if (lcw.nak_gbn) {
+    if (record.gbn == 0) {
+      record.first_gbn = info.time;
+      gbn_first++;
+    }
+    record.gbn++;
+    record.last_gbn = info.time;
+    gbn_sent++;
+  } else {
+    record.selective++;
+    record.last_selective = info.time;
+    selective_sent++;
+  }
+}
+
+// Selective NAKs: the first, one renewal by a resend, and re-NAKs at least one
+// interval apart, the first of them at least one interval after the first NAK.
+// Go-back-N NAKs naming the same E: the record of the last one lapses no sooner
+// than one interval after it was sent, and never with re-NAK off.
+void NakBound::judge(Record* record) const {
+  const uint64_t interval_ps = interval_ * kCorePeriod;
+  const uint64_t slack_ps = kSlackCycles * kCorePeriod;
+  record->selective_bound = 2;
+  record->gbn_bound = 1;
+  if (interval_ps) {
+    if (record->selective)
+      record->selective_bound += int((record->last_selective - record->first + slack_ps) / interval_ps);
+    if (record->gbn) record->gbn_bound += int((record->last_gbn - record->first_gbn + slack_ps) / interval_ps);
+  }
+  record->ok = record->selective <= record->selective_bound && record->gbn <= record->gbn_bound;
+}
+
+std::string NakBound::describe(const Record& record) const {
+  char text[240];
+  double span = record.selective ? double(record.last_selective - record.first) / 1000.0 : 0.0;
+  double gbn_span = record.gbn ? double(record.last_gbn - record.first_gbn) / 1000.0 : 0.0;
+  std::snprintf(text, sizeof(text),
+                "number %u: %d selective NAKs over %.1f ns (bound %d), %d go-back-N NAKs over %.1f ns (bound %d), "
+                "renak_interval %llu",
+                record.seq, record.selective, span, record.selective_bound, record.gbn, gbn_span, record.gbn_bound,
+                (unsigned long long)interval_);
+  return text;
+}
+
+void NakBound::close(uint16_t seq) {
+  auto found = open_.find(seq);
+  if (found == open_.end()) return;
+  Record record = found->second;
+  open_.erase(found);
+  judge(&record);
+  selective_max = std::max(selective_max, record.selective);
+  gbn_max = std::max(gbn_max, record.gbn);
+  if (!record.ok) {
+    violations++;
+    if (violation_text.size() < 5) violation_text.push_back(describe(record));
+  }
+  closed.push_back(record);
+}
+
+void NakBound::close_all() {
+  while (!open_.empty()) close(open_.begin()->first);
+}
+
+void NakBound::finish() { close_all(); }
+
+const NakBound::Record* NakBound::find(uint16_t seq) const {
+  auto found = open_.find(seq);
+  if (found != open_.end()) return &found->second;
+  for (auto record = closed.rbegin(); record != closed.rend(); ++record)
+    if (record->seq == seq) return &*record;
+  return nullptr;
+}
+
+}  // namespace tb

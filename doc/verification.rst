@@ -187,6 +187,20 @@ reset. A watchdog fails a test that stops transferring messages while traffic
 is pending. An APB driver reads and writes registers, using ``sw/cll_regs.h``
 for the offsets.
 
+Some tests also count the NAKs that each number gets on a receiver's wire
+and hold them to the bounds in the specification (Protocol, Re-NAK and replay
+timer). A record for number X opens at the first flit from the receiver whose
+NAK names X, and it closes when the receiver's ack covers X. A retrain closes
+every record, and a good idle flit from the sender closes the records of the
+numbers at or after its seq once it reaches the receiver, because both clear
+the NAK state there. Closing a record early can only split its NAKs, so it
+never makes an excess. A record passes when it holds at most 2 + floor(T /
+renak_interval) selective NAKs, with T from its first NAK of either kind to
+its last selective one, and at most 1 + floor(Tg / renak_interval) go-back-N
+NAKs, with Tg between its first and last go-back-N NAK (at most 2 and 1 with
+re-NAK off). T and Tg are wire times, which can differ from the times the
+flits were taken by the lane FIFO crossing, so 8 core cycles are added to each.
+
 The harness has these limits today:
 
 - The two ends can differ in their top parameters only. Both are built with
@@ -382,7 +396,8 @@ default build, and in link_lanes8_cases, link_lanes8_rate and
 link_lanes2_rate in the MAX_LANES 8 and 2 builds. lost_flit_run,
 credit_start, empty_tlast, nak_train_lost, configure_race,
 stale_replay_wrap, lane_loss_sweep and lane_loss_remask run in link_plan,
-credit_start also in link_depth32, and
+credit_start also in link_depth32, gbn_resend_lost, gbn_nak_lost and
+gbn_nak_lost_timer in link_gbn, which is built like link_unequal, and
 ack_behind_resume in link_lanes2_d256, a build at MAX_LANES 2 with
 REPLAY_DEPTH and REORDER_DEPTH 256. rate_rt400 runs in
 link_rate_rt400, link_lanes2_rate_rt400 and link_lanes8_rate_rt400. The tests
@@ -394,8 +409,8 @@ of their own (see `Builds`_).
 Each status is the result at seed 1 in the last full ``make test`` run, with
 the entry that ran it. lost_flit_run, credit_start, empty_tlast,
 nak_train_lost, configure_race, stale_replay_wrap, ack_behind_resume,
-lane_loss_sweep and lane_loss_remask are newer than that run, and their status is from their entries' commands run
-alone at seed 1. Some tests were also run at seeds 2 and 3 outside
+lane_loss_sweep, lane_loss_remask and the three gbn tests are newer than that
+run, and their status is from their entries' commands run alone at seed 1. Some tests were also run at seeds 2 and 3 outside
 ``make test`` on earlier versions of the design. Those runs have not been
 repeated on this version and are not given here.
 
@@ -433,10 +448,18 @@ repeated on this version and are not given here.
    * - errors
      - Random symbol errors and single-lane bursts in both directions, with
        at most one flit in 200 replayed, then uncorrectable flits, which must
-       be replayed. Corrected symbol and uncorrectable counters read over APB
+       be replayed. Corrected symbol and uncorrectable counters read over APB.
+       A direction whose receiver has a reorder buffer shorter than the flits
+       in flight over the least round trip must use go-back-N, so its replays
+       are held to the go-back-N cost instead. Each selective NAK sent and
+       each timer expiry (one per REPLAY_TIMEOUT) allows one resend, and each
+       go-back-N NAK or resume allows the sender's REPLAY_DEPTH, because a
+       pass resends only unacknowledged flits. The NAKs of every number are
+       counted on both wires and, where a receiver is shorter than its
+       partner's window, must stay within the re-NAK bounds
      - Corrected flit followed by a clean flit waiting behind it. Selective
        replay
-     - passes (link)
+     - passes (link). Fails in link_unequal, known issue
    * - goodput
      - Backlog in both directions, once with no errors and once with 1% of
        flits uncorrectable in bursts of 1 to 8 flits, each at the channel
@@ -473,6 +496,31 @@ repeated on this version and are not given here.
        go-back-N, replay limit and retrain counters
      - Reorder overflow and the go-back-N that follows
      - passes (link_reorder_overflow, link_unequal)
+   * - gbn_resend_lost
+     - A's REPLAY_DEPTH 128 against B's REORDER_DEPTH 32 (link_gbn), backlog
+       both ways. The first new data flit X after 2,000 cycles is lost, and
+       so is every resend of X until A replays X+1, which shows that the
+       go-back-N that B's reorder overflow asked for has started. The pass
+       thus goes by B while X is missing. B must send a go-back-N NAK for X,
+       X must be acked, and the NAKs of X and of every other number must stay
+       within the re-NAK bounds. No retrain, scoreboard after a drain
+     - Reorder overflow and the go-back-N that follows. Renewal of a NAK by
+       a resend
+     - fails, known issue (link_gbn)
+   * - gbn_nak_lost
+     - As gbn_resend_lost, and the first selective NAK of X that B sends
+       after the pass starts is lost. At the default RENAK_INTERVAL of 512
+       the next NAK of X, or a good copy of X from A, must follow within two
+       intervals and 8 cycles of the lost NAK
+     - Re-NAK
+     - fails, known issue (link_gbn)
+   * - gbn_nak_lost_timer
+     - As gbn_nak_lost with B's RENAK_INTERVAL at 0. B must not NAK X again
+       after the lost NAK, and A's replay timer must send a good copy of X
+       within REPLAY_TIMEOUT and 32 cycles of the last lost resend. The
+       replay timeout counter at A must move
+     - Replay timeout with the flit then delivered
+     - fails, known issue (link_gbn)
    * - lane_fail_replay
      - A flit lost to start a replay, then lane 3 lost as its replay goes
        out. The link retrains at a lower width, the degrade counter moves and

@@ -143,13 +143,17 @@ int test_gbn_pass(Checks& checks, uint64_t seed, bool trace, bool lose_renewal, 
                           : "B sent no selective NAK of the flit after the pass started");
     if (!renak_off) {
       // The re-NAK counter marks the number at its first tick after the lost
-      // NAK and NAKs it again at the second, one to two intervals later
-      double wait = next_nak ? to_cycles(next_nak - nak_lost_time) : -1.0;
+      // NAK and NAKs it again at the second, one to two intervals later. A
+      // timer replay that comes first ends the wait as well.
+      uint64_t end = next_nak;
+      if (good_copy > nak_lost_time && (!end || good_copy < end)) end = good_copy;
+      double wait = end ? to_cycles(end - nak_lost_time) : -1.0;
       double limit = 2.0 * double(interval) + double(NakBound::kSlackCycles);
-      std::snprintf(text, sizeof(text), "next NAK of %d %.0f cycles after the lost one (at most %.0f)", target, wait,
-                    limit);
+      std::snprintf(text, sizeof(text),
+                    "%s of %d %.0f cycles after the lost NAK (at most %.0f)",
+                    end && end == next_nak ? "next NAK" : "good copy", target, wait, limit);
       std::printf("MEASURED %s: %s\n", name.c_str(), text);
-      checks.check(next_nak && wait <= limit, "re-NAK after the lost NAK", text);
+      checks.check(end && wait <= limit, "re-NAK after the lost NAK", text);
     } else {
       // With re-NAK off only A's replay timer is left, which restarts at each
       // resend of the oldest unacknowledged flit

@@ -992,7 +992,7 @@ on the loaded machine).
    * - link_unequal
      - A default, B with REPLAY_DEPTH 32 and REORDER_DEPTH 32
      - fails, known issue. clean_x4, reset_lane_a and reorder_overflow pass,
-       errors fails 1 of 17 checks
+       errors fails 1 of 18 checks
      - 253 s
 
 The wall times are those of the last full ``make test`` run, which runs
@@ -1005,11 +1005,18 @@ In the unequal pair nothing is lost or repeated. In reorder_overflow B sent 2
 flits with nak_gbn set after the one lost flit, and A counted 2 go-back-N
 NAKs, never reached its replay limit and did not retrain.
 link_reorder_overflow, with both ends at REORDER_DEPTH 32, gave the same
-counts. The errors test fails its bound on correctable errors. A replayed
-1,061 of 20,834 flits, where the test allows one in 200, because each reorder
-overflow at B's 32-flit buffer is recovered by go-back-N and the bound
-assumes selective replay. Neither side reached its replay limit and the link
-did not retrain. Before the replay count took at most one resend per re-NAK
+counts. The errors figures that follow are from the entry's command run alone
+at seed 1, after the test gained its NAK bound. In the correctable-error
+phase A replayed 1,061 of 20,834 flits. B's 32-flit reorder buffer is shorter
+than the 57 flits in flight over the least round trip (451.5 ns), so that
+direction is held to the go-back-N cost, and the phase passes with a bound of
+2,417 (31 selective NAKs, at most 30 timer expiries, and 18 go-back-N NAKs at
+128 flits each). The check that fails is the NAK bound at B. Six numbers were
+NAKed more often than the re-NAK rules allow, one of them selectively 27
+times in 432 ns against a bound of 2, because B renews the NAK of a missing
+number on nearly every copy of a go-back-N pass. A stayed within the bound
+(35 numbers, each NAKed once). Neither side reached its replay limit and the
+link did not retrain. Before the replay count took at most one resend per re-NAK
 interval, A reached its limit twice and B once, because B NAKed its missing
 flit on nearly every outgoing flit while A's go-back-N passed (see `Known
 issues and weaknesses`_). The uncorrectable phase passed (B counted 35
@@ -2504,7 +2511,7 @@ a heavier load.
 Known issues and weaknesses
 ===========================
 
-``dv/known_failures.list`` names link_unequal and link_lanes8_rate, and
+``dv/known_failures.list`` names link_unequal, link_gbn and link_lanes8_rate, and
 ``dv/mutants/survivors.list`` is empty. The other
 rows below are known from the runs above or from reading the code.
 
@@ -2516,13 +2523,12 @@ rows below are known from the runs above or from reading the code.
      - Reason and status
    * - A receiver smaller than the partner's window fails the errors test
        (link_unequal)
-     - In the unequal pair each reorder overflow at B's 32-flit buffer is
-       recovered by go-back-N, so A replayed 1,061 of 20,834 flits in the
-       correctable-error phase against the test's bound of one in 200. The
-       bound assumes selective replay and is the only check that fails.
-       Nothing is lost or repeated, neither side reaches its replay limit
-       and the link does not retrain. reorder_overflow passes in the same
-       pair (see `Builds`_). Open as a limit of the test
+     - The errors test holds B's NAKs to the re-NAK bounds, and six numbers
+       exceed them at seed 1 because of the NAK renewal below. The
+       correctable-error phase passes its go-back-N cost bound. Nothing is
+       lost or repeated, neither side reaches its replay limit and the link
+       does not retrain (see `Builds`_). Open until the renewal is taken once
+       per number
    * - lane_loss_sweep covers one retrain at one seed
      - The moments are those of one retrain requested at B, at seed 1 with
        its lane skew and clock phases, 12 lane cycles apart away from the
@@ -2533,15 +2539,17 @@ rows below are known from the runs above or from reading the code.
        set at A only, never at a side that loses a lane, and lane_disable is
        not used. The phase of each side at a loss is read from what it
        sends, which lags its state by a few cycles
-   * - NAK renewal during a go-back-N
-     - While a go-back-N passes a receiver that misses flit X, every copy
-       above X is a resend below S and renews the NAK of X, so X is NAKed on
-       nearly every outgoing flit and resent for each NAK. In the unequal
-       pair's errors test at seed 1, nine NAKs of one flit arrived within
-       150 ns (seen with a debug print on a copy of the RTL). The replay
-       count takes one of them per re-NAK interval, so no retrain follows,
-       but the extra resends take flit slots. The receiver cannot tell a
-       go-back-N copy from a selective resend. Open
+   * - NAK renewal during a go-back-N (link_gbn, link_unequal)
+     - The specification takes the renewal of a NAK by a resend once per
+       missing number, and the design does not yet, as its wire shows. While a
+       go-back-N passes a receiver that misses flit X, every copy above X is
+       a resend below S and renews the NAK of X, so X is NAKed on nearly
+       every outgoing flit and resent for each NAK. At seed 1 gbn_resend_lost
+       counts 35 selective NAKs of X on B's wire in 1,344 ns against a bound
+       of 2, gbn_nak_lost 38, and gbn_nak_lost_timer 38 with re-NAK off,
+       where X then comes back through these NAKs before the replay timer
+       can act. The replay count takes one resend per re-NAK interval, so no
+       retrain follows, but the extra resends take flit slots. Open
    * - The window binds at x8 over the default channel (link_lanes8_rate)
      - With every channel backlogged at x8 over the default channel (least
        round trip 451.5 ns), new data flits leave in 92.95% and 93.45% of

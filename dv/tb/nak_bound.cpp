@@ -14,8 +14,10 @@ NakBound::NakBound(LinkPair& pair, int receiver, uint64_t renak_interval)
 
 // A record runs from the first NAK of a number until the receiver's ack covers
 // it. A resume, and a good idle flit that shows the number was not yet sent,
-// clear its NAK state and end the record early. Ending a record early only
-// splits its NAKs over two records, which can hide an excess but never make one.
+// clear its NAK state and end the record early. A NAK of a number that was not
+// yet sent can come from a failed flit, so the first copy of a number reaching
+// the receiver ends its record as well. Ending a record early only splits its
+// NAKs over two records, which can hide an excess but never make one.
 void NakBound::observe(const FlitInfo& info, bool corrupted, uint64_t received) {
   bool trained = false;
   for (int side = 0; side < kSides; side++)
@@ -25,21 +27,26 @@ void NakBound::observe(const FlitInfo& info, bool corrupted, uint64_t received) 
     }
   if (trained) {
     close_all();
-    idle_arrivals_.clear();
+    arrivals_.clear();
   }
 
-  // Good idle flits of the sender, once the receiver has taken them
-  while (!idle_arrivals_.empty() && idle_arrivals_.front().first <= info.first_time) {
-    uint16_t idle_seq = idle_arrivals_.front().second;
-    idle_arrivals_.pop_front();
+  // Good idle flits and first copies from the sender, once they reach the receiver
+  while (!arrivals_.empty() && arrivals_.front().time <= info.first_time) {
+    Arrival arrival = arrivals_.front();
+    arrivals_.pop_front();
+    if (arrival.is_data) {
+      close(arrival.seq);
+      continue;
+    }
     std::vector<uint16_t> unsent;
     for (const auto& entry : open_)
-      if (cll_ref::seq_diff(entry.first, idle_seq) < cll_ref::kSeqHalf) unsent.push_back(entry.first);
+      if (cll_ref::seq_diff(entry.first, arrival.seq) < cll_ref::kSeqHalf) unsent.push_back(entry.first);
     for (uint16_t seq : unsent) close(seq);
   }
 
   if (info.side != receiver_) {
-    if (!info.lcw.is_data && !corrupted) idle_arrivals_.push_back({received, info.lcw.seq});
+    if (info.is_new || (!info.lcw.is_data && !corrupted))
+      arrivals_.push_back({received, info.lcw.seq, info.lcw.is_data});
     return;
   }
 

@@ -57,7 +57,12 @@ class NakBound {
   int receiver_;
   uint64_t interval_;
   std::map<uint16_t, Record> open_;
-  std::deque<std::pair<uint64_t, uint16_t>> idle_arrivals_;  // receive time and seq of good idle flits
+  struct Arrival {
+    uint64_t time;  // ps, at the receiver
+    uint16_t seq;
+    bool is_data;  // first copy of a data flit, else a good idle flit
+  };
+  std::deque<Arrival> arrivals_;
   uint64_t trainings_[kSides] = {};
 };
 

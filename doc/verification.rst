@@ -193,8 +193,9 @@ timer). A record for number X opens at the first flit from the receiver whose
 NAK names X, and it closes when the receiver's ack covers X. A retrain closes
 every record, and a good idle flit from the sender closes the records of the
 numbers at or after its seq once it reaches the receiver, because both clear
-the NAK state there. Closing a record early can only split its NAKs, so it
-never makes an excess. A record passes when it holds at most 2 + floor(T /
+the NAK state there. The first copy of a number reaching the receiver closes
+its record too, because a failed flit can NAK a number that was not yet sent.
+Closing a record early can only split its NAKs, so it never makes an excess. A record passes when it holds at most 2 + floor(T /
 renak_interval) selective NAKs, with T from its first NAK of either kind to
 its last selective one, and at most 1 + floor(Tg / renak_interval) go-back-N
 NAKs, with Tg between its first and last go-back-N NAK (at most 2 and 1 with
@@ -454,7 +455,8 @@ repeated on this version and are not given here.
        are held to the go-back-N cost instead. Each selective NAK sent and
        each timer expiry (one per REPLAY_TIMEOUT) allows one resend, and each
        go-back-N NAK or resume allows the sender's REPLAY_DEPTH, because a
-       pass resends only unacknowledged flits. The NAKs of every number are
+       pass resends only unacknowledged flits. NAKs are counted as the
+       receiver sent them, lost ones included. The NAKs of every number are
        counted on both wires and, where a receiver is shorter than its
        partner's window, must stay within the re-NAK bounds
      - Corrected flit followed by a clean flit waiting behind it. Selective
@@ -2529,6 +2531,18 @@ rows below are known from the runs above or from reading the code.
        lost or repeated, neither side reaches its replay limit and the link
        does not retrain (see `Builds`_). Open until the renewal is taken once
        per number
+   * - The go-back-N cost bound of the errors test is loose
+     - Where a receiver is shorter than the flits in flight over one round
+       trip, each go-back-N NAK that it sends allows the sender's whole
+       REPLAY_DEPTH of resends. A pass after a reorder overflow resends about
+       REORDER_DEPTH plus one round trip of flits, and after a lapsed record
+       it can resend the whole window, so no tighter figure holds for every
+       NAK. The bound therefore checks that the sender resends no more than
+       it was asked for, and says little about how often the receiver asks.
+       The NAK bound of the same test covers the asking. In the other builds
+       the NAK counts are logged and not judged, and those builds have not
+       been run with the count. In the default build at seed 1 no number was
+       NAKed more than once. Open
    * - lane_loss_sweep covers one retrain at one seed
      - The moments are those of one retrain requested at B, at seed 1 with
        its lane skew and clock phases, 12 lane cycles apart away from the

@@ -1017,7 +1017,10 @@ direction is held to the go-back-N cost, and the phase passes with a bound of
 NAKed more often than the re-NAK rules allow, one of them selectively 27
 times in 432 ns against a bound of 2, because B renews the NAK of a missing
 number on nearly every copy of a go-back-N pass. A stayed within the bound
-(35 numbers, each NAKed once). Neither side reached its replay limit and the
+(35 numbers, each NAKed once). The errors test alone at seeds 2 and 3 fails
+the same check, with 2 and 6 numbers over the bound, and passes its
+correctable-error phase (377 of 20,834 flits replayed against 877, and 463 of
+20,835 against 1,112). Neither side reached its replay limit and the
 link did not retrain. Before the replay count took at most one resend per re-NAK
 interval, A reached its limit twice and B once, because B NAKed its missing
 flit on nearly every outgoing flit while A's go-back-N passed (see `Known

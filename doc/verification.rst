@@ -187,6 +187,21 @@ reset. A watchdog fails a test that stops transferring messages while traffic
 is pending. An APB driver reads and writes registers, using ``sw/cll_regs.h``
 for the offsets.
 
+Some tests also count the NAKs that each number gets on a receiver's wire
+and hold them to the bounds in the specification (Protocol, Re-NAK and replay
+timer). A record for number X opens at the first flit from the receiver whose
+NAK names X, and it closes when the receiver's ack covers X. A retrain closes
+every record, and a good idle flit from the sender closes the records of the
+numbers at or after its seq once it reaches the receiver, because both clear
+the NAK state there. The first copy of a number reaching the receiver closes
+its record too, because a failed flit can NAK a number that was not yet sent.
+Closing a record early can only split its NAKs, so it never makes an excess. A record passes when it holds at most 2 + floor(T /
+renak_interval) selective NAKs, with T from its first NAK of either kind to
+its last selective one, and at most 1 + floor(Tg / renak_interval) go-back-N
+NAKs, with Tg between its first and last go-back-N NAK (at most 2 and 1 with
+re-NAK off). T and Tg are wire times, which can differ from the times the
+flits were taken by the lane FIFO crossing, so 8 core cycles are added to each.
+
 The harness has these limits today:
 
 - The two ends can differ in their top parameters only. Both are built with
@@ -382,7 +397,8 @@ default build, and in link_lanes8_cases, link_lanes8_rate and
 link_lanes2_rate in the MAX_LANES 8 and 2 builds. lost_flit_run,
 credit_start, empty_tlast, nak_train_lost, configure_race,
 stale_replay_wrap, lane_loss_sweep and lane_loss_remask run in link_plan,
-credit_start also in link_depth32, and
+credit_start also in link_depth32, gbn_resend_lost, gbn_nak_lost and
+gbn_nak_lost_timer in link_gbn, which is built like link_unequal, and
 ack_behind_resume in link_lanes2_d256, a build at MAX_LANES 2 with
 REPLAY_DEPTH and REORDER_DEPTH 256. rate_rt400 runs in
 link_rate_rt400, link_lanes2_rate_rt400 and link_lanes8_rate_rt400, and
@@ -395,8 +411,8 @@ of their own (see `Builds`_).
 Each status is the result at seed 1 in the last full ``make test`` run, with
 the entry that ran it. lost_flit_run, credit_start, empty_tlast,
 nak_train_lost, configure_race, stale_replay_wrap, ack_behind_resume,
-lane_loss_sweep and lane_loss_remask are newer than that run, and their status is from their entries' commands run
-alone at seed 1. Some tests were also run at seeds 2 and 3 outside
+lane_loss_sweep, lane_loss_remask and the three gbn tests are newer than that
+run, and their status is from their entries' commands run alone at seed 1. Some tests were also run at seeds 2 and 3 outside
 ``make test`` on earlier versions of the design. Those runs have not been
 repeated on this version and are not given here.
 
@@ -435,10 +451,19 @@ repeated on this version and are not given here.
    * - errors
      - Random symbol errors and single-lane bursts in both directions, with
        at most one flit in 200 replayed, then uncorrectable flits, which must
-       be replayed. Corrected symbol and uncorrectable counters read over APB
+       be replayed. Corrected symbol and uncorrectable counters read over APB.
+       A direction whose receiver has a reorder buffer shorter than the flits
+       in flight over the least round trip must use go-back-N, so its replays
+       are held to the go-back-N cost instead. Each selective NAK sent and
+       each timer expiry (one per REPLAY_TIMEOUT) allows one resend, and each
+       go-back-N NAK or resume allows the sender's REPLAY_DEPTH, because a
+       pass resends only unacknowledged flits. NAKs are counted as the
+       receiver sent them, lost ones included. The NAKs of every number are
+       counted on both wires and, where a receiver is shorter than its
+       partner's window, must stay within the re-NAK bounds
      - Corrected flit followed by a clean flit waiting behind it. Selective
        replay
-     - passes (link)
+     - passes (link). Fails in link_unequal, known issue
    * - goodput
      - Backlog in both directions, once with no errors and once with 1% of
        flits uncorrectable in bursts of 1 to 8 flits, each at the channel
@@ -475,6 +500,31 @@ repeated on this version and are not given here.
        go-back-N, replay limit and retrain counters
      - Reorder overflow and the go-back-N that follows
      - passes (link_reorder_overflow, link_unequal)
+   * - gbn_resend_lost
+     - A's REPLAY_DEPTH 128 against B's REORDER_DEPTH 32 (link_gbn), backlog
+       both ways. The first new data flit X after 2,000 cycles is lost, and
+       so is every resend of X until A replays X+1, which shows that the
+       go-back-N that B's reorder overflow asked for has started. The pass
+       thus goes by B while X is missing. B must send a go-back-N NAK for X,
+       X must be acked, and the NAKs of X and of every other number must stay
+       within the re-NAK bounds. No retrain, scoreboard after a drain
+     - Reorder overflow and the go-back-N that follows. Renewal of a NAK by
+       a resend
+     - fails, known issue (link_gbn)
+   * - gbn_nak_lost
+     - As gbn_resend_lost, and the first selective NAK of X that B sends
+       after the pass starts is lost. At the default RENAK_INTERVAL of 512
+       the next NAK of X, or a good copy of X from A, must follow within two
+       intervals and 8 cycles of the lost NAK
+     - Re-NAK
+     - fails, known issue (link_gbn)
+   * - gbn_nak_lost_timer
+     - As gbn_nak_lost with B's RENAK_INTERVAL at 0. B must not NAK X again
+       after the lost NAK, and A's replay timer must send a good copy of X
+       within REPLAY_TIMEOUT and 32 cycles of the last lost resend. The
+       replay timeout counter at A must move
+     - Replay timeout with the flit then delivered
+     - fails, known issue (link_gbn)
    * - lane_fail_replay
      - A flit lost to start a replay, then lane 3 lost as its replay goes
        out. The link retrains at a lower width, the degrade counter moves and
@@ -946,7 +996,7 @@ on the loaded machine).
    * - link_unequal
      - A default, B with REPLAY_DEPTH 32 and REORDER_DEPTH 32
      - fails, known issue. clean_x4, reset_lane_a and reorder_overflow pass,
-       errors fails 1 of 17 checks
+       errors fails 1 of 18 checks
      - 253 s
 
 The wall times are those of the last full ``make test`` run, which runs
@@ -959,11 +1009,21 @@ In the unequal pair nothing is lost or repeated. In reorder_overflow B sent 2
 flits with nak_gbn set after the one lost flit, and A counted 2 go-back-N
 NAKs, never reached its replay limit and did not retrain.
 link_reorder_overflow, with both ends at REORDER_DEPTH 32, gave the same
-counts. The errors test fails its bound on correctable errors. A replayed
-1,061 of 20,834 flits, where the test allows one in 200, because each reorder
-overflow at B's 32-flit buffer is recovered by go-back-N and the bound
-assumes selective replay. Neither side reached its replay limit and the link
-did not retrain. Before the replay count took at most one resend per re-NAK
+counts. The errors figures that follow are from the entry's command run alone
+at seed 1, after the test gained its NAK bound. In the correctable-error
+phase A replayed 1,061 of 20,834 flits. B's 32-flit reorder buffer is shorter
+than the 57 flits in flight over the least round trip (451.5 ns), so that
+direction is held to the go-back-N cost, and the phase passes with a bound of
+2,417 (31 selective NAKs, at most 30 timer expiries, and 18 go-back-N NAKs at
+128 flits each). The check that fails is the NAK bound at B. Six numbers were
+NAKed more often than the re-NAK rules allow, one of them selectively 27
+times in 432 ns against a bound of 2, because B renews the NAK of a missing
+number on nearly every copy of a go-back-N pass. A stayed within the bound
+(35 numbers, each NAKed once). The errors test alone at seeds 2 and 3 fails
+the same check, with 2 and 6 numbers over the bound, and passes its
+correctable-error phase (377 of 20,834 flits replayed against 877, and 463 of
+20,835 against 1,112). Neither side reached its replay limit and the
+link did not retrain. Before the replay count took at most one resend per re-NAK
 interval, A reached its limit twice and B once, because B NAKed its missing
 flit on nearly every outgoing flit while A's go-back-N passed (see `Known
 issues and weaknesses`_). The uncorrectable phase passed (B counted 35
@@ -2485,7 +2545,7 @@ a heavier load.
 Known issues and weaknesses
 ===========================
 
-``dv/known_failures.list`` names link_unequal, and
+``dv/known_failures.list`` names link_unequal and link_gbn, and
 ``dv/mutants/survivors.list`` is empty. The other
 rows below are known from the runs above or from reading the code.
 
@@ -2497,13 +2557,24 @@ rows below are known from the runs above or from reading the code.
      - Reason and status
    * - A receiver smaller than the partner's window fails the errors test
        (link_unequal)
-     - In the unequal pair each reorder overflow at B's 32-flit buffer is
-       recovered by go-back-N, so A replayed 1,061 of 20,834 flits in the
-       correctable-error phase against the test's bound of one in 200. The
-       bound assumes selective replay and is the only check that fails.
-       Nothing is lost or repeated, neither side reaches its replay limit
-       and the link does not retrain. reorder_overflow passes in the same
-       pair (see `Builds`_). Open as a limit of the test
+     - The errors test holds B's NAKs to the re-NAK bounds, and six numbers
+       exceed them at seed 1 because of the NAK renewal below. The
+       correctable-error phase passes its go-back-N cost bound. Nothing is
+       lost or repeated, neither side reaches its replay limit and the link
+       does not retrain (see `Builds`_). Open until the renewal is taken once
+       per number
+   * - The go-back-N cost bound of the errors test is loose
+     - Where a receiver is shorter than the flits in flight over one round
+       trip, each go-back-N NAK that it sends allows the sender's whole
+       REPLAY_DEPTH of resends. A pass after a reorder overflow resends about
+       REORDER_DEPTH plus one round trip of flits, and after a lapsed record
+       it can resend the whole window, so no tighter figure holds for every
+       NAK. The bound therefore checks that the sender resends no more than
+       it was asked for, and says little about how often the receiver asks.
+       The NAK bound of the same test covers the asking. In the other builds
+       the NAK counts are logged and not judged, and those builds have not
+       been run with the count. In the default build at seed 1 no number was
+       NAKed more than once. Open
    * - lane_loss_sweep covers one retrain at one seed
      - The moments are those of one retrain requested at B, at seed 1 with
        its lane skew and clock phases, 12 lane cycles apart away from the
@@ -2514,15 +2585,17 @@ rows below are known from the runs above or from reading the code.
        set at A only, never at a side that loses a lane, and lane_disable is
        not used. The phase of each side at a loss is read from what it
        sends, which lags its state by a few cycles
-   * - NAK renewal during a go-back-N
-     - While a go-back-N passes a receiver that misses flit X, every copy
-       above X is a resend below S and renews the NAK of X, so X is NAKed on
-       nearly every outgoing flit and resent for each NAK. In the unequal
-       pair's errors test at seed 1, nine NAKs of one flit arrived within
-       150 ns (seen with a debug print on a copy of the RTL). The replay
-       count takes one of them per re-NAK interval, so no retrain follows,
-       but the extra resends take flit slots. The receiver cannot tell a
-       go-back-N copy from a selective resend. Open
+   * - NAK renewal during a go-back-N (link_gbn, link_unequal)
+     - The specification takes the renewal of a NAK by a resend once per
+       missing number, and the design does not yet, as its wire shows. While a
+       go-back-N passes a receiver that misses flit X, every copy above X is
+       a resend below S and renews the NAK of X, so X is NAKed on nearly
+       every outgoing flit and resent for each NAK. At seed 1 gbn_resend_lost
+       counts 35 selective NAKs of X on B's wire in 1,344 ns against a bound
+       of 2, gbn_nak_lost 38, and gbn_nak_lost_timer 38 with re-NAK off,
+       where X then comes back through these NAKs before the replay timer
+       can act. The replay count takes one resend per re-NAK interval, so no
+       retrain follows, but the extra resends take flit slots. Open
    * - The window binds at x8 over the default channel (link_lanes8_rate)
      - With every channel backlogged at x8 over the default channel (least
        round trip 451.5 ns), new data flits leave in 92.93% and 93.46% of

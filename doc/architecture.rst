@@ -263,8 +263,8 @@ tree reads the registered bits. When no entry is due, nothing older can be
 ahead of a new mark, so the tracker loads the first marked number straight
 into the head register. The failed flit's NAK, and the first NAK of a gap
 found by a good flit, are therefore on ``nak_o`` one cycle after the beat
-that showed them. The fast path is off in a re-NAK tick, a resume and a
-forget, so the lowest due number still goes first.
+that showed them. The fast path is off in a re-NAK tick, a resume, a forget
+and a renewal, so the lowest due number still goes first.
 
 Every update of F is one compare against the registered F. A stored flit
 ahead of E moves F to s + 1 when s is at or past F, an idle flit moves it to
@@ -280,10 +280,17 @@ whole window (F - S = REORDER_DEPTH) clears every entry. It runs on the last
 beat of a good idle flit and in the first quiet cycle of a resume, never in
 the same cycle as a mark, and it takes F and S from registers.
 
-The same decode serves the renewal of NAKs below a resend: a good data flit
-m below S turns the NAKed entries from E to m-1 due again. A resend is a data
-flit and a pull-back follows an idle flit or a quiet cycle, so the two never
-meet.
+The same decode serves the renewal of NAKs below a resend. A good data flit m
+below S turns the NAKed entries from E to m-1 due again, but only those that
+no resend has renewed before. Each entry has a renewed bit for this. The
+renewal sets it, and it is cleared when the entry is filled, when a pull-back
+clears the entry's NAK state, at resume and at a partner restart. A re-NAK
+tick leaves it set. We need the bit because a go-back-N pass is a run of
+resends as well. With flit X missing during the pass, every copy above X
+would otherwise renew the NAK of X, and X would be NAKed and resent on nearly
+every outgoing flit. With the bit, X is renewed once and after that only the
+re-NAK counter NAKs it again. A resend is a data flit and a pull-back follows
+an idle flit or a quiet cycle, so the two never meet.
 
 At resume the tracker also turns every NAKed entry due again, and it keeps
 the E of the last go-back-N NAK sent, with an aged bit on the re-NAK tick, to

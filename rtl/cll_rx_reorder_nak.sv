@@ -57,6 +57,10 @@ module cll_rx_reorder_nak
   // Due again after a NAK, so its next NAK is counted as a re-NAK
   logic [DEPTH-1:0] again_q;
   logic [DEPTH-1:0] again_d;
+  // Renewed once by a resend, so later resends leave it to the re-NAK counter
+  logic [DEPTH-1:0] renewed_q;
+  logic [DEPTH-1:0] renewed_d;
+  logic [DEPTH-1:0] renew_bits;
 
   logic head_valid_q;
   logic head_valid_d;
@@ -132,10 +136,11 @@ module cll_rx_reorder_nak
 
   // Per-entry state
   always_comb begin
-    due_d   = due_q;
+    due_d = due_q;
     naked_d = naked_q;
-    aged_d  = aged_q;
+    aged_d = aged_q;
     again_d = again_q;
+    renewed_d = renewed_q;
 
     if (tick) begin
       for (int unsigned i = 0; i < DEPTH; i++) begin
@@ -150,12 +155,14 @@ module cll_rx_reorder_nak
       end
     end
 
-    if (renew_valid_i) begin
-      again_d = again_d | (naked_d & range_bits);
-      due_d   = due_d | (naked_d & range_bits);
-      naked_d = naked_d & ~range_bits;
-      aged_d  = aged_d & ~range_bits;
-    end
+    // A go-back-N pass is a run of resends too, and each copy above a missing
+    // number would NAK it again, so a resend renews each number only once.
+    renew_bits = renew_valid_i ? (naked_d & range_bits & ~renewed_q) : '0;
+    again_d    = again_d | renew_bits;
+    due_d      = due_d | renew_bits;
+    naked_d    = naked_d & ~renew_bits;
+    aged_d     = aged_d & ~renew_bits;
+    renewed_d  = renewed_d | renew_bits;
 
     if (pop_head) begin
       due_d[head_entry_q]   = 1'b0;
@@ -167,29 +174,33 @@ module cll_rx_reorder_nak
     // a failed copy in the go-back-N NAKs nothing, so every NAKed number is due
     // again at resume. The extra copy it may cost is discarded as a duplicate.
     if (resume_i) begin
-      due_d   = due_d | naked_d;
-      naked_d = '0;
-      aged_d  = '0;
+      due_d     = due_d | naked_d;
+      naked_d   = '0;
+      aged_d    = '0;
+      renewed_d = '0;
     end
 
     due_d = due_d | (mark_bits & ~occupied_i);
 
     if (forget_valid_i) begin
-      due_d   = due_d & ~range_bits;
-      naked_d = naked_d & ~range_bits;
-      aged_d  = aged_d & ~range_bits;
+      due_d     = due_d & ~range_bits;
+      naked_d   = naked_d & ~range_bits;
+      aged_d    = aged_d & ~range_bits;
+      renewed_d = renewed_d & ~range_bits;
     end
 
     if (fill_valid_i) begin
-      due_d[fill_entry_i]   = 1'b0;
-      naked_d[fill_entry_i] = 1'b0;
-      aged_d[fill_entry_i]  = 1'b0;
+      due_d[fill_entry_i]     = 1'b0;
+      naked_d[fill_entry_i]   = 1'b0;
+      aged_d[fill_entry_i]    = 1'b0;
+      renewed_d[fill_entry_i] = 1'b0;
     end
 
     if (clear_i) begin
-      due_d   = '0;
-      naked_d = '0;
-      aged_d  = '0;
+      due_d     = '0;
+      naked_d   = '0;
+      aged_d    = '0;
+      renewed_d = '0;
     end
 
     again_d = again_d & due_d;
@@ -201,12 +212,13 @@ module cll_rx_reorder_nak
   // The head register is one cycle behind the due bits, so it is dropped for a
   // cycle after every pop to avoid offering the popped number twice. With nothing
   // due, a new mark is loaded straight into the head to save that cycle, because
-  // no older number can be waiting.
+  // no older number can be waiting. A renewal in the same cycle can make an older
+  // number due, so it takes the slow path.
   logic head_bypass;
   logic [IDX_W-1:0] mark_distance;
 
   assign head_bypass = !head_found && mark_valid_i && !tick && !forget_valid_i && !clear_i &&
-      !resume_i;
+      !resume_i && !renew_valid_i;
   assign mark_distance = mark_first_i - expected_i[IDX_W-1:0];
 
   always_comb begin
@@ -250,6 +262,7 @@ module cll_rx_reorder_nak
       naked_q       <= '0;
       aged_q        <= '0;
       again_q       <= '0;
+      renewed_q     <= '0;
       head_valid_q  <= 1'b0;
       head_entry_q  <= '0;
       head_seq_q    <= '0;
@@ -263,6 +276,7 @@ module cll_rx_reorder_nak
       naked_q       <= naked_d;
       aged_q        <= aged_d;
       again_q       <= again_d;
+      renewed_q     <= renewed_d;
       head_valid_q  <= head_valid_d;
       head_entry_q  <= head_entry_d;
       head_seq_q    <= head_seq_d;
@@ -283,6 +297,18 @@ module cll_rx_reorder_nak
   `CLL_ASSERT_NEVER(again_without_due_a, |(again_q & ~due_q), clk_i, rst_ni)
   `CLL_ASSERT_NEVER(forget_stored_a, forget_valid_i && |(range_bits & occupied_i), clk_i, rst_ni)
   `CLL_ASSERT_NEVER(forget_and_renew_a, forget_valid_i && renew_valid_i, clk_i, rst_ni)
+
+  // Renewal once per number
+  logic [DEPTH-1:0] tick_due;
+
+  assign tick_due = tick ? (naked_q & aged_q) : '0;
+
+  `CLL_ASSERT_NEVER(renewal_repeated_a,
+                    renew_valid_i && !resume_i && |(renewed_q & naked_q & ~tick_due & due_d),
+                    clk_i, rst_ni)
+  `CLL_ASSERT_NEVER(renewed_and_occupied_a, |(renewed_d & occupied_i), clk_i, rst_ni)
+  `CLL_ASSERT_NEVER(renewed_without_nak_a, |(renewed_q & ~(due_q | naked_q)), clk_i, rst_ni)
+  `CLL_ASSERT_NEVER(renewed_and_cleared_a, (clear_i || resume_i) && |renewed_d, clk_i, rst_ni)
   `CLL_ASSERT_NEVER(bypass_stored_a, head_bypass && occupied_i[mark_first_i], clk_i, rst_ni)
 
 endmodule

@@ -920,6 +920,72 @@ module tb_cll_rx_reorder
     finish_test("renew_on_replay", e0);
   endtask
 
+  // A resend renews the NAK of a missing number once. Later resends above it
+  // queue nothing, the re-NAK counter still NAKs it, and a resume clears the mark.
+  task automatic test_renew_once();
+    int unsigned e0 = errors;
+    longint unsigned renewed_at;
+    longint unsigned renak_at;
+    reset_all();
+    for (int unsigned i = 0; i < 10; i++) if (i != 3) send_data(i);
+    idle_cycles(6);
+    if (nak_count(3, 0) != 1) fail("gap 3 not NAKed");
+    nak_log.delete();
+    send_data(5);
+    idle_cycles(6);
+    if (nak_log.size() != 1 || nak_count(3, 0) != 1) fail("3 not renewed by the resend of 5");
+    if (count_renak != 1) fail("renewal not counted as a re-NAK");
+    renewed_at = (nak_log.size() != 0) ? nak_log[0].at : cycle;
+
+    nak_log.delete();
+    send_data(6);
+    idle_cycles(6);
+    send_data(7);
+    idle_cycles(6);
+    if (nak_log.size() != 0)
+      fail($sformatf("%0d NAKs after a second and third resend", nak_log.size()));
+
+    while (nak_count(3, 0) == 0 && cycle < renewed_at + 3 * RENAK_INTERVAL) send_idle(10);
+    idle_cycles(4);
+    if (nak_count(3, 0) != 1 || nak_log.size() != 1) begin
+      fail("renewed 3 not NAKed again by the re-NAK counter");
+    end else begin
+      renak_at = nak_log[0].at;
+      if (renak_at < renewed_at + RENAK_INTERVAL || renak_at > renewed_at + 2 * RENAK_INTERVAL + 8)
+        fail($sformatf("re-NAK %0d cycles after the renewal", renak_at - renewed_at));
+    end
+    if (count_renak != 2) fail($sformatf("%0d re-NAK events, expected 2", count_renak));
+
+    // The counter leaves the mark set
+    nak_log.delete();
+    send_data(8);
+    idle_cycles(6);
+    if (nak_log.size() != 0) fail("resend after the re-NAK renewed 3 again");
+
+    // Resume makes 3 due and clears the mark, so one more resend renews it once
+    link_ctrl.resume = 1'b1;
+    link_ctrl.resume_seq = SEQ_W'(3);
+    @(negedge clk);
+    link_ctrl.resume = 1'b0;
+    idle_cycles(6);
+    if (nak_log.size() != 1 || nak_count(3, 0) != 1) fail("missing 3 not NAKed at resume");
+    nak_log.delete();
+    send_data(9);
+    idle_cycles(6);
+    if (nak_log.size() != 1 || nak_count(3, 0) != 1) fail("3 not renewed after the resume");
+    nak_log.delete();
+    send_data(4);
+    idle_cycles(6);
+    if (nak_log.size() != 0) fail("3 renewed twice after the resume");
+
+    send_data(3);
+    wait_released(10, 100);
+    nak_log.delete();
+    idle_cycles(3 * RENAK_INTERVAL);
+    if (nak_log.size() != 0) fail("NAK after every flit arrived");
+    finish_test("renew_once", e0);
+  endtask
+
   // Re-NAKs of a gap that wraps past the top reorder entry go out lowest first
   task automatic test_renak_order_wrap();
     int unsigned e0 = errors;
@@ -969,6 +1035,7 @@ module tb_cll_rx_reorder
     test_early_nak_after_resend();
     test_full_pull_back();
     test_renew_on_replay();
+    test_renew_once();
     test_renak_order_wrap();
     test_random("random_loss_wrap", 3000, REORDER_DEPTH, 4, 2, 2, 0, 20);
     test_random("random_lost_naks", 1500, REORDER_DEPTH, 6, 0, 0, 30, 0);

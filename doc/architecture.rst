@@ -173,10 +173,10 @@ flag is open. The flag closes at each counted resend and opens again once a
 ``renak_interval`` at zero the flag never closes.
 Timer replays count whatever the flag. Because the flag is a register, the
 limit compare sees nothing new on the issue path. The rule matters at a
-REORDER_DEPTH 32 receiver facing a 128-flit window. There the go-back-N after
-a reorder overflow can make the receiver NAK its missing flit on nearly every
-outgoing flit, and in the errors test at seed 1 nine NAKs of one flit arrived
-within 150 ns, enough to reach the default limit of 8 without the rule.
+REORDER_DEPTH 32 receiver facing a 128-flit window. There the oldest flit
+can be resent within one round trip for its first NAK, for the one renewal
+of that NAK by a resend, for a go-back-N NAK and by the go-back-N pass
+itself, and none of these shows that a copy of it failed.
 
 The CRC generator and the FEC encoder take each beat from stage B side by
 side, the encoder reading the still empty CRC bytes as zero. The control fill stage
@@ -239,8 +239,9 @@ bits and the NAK state only on the last beat. The reorder RAM takes one beat
 written and one beat read every cycle.
 
 For NAKs, every reorder entry has a due, a NAKed and an aged bit, and one
-interval counter serves all entries. A NAKed entry is marked aged at the first
-tick and becomes due again at the second. A wrapping priority tree finds the
+interval counter serves all entries. Sending a NAK clears the entry's due and
+aged bits and sets NAKed, and a NAKed entry is marked aged at the next tick
+and becomes due again at the one after. A wrapping priority tree finds the
 oldest due entry after E, and the result is registered as the NAK head. The
 head is held back for one cycle after every pop so that a popped number is not
 offered twice, and a head whose flit has arrived in the meantime is dropped.
@@ -283,8 +284,9 @@ the same cycle as a mark, and it takes F and S from registers.
 The same decode serves the renewal of NAKs below a resend. A good data flit m
 below S turns the NAKed entries from E to m-1 due again, but only those that
 no resend has renewed before. Each entry has a renewed bit for this. The
-renewal sets it, and it is cleared when the entry is filled, when a pull-back
-clears the entry's NAK state, at resume and at a partner restart. A re-NAK
+renewal sets it, and it is cleared when the entry is filled by a stored or a
+passed flit, when a pull-back clears the entry's NAK state, at resume and at
+a partner restart. A re-NAK
 tick leaves it set. We need the bit because a go-back-N pass is a run of
 resends as well. With flit X missing during the pass, every copy above X
 would otherwise renew the NAK of X, and X would be NAKed and resent on nearly

@@ -562,3 +562,117 @@ returning partner and a start column written in the same cycle as a restart.
      - Training bench configure_mask, which starts from a core reset of
        both ends, checks that partner_fresh pulses once at each end after B
        took A's TS_CONFIG with fresh and A returned with fresh clear
+
+Review of the once-only NAK renewal
+===================================
+
+A resend below S used to renew the NAK of every missing number below it. A
+go-back-N pass is a run of such resends, so while one flit X was missing
+every copy above X NAKed it again, and X was resent on nearly every outgoing
+flit (NS-1). The receiver now renews each missing number once. The
+requirements, the Protocol section of the interface specification and the
+architecture of the NAK tracker and of the replay count were then given to a
+review that had no part in the change. It read no RTL or test code and
+simulated nothing. Besides the rows below it found these cases sound: the
+resend of X lost in a pass after a reorder overflow and in a pass after an
+earlier go-back-N NAK, the NAK of X lost with re-NAK on and with re-NAK off
+and the timer on, the sequence wrap during the pass with reorder entries
+reused, a retrain during the pass with X NAKed and renewed, a resend and its
+renewal both lost, the go-back-N record and the renewal on the same E, two
+missing numbers in one pass, a merely slow link against the replay limit, and
+a flit that keeps failing.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 33 10 30 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - NS-1
+     - B has REORDER_DEPTH 32 and faces a 128-flit window. Flit X, its
+       selective resend and the first copy of the go-back-N pass are lost.
+       Every later copy of the pass is a resend below S and NAKs X again,
+       so X was NAKed selectively 35 times in 1,344 ns and resent for each
+     - performance
+     - A resend renews the NAK of a missing number once. A renewed mark per
+       number is cleared when its flit arrives, when its NAK state is
+       cleared, at resume and at a partner restart, and the specification
+       states the bound of 2 + floor(T / renak_interval) selective NAKs
+     - link_gbn (gbn_resend_lost, gbn_nak_lost, gbn_nak_lost_timer) and the
+       NAK bound in the errors test of link_unequal, which fail on the RTL
+       before the change. Reorder bench case renew_once (make test,
+       reorder)
+   * - NS-2
+     - renak_interval and replay_timeout both at zero, B at REORDER_DEPTH
+       32. Flit 100, its resend and its one renewed resend fail while 101
+       to 131 wait. The go-back-N record stands until E moves, so nothing
+       sends 100 again and the link hangs. The old rule recovered through
+       the next copies of the pass, but with equal depths a lost resend
+       after traffic stops hung under both rules
+     - hang with both timers at zero
+     - The specification now says that nothing recovers such a loss with
+       both at zero, and that at least one must be non-zero while the link
+       carries traffic. The registers do not refuse the pair
+     - None. Listed as a known issue
+   * - NS-3
+     - In a go-back-N pass, copy 134 shows that 133 is missing and NAKs it,
+       and copy 135 arrives three cycles later as a resend below S and
+       renews it at once. The one renewal is spent before any resend of
+       133 could have come back, and a resend of 133 lost after that waits
+       for the re-NAK counter
+     - performance
+     - None. Telling a useful renewal from an early one needs the time of
+       each number's last NAK against the round trip, which the tracker
+       does not keep. The cost is one extra resend per number that a pass
+       finds missing, within the stated bound
+     - gbn_resend_lost measures 2 selective NAKs of X against the bound of
+       2. Listed as a known issue
+   * - NS-4
+     - X is NAKed, marked at the next tick, and renewed five flit times
+       before the following tick. If the renewal kept the mark, X would be
+       NAKed again at that tick, before its resend could return. The
+       specification did not say whether a NAK sent restarts the count
+     - documentation
+     - Both documents now say that every NAK sent of a number clears its
+       mark, which the RTL already did
+     - gbn_nak_lost checks that the next NAK of X follows a lost one within
+       two intervals
+   * - NS-5
+     - Resends of 300 to 331 arrive with nothing stored and are passed
+       straight to the unpacker. The architecture cleared the renewed mark
+       only when an entry was filled, so the marks could seem to stay set
+     - documentation
+     - The architecture now says that a passed flit fills its entry as a
+       stored one does, as the RTL does
+     - Assertion renewed_and_occupied_a in the NAK tracker. No directed case
+   * - NS-6
+     - REPLAY_DEPTH 48 maps 1008 and 0 to one entry
+     - none
+     - None. The Configuration section of the specification allows only
+       powers of two, which the review did not have
+     - Not applicable
+   * - NS-7
+     - At resume the sender frees 200 to 299 below the partner's E of 300
+       while the last ack is 199, and may send up to 427 while the partner
+       still releases from 200
+     - none
+     - None. The E advertised in configure covers every flit below it,
+       which the partner holds in its reorder buffer across the retrain,
+       and a partner core reset discards the replay buffer in any case
+       (Restart after a core reset). Flits sent while the releases catch
+       up can overflow the reorder buffer, which costs a go-back-N and
+       loses nothing
+     - retrain_stored (link_cases) and ack_behind_resume (link_lanes2_d256)
+   * - NS-8
+     - Failed flits NAK S and S+1 before a retrain. One place said that
+       numbers from E to S-1 become due at resume, another every NAKed
+       number. Under the second reading the NAKs of S and S+1 can leave
+       before the pull-back clears them, for two extra copies
+     - documentation
+     - The specification now says every NAKed number, as the RTL does, and
+       that each extra copy this costs is discarded as a duplicate
+     - Retrain cases of link_resets and link_plan check delivery, not the
+       number of extra copies

@@ -11,7 +11,9 @@ fi
 status=0
 for model in dv/model/*.m; do
   name=$(basename "$model" .m)
-  rumur --threads "${MODEL_THREADS:-0}" "$model" --output "$out/$name.c"
+  # unpacked states and a large first allocation trade memory for speed
+  rumur --threads "${MODEL_THREADS:-0}" --pack-state off --set-capacity 268435456 \
+    "$model" --output "$out/$name.c"
   cc -O2 -mcx16 -o "$out/$name" "$out/$name.c" -lpthread
   if timeout 300 "$out/$name" > "$out/$name.log" 2>&1; then
     echo "model $name: $(grep -oE '[0-9]+ states, [0-9]+ rules fired in [0-9]+s' "$out/$name.log" | tail -1)"

@@ -16,9 +16,10 @@ const
   FIRST_SEQ : 6;         -- start near the top so the numbers wrap
   CHANNEL_DEPTH : 2;
   LOSS_BUDGET : 2;
+  RENEWAL_LOSS_BUDGET : 1; -- losses of a renewed number's copy or NAK
   LANE_FAULT_BUDGET : 1; -- lane failures, each retraining at once or failing flits
   REPLAY_LIMIT : 1;
-  TX_NAK_DEPTH : 2;
+  TX_NAK_DEPTH : 1;      -- a second NAK before the first is resent is dropped
   USE_TIMER : true;
 
 type
@@ -44,6 +45,8 @@ type
     due : boolean;       -- NAK waiting to be sent
     naked : boolean;     -- NAK sent, number still missing
     aged : boolean;      -- one re-NAK tick has passed since the NAK
+    renewed : boolean;   -- a resend has made the NAK due once already
+    naks_left : 0..2;    -- check only: selective NAKs still allowed by the bound
   end;
 
 var
@@ -53,6 +56,7 @@ var
   bwd : array [0..CHANNEL_DEPTH-1] of bwd_flit_t;
   bwd_count : 0..CHANNEL_DEPTH;
   losses : 0..LOSS_BUDGET;
+  renewal_losses : 0..RENEWAL_LOSS_BUDGET;
   lane_faults : 0..LANE_FAULT_BUDGET;
   lane_bad : boolean;
 
@@ -172,7 +176,7 @@ end;
 
 procedure tx_nak_pop();
 begin
-  for i : 0..TX_NAK_DEPTH-2 do
+  for i : 0..TX_NAK_DEPTH-1 do
     if i + 1 < tx_nak_count then
       tx_naks[i] := tx_naks[i+1];
     end;
@@ -340,6 +344,15 @@ begin
   rx_buf[slot(s)].due := false;
   rx_buf[slot(s)].naked := false;
   rx_buf[slot(s)].aged := false;
+  rx_buf[slot(s)].renewed := false;
+  undefine rx_buf[slot(s)].naks_left;
+end;
+
+-- first NAK of a number: the first send and one renewal, plus one per re-NAK
+procedure rx_first_nak(s : seq_t);
+begin
+  rx_buf[slot(s)].due := true;
+  rx_buf[slot(s)].naks_left := 2;
 end;
 
 procedure rx_deliver(i : item_t);
@@ -358,7 +371,7 @@ begin
   end;
   while dist(top, rx_expected) > dist(rx_nak_hi, rx_expected) do
     assert !rx_buf[slot(rx_nak_hi)].valid "NAK of a stored flit";
-    rx_buf[slot(rx_nak_hi)].due := true;
+    rx_first_nak(rx_nak_hi);
     rx_nak_hi := inc(rx_nak_hi);
   end;
 end;
@@ -410,7 +423,7 @@ procedure rx_fail();
 begin
   if rx_new_data & dist(rx_nak_hi, rx_release) < REORDER_DEPTH then
     assert !rx_buf[slot(rx_nak_hi)].valid "early NAK of a stored flit";
-    rx_buf[slot(rx_nak_hi)].due := true;
+    rx_first_nak(rx_nak_hi);
     rx_nak_hi := inc(rx_nak_hi);
   end;
 end;
@@ -428,6 +441,7 @@ rule "receiver takes a flit"
 var f : fwd_flit_t;
     ahead : seq_t;
     old_expected : seq_t;
+    n : seq_t;
 begin
   f := fwd[0];
   fwd_pop();
@@ -464,14 +478,20 @@ begin
     end;
 
   elsif ahead < SEQ_HALF then
-    -- a resend overtook every NAKed number below it that is still missing
+    -- renew the NAK of each missing number below a resend, once per number
     if ahead < dist(rx_sent, rx_expected) then
       for i : 0..REORDER_DEPTH-1 do
-        if dist((rx_expected + i) % SEQ_SPACE, rx_expected) < ahead &
-           rx_buf[slot((rx_expected + i) % SEQ_SPACE)].naked then
-          rx_buf[slot((rx_expected + i) % SEQ_SPACE)].naked := false;
-          rx_buf[slot((rx_expected + i) % SEQ_SPACE)].aged := false;
-          rx_buf[slot((rx_expected + i) % SEQ_SPACE)].due := true;
+        n := (rx_expected + i) % SEQ_SPACE;
+        if dist(n, rx_expected) < ahead & rx_buf[slot(n)].naked then
+          if rx_buf[slot(n)].renewed then
+            cover "resend above a renewed missing number" true;
+            cover "resend above a renewed missing number during a go-back-N" tx_gbn;
+          else
+            rx_buf[slot(n)].naked := false;
+            rx_buf[slot(n)].aged := false;
+            rx_buf[slot(n)].due := true;
+            rx_buf[slot(n)].renewed := true;
+          end;
         end;
       end;
     end;
@@ -539,6 +559,8 @@ begin
       end;
     end;
     if found then
+      assert rx_buf[slot(s)].naks_left > 0 "selective NAKs of one number past the bound";
+      rx_buf[slot(s)].naks_left := rx_buf[slot(s)].naks_left - 1;
       rx_buf[slot(s)].due := false;
       rx_buf[slot(s)].naked := true;
       rx_buf[slot(s)].aged := false;
@@ -563,9 +585,11 @@ begin
   for i : 0..REORDER_DEPTH-1 do
     if rx_buf[i].naked then
       if rx_buf[i].aged then
+        cover "re-NAK of a renewed number" rx_buf[i].renewed;
         rx_buf[i].naked := false;
         rx_buf[i].aged := false;
         rx_buf[i].due := true;
+        rx_buf[i].naks_left := rx_buf[i].naks_left + 1;
       else
         rx_buf[i].aged := true;
       end;
@@ -574,6 +598,13 @@ begin
 end;
 
 -- faults
+
+-- the flit is a copy of a number whose NAK a resend has renewed
+function renewed_copy(f : fwd_flit_t) : boolean;
+begin
+  return f.is_data & dist(f.seq, rx_expected) < dist(rx_nak_hi, rx_expected) &
+         rx_buf[slot(f.seq)].renewed;
+end;
 
 rule "forward flit lost"
   fwd_count > 0 & losses < LOSS_BUDGET & !lane_bad
@@ -620,6 +651,40 @@ begin
   losses := losses + 1;
 end;
 
+-- One more loss, kept for a number whose NAK a resend has renewed. With two
+-- losses a renewal already uses both, and a third general loss costs too
+-- many states.
+rule "copy of a renewed number lost"
+  fwd_count > 0 & !lane_bad & renewal_losses < RENEWAL_LOSS_BUDGET & renewed_copy(fwd[0])
+==>
+begin
+  cover "copy of a renewed number lost" true;
+  fwd_pop();
+  renewal_losses := renewal_losses + 1;
+end;
+
+rule "copy of a renewed number fails"
+  fwd_count > 0 & !lane_bad & renewal_losses < RENEWAL_LOSS_BUDGET & renewed_copy(fwd[0])
+==>
+begin
+  cover "copy of a renewed number fails" true;
+  fwd_pop();
+  renewal_losses := renewal_losses + 1;
+  rx_fail();
+end;
+
+rule "NAK of a renewed number lost"
+  bwd_count > 0 & renewal_losses < RENEWAL_LOSS_BUDGET &
+  bwd[0].nak_seq != bwd[0].ack & !bwd[0].nak_gbn &
+  dist(bwd[0].nak_seq, rx_expected) < dist(rx_nak_hi, rx_expected) &
+  rx_buf[slot(bwd[0].nak_seq)].renewed
+==>
+begin
+  cover "NAK of a renewed number lost" true;
+  bwd_pop();
+  renewal_losses := renewal_losses + 1;
+end;
+
 -- retrain: flush both pipes, resume go-back-N from the receiver's E
 procedure retrain();
 var d : seq_t;
@@ -646,6 +711,10 @@ begin
       rx_buf[i].naked := false;
       rx_buf[i].aged := false;
       rx_buf[i].due := true;
+    end;
+    rx_buf[i].renewed := false;
+    if rx_buf[i].due then
+      rx_buf[i].naks_left := 2;
     end;
   end;
   rx_pull_back();
@@ -682,6 +751,7 @@ begin
   undefine bwd;
   bwd_count := 0;
   losses := 0;
+  renewal_losses := 0;
   lane_faults := 0;
   lane_bad := false;
 
@@ -710,6 +780,8 @@ begin
     rx_buf[i].due := false;
     rx_buf[i].naked := false;
     rx_buf[i].aged := false;
+    rx_buf[i].renewed := false;
+    undefine rx_buf[i].naks_left;
   end;
   delivered := 0;
 end;
@@ -737,7 +809,19 @@ invariant "nothing stored or NAKed from the NAK front on"
     (dist((rx_release + i) % SEQ_SPACE, rx_release) >= dist(rx_nak_hi, rx_release) &
      dist((rx_release + i) % SEQ_SPACE, rx_release) < REORDER_DEPTH)
       -> !(rx_buf[slot((rx_release + i) % SEQ_SPACE)].valid | rx_buf[slot((rx_release + i) % SEQ_SPACE)].due |
-           rx_buf[slot((rx_release + i) % SEQ_SPACE)].naked | rx_buf[slot((rx_release + i) % SEQ_SPACE)].aged)
+           rx_buf[slot((rx_release + i) % SEQ_SPACE)].naked | rx_buf[slot((rx_release + i) % SEQ_SPACE)].aged |
+           rx_buf[slot((rx_release + i) % SEQ_SPACE)].renewed)
+  end;
+
+invariant "renewed mark only on a NAKed missing number"
+  forall i : 0..REORDER_DEPTH-1 do
+    rx_buf[i].renewed -> (!rx_buf[i].valid & (rx_buf[i].due | rx_buf[i].naked))
+  end;
+
+invariant "renewed numbers below the sent bound"
+  forall i : 0..REORDER_DEPTH-1 do
+    rx_buf[slot((rx_release + i) % SEQ_SPACE)].renewed ->
+      dist((rx_release + i) % SEQ_SPACE, rx_expected) < dist(rx_sent, rx_expected)
   end;
 
 invariant "sender window"

@@ -1557,6 +1557,9 @@ requests collide and wraps the sequence numbers:
    * - Flits lost or failed
      - 2 in total. A forward flit is lost unseen or arrives failed, and a
        feedback flit is lost
+   * - Losses of a renewed number
+     - 1 more. A copy of a number whose NAK a resend has renewed is lost
+       unseen or arrives failed, or a selective NAK of that number is lost
    * - Lane faults
      - 1. Either a lane failure that retrains at once, or a lane that keeps
        its lock and fails every forward flit until the replay limit
@@ -1566,7 +1569,7 @@ requests collide and wraps the sequence numbers:
      - 1, so the second counted resend of a flit retrains, any number of
        times
    * - Sender NAK FIFO
-     - 2 entries
+     - 1 entry
 
 It checks that the items are delivered exactly in the order 0, 1, 2 and so
 on, that a duplicate carries the payload already stored for its number, that
@@ -1578,8 +1581,8 @@ the NAK of a failed flit it also checks that the sent bound lies between E and
 the sender's next number, that every number from E to F-1 is stored or NAKed,
 and that no number from F to the window end is stored or carries NAK state.
 It holds the new-data note, the pull-back at idle flits and at resume, the
-renewed NAKs at resume and below a resend, and the go-back-N record with its
-re-NAK expiry.
+renewal of NAKs at resume and below a resend, and the go-back-N record with
+its re-NAK expiry.
 The liveness property is that from every reachable state a state can be
 reached in which all items are delivered and acknowledged.
 
@@ -1596,6 +1599,37 @@ REPLAY_TIMEOUT and every re-NAK resend restarts the timer (row LR2-4 of the
 design review). The liveness property then checks that the count interval
 never keeps a flit that fails on every copy from reaching the limit.
 
+The renewal of a NAK by a resend is taken once per number, as in `Re-NAK and
+replay timer`_. Each reorder entry carries the renewed mark. A resend sets it
+when it makes the NAK of that number due, and a later resend then leaves the
+number alone. The mark is cleared when the flit is stored or passed, when the
+pull-back clears the NAK state and at resume, and a re-NAK tick leaves it set.
+Because the model has no time, we check the bound on selective NAKs as a
+count. From its first NAK a number may be NAKed selectively twice, plus once
+for each re-NAK tick that makes it due again, until its flit arrives, its NAK
+state is cleared or a resume, and an assertion fails on any further selective
+NAK of it. Go-back-N NAKs are not counted. Two invariants keep the mark on
+numbers that are NAKed, still missing and below the sent bound. The second
+shows that the pull-back, which clears only numbers from S on, never meets a
+renewed number.
+
+A renewal in the model takes both general losses, one for the flit and one
+for the copy of it that would have arrived ahead of the resend above it. A
+first run with only those two losses never lost a copy or a NAK of a renewed
+number, so the model keeps the extra loss of the table above for that case. The run fails unless
+each of these is reached at least once (rumur cover statements):
+
+- a resend above a renewed number that is still missing, which queues
+  nothing,
+- the same while the sender is in a go-back-N,
+- a re-NAK tick that makes a renewed number due,
+- a copy of a renewed number lost unseen, and one that arrives failed,
+- a selective NAK of a renewed number lost.
+
+The liveness property therefore covers a renewal whose resend is lost again
+during a go-back-N pass and a renewal whose NAK is lost. The search finds no
+counterexample against the once-only rule.
+
 The model leaves out the reverse data direction (feedback flits carry no
 data), credits, core reset and the fresh restart, the one-cycle hold of the
 NAK head after each NAK, and the training-word and link-active conditions of
@@ -1609,15 +1643,25 @@ go-back-N from using up the replay limit, which holds only for an interval
 longer than the round trip. The sequencer bench case ``replay_limit_spacing``
 checks that resends within one interval do not count. The model sends three
 items. With four, as before the NAK of a failed flit was added, it ran past
-five minutes on two threads. Rumur uses every hardware thread unless
-MODEL_THREADS is set. With MODEL_THREADS=2 on a busy machine ``make model``
-explored 5,550,506 states and fired 32,304,950 rules in 191 s, and found no
-error.
+five minutes on two threads. The sender NAK FIFO holds one NAK, so two
+selective resends never wait together, and a selective NAK that arrives while
+one waits is dropped and left to the re-NAK. With two entries and the extra
+loss the run explored 7,228,668 states in 401 s on two threads with packed
+states. Only three losses are checked, and the third only on a renewed
+number.
+
+Rumur uses every hardware thread unless MODEL_THREADS is set, and
+``make model`` generates the checker with unpacked states, which trades
+memory for speed. With MODEL_THREADS=2 on a machine loaded well past its core
+count, ``make model`` explored 5,083,020 states and fired 29,382,150 rules in
+255 s, and found no error. It used 350 MB.
 
 The invariant search finds no counterexample against the model as written.
 One-line variants of the model make the delivery order, duplicate payload,
 window and liveness checks fail, and the variants led to the rules below.
-Each counterexample has a directed test.
+Each counterexample has a directed test. These variants were run on earlier
+versions of the model, with a two-entry NAK FIFO and without the renewed
+mark, and have not been run again since.
 
 .. list-table::
    :header-rows: 1

@@ -360,6 +360,14 @@ ended, which needs no state, and allows the failing lane only before any
 other loss. A failing lane after a loss, or during the go-back-N after a
 retrain, is therefore not checked.
 
+The renewal of a NAK by a resend, once per number, added a renewed mark per
+reorder entry and one more loss kept for a renewed number. With the two-entry
+sender NAK FIFO that run explored 7,228,668 states in 401 s on two threads,
+so the FIFO was cut to one entry and the checker is now generated with
+unpacked states. The run fails if any of its cover points is not reached.
+Breaks of the renewal rule were applied to copies of the model, and their
+results are in the Protocol model section of the interface specification.
+
 .. list-table::
    :header-rows: 1
    :widths: 30 70
@@ -367,8 +375,9 @@ retrain, is therefore not checked.
    * - Run
      - Result
    * - make model, MODEL_THREADS=2
-     - 5,550,506 states and 32,304,950 rules fired in 191 s, with no
-       invariant, assertion or liveness failure
+     - 5,083,020 states and 29,382,150 rules fired in 255 s on a machine
+       loaded well past its core count, with no invariant, assertion,
+       cover or liveness failure
 
 Top-level tests
 ===============

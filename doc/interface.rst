@@ -1630,6 +1630,53 @@ The liveness property therefore covers a renewal whose resend is lost again
 during a go-back-N pass and a renewal whose NAK is lost. The search finds no
 counterexample against the once-only rule.
 
+Each break below was applied to a copy of the model and run with the options
+of ``make model`` on two threads.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Break
+     - Result
+   * - A resend renews every NAKed missing number below it, as before the
+       once-only rule
+     - Bound assertion after 366,230 states. Flit 6 is lost, 7 is stored and
+       0 overflows, and in the go-back-N the copy of 6 is lost again. The
+       copies of 7 and 0 each renew 6, so 6 is NAKed a third time
+   * - A re-NAK tick clears the renewed mark
+     - Bound assertion after 1,968,444 states
+   * - The mark stays set when the flit is stored
+     - Invariant on the renewed mark after 94,839 states
+   * - A re-NAK tick skips a renewed number, with the replay timer and the
+       failing lane taken out
+     - Liveness failure. The sender drops the renewed NAK of 7 at its full
+       NAK FIFO, and 7 is never NAKed again. The same copy without the skip
+       finds no error (1,711,837 states)
+   * - The mark stays set at resume
+     - No error (5,134,218 states). The mark only withholds NAKs, which
+       re-NAK ticks and the timer make up for, so the model cannot show that
+       the clear at resume is needed
+   * - The mark stays set when the pull-back clears the NAK state
+     - Not run. A renewed number is always below S (see the invariants
+       above), so the pull-back never meets one and the copy would behave
+       exactly as the model
+
+A first copy of the fourth break kept the failing lane. It failed only on
+the missed cover point for a re-NAK tick of a renewed number, and with that
+cover point removed its liveness failure was the stall described next, so
+the failing lane was taken out of both copies of that row.
+
+A copy with the replay timer taken out and nothing else changed fails the
+liveness property. A lane that keeps its lock fails every forward flit from
+the start, before any data flit has arrived good. Because the new-data note
+is clear, no failed flit queues a NAK, nothing is NAKed for the re-NAK to
+repeat, and the sender resends nothing. The replay count never reaches the
+limit and the link never retrains. We have found no rule in this
+specification that retrains the link in that case, so with REPLAY_TIMEOUT at
+zero such a lane would stall the link for as long as it keeps its lock. No
+top-level test covers this case yet.
+
 The model leaves out the reverse data direction (feedback flits carry no
 data), credits, core reset and the fresh restart, the one-cycle hold of the
 NAK head after each NAK, and the training-word and link-active conditions of
@@ -1653,8 +1700,8 @@ number.
 Rumur uses every hardware thread unless MODEL_THREADS is set, and
 ``make model`` generates the checker with unpacked states, which trades
 memory for speed. With MODEL_THREADS=2 on a machine loaded well past its core
-count, ``make model`` explored 5,083,020 states and fired 29,382,150 rules in
-255 s, and found no error. It used 350 MB.
+count, ``make model`` explored 5,083,020 states and fired 29,382,150 rules,
+and found no error. Two such runs took 207 s and 255 s and used 350 MB.
 
 The invariant search finds no counterexample against the model as written.
 One-line variants of the model make the delivery order, duplicate payload,

@@ -365,6 +365,8 @@ reorder entry and one more loss kept for a renewed number. With the two-entry
 sender NAK FIFO that run explored 7,228,668 states in 401 s on two threads,
 so the FIFO was cut to one entry and the checker is now generated with
 unpacked states. The run fails if any of its cover points is not reached.
+Note that rumur then reports only the missed cover point and no liveness
+result, so a break that misses a cover point says nothing about liveness.
 Breaks of the renewal rule were applied to copies of the model, and their
 results are in the Protocol model section of the interface specification.
 
@@ -375,9 +377,9 @@ results are in the Protocol model section of the interface specification.
    * - Run
      - Result
    * - make model, MODEL_THREADS=2
-     - 5,083,020 states and 29,382,150 rules fired in 255 s on a machine
-       loaded well past its core count, with no invariant, assertion,
-       cover or liveness failure
+     - 5,083,020 states and 29,382,150 rules fired, with no invariant,
+       assertion, cover or liveness failure. Two runs on a machine loaded
+       well past its core count took 207 s and 255 s
 
 Top-level tests
 ===============

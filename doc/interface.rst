@@ -1623,7 +1623,8 @@ each of these is reached at least once (rumur cover statements):
   nothing,
 - the same while the sender is in a go-back-N,
 - a re-NAK tick that makes a renewed number due,
-- a copy of a renewed number lost unseen, and one that arrives failed,
+- a copy of a renewed number lost unseen, also while the sender is in a
+  go-back-N, and one that arrives failed,
 - a selective NAK of a renewed number lost.
 
 The liveness property therefore covers a renewal whose resend is lost again
@@ -1701,7 +1702,7 @@ Rumur uses every hardware thread unless MODEL_THREADS is set, and
 ``make model`` generates the checker with unpacked states, which trades
 memory for speed. With MODEL_THREADS=2 on a machine loaded well past its core
 count, ``make model`` explored 5,083,020 states and fired 29,382,150 rules,
-and found no error. Two such runs took 207 s and 255 s and used 350 MB.
+and found no error. Three such runs took 207 s to 255 s and used 350 MB.
 
 The invariant search finds no counterexample against the model as written.
 One-line variants of the model make the delivery order, duplicate payload,

@@ -378,8 +378,8 @@ results are in the Protocol model section of the interface specification.
      - Result
    * - make model, MODEL_THREADS=2
      - 5,083,020 states and 29,382,150 rules fired, with no invariant,
-       assertion, cover or liveness failure. Two runs on a machine loaded
-       well past its core count took 207 s and 255 s
+       assertion, cover or liveness failure. Three runs on a machine loaded
+       well past its core count took 207 s to 255 s
 
 Top-level tests
 ===============

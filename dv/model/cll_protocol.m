@@ -659,6 +659,7 @@ rule "copy of a renewed number lost"
 ==>
 begin
   cover "copy of a renewed number lost" true;
+  cover "copy of a renewed number lost during a go-back-N" tx_gbn;
   fwd_pop();
   renewal_losses := renewal_losses + 1;
 end;

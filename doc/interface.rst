@@ -973,7 +973,13 @@ a replay timeout is counted and a resend of the oldest unacknowledged flit
 alone is scheduled. An ack that moves before the resend goes out cancels it.
 A resend of that flit for another reason does not, so the scheduled replay
 still goes out. Zero turns the timer off. The timer is the backstop for a
-link on which nothing comes back.
+link on which nothing comes back. For example, when one lane keeps its lock
+but corrupts every flit from the first one after training, no data flit
+arrives good, so no failed flit is NAKed and there is nothing to re-NAK. The
+timer then resends the oldest flit, and the replay limit starts the retrain
+that leaves the lane out. With replay_timeout at zero nothing starts that
+retrain and the link stalls until software requests one, so the timer must
+be on while the link carries traffic.
 
 The sender counts the resends of the oldest unacknowledged flit, whatever
 their cause, but at most one per re-NAK interval. A resend counts when it is a

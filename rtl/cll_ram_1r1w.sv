@@ -17,10 +17,13 @@ module cll_ram_1r1w #(
     output logic [ WIDTH-1:0] rdata_o
 );
 
-  // Synthesis builds arrays above FLOP_MAX_BITS from PDK macros
+  // Synthesis builds arrays of MACRO_MIN_BITS and more from PDK macros. The flow
+  // would still take a 4,096-bit array in flops, but we put it in macros too,
+  // because the unpacker's channel banks at MAX_LANES 8 are exactly that size
+  // and 64 of them in flops kept ABC from finishing.
 `ifdef CLL_RAM_MACROS
-  localparam int unsigned FLOP_MAX_BITS = 4096;
-  localparam bit UseMacro = (WIDTH * DEPTH) > FLOP_MAX_BITS;
+  localparam int unsigned MACRO_MIN_BITS = 4096;
+  localparam bit UseMacro = (WIDTH * DEPTH) >= MACRO_MIN_BITS;
 `else
   localparam bit UseMacro = 1'b0;
 `endif

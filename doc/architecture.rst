@@ -124,8 +124,8 @@ Shared types, field widths and states are in ``cll_pkg``, and the GF(2^8) and
 CRC functions in ``cll_gf_pkg``. RAMs and synchronizers are only used through
 the ``cll_ram_sp``, ``cll_ram_1r1w``, ``cll_sync`` and ``cll_rst_sync``
 wrappers, so that synthesis can map them to the PDK's cells and macros. For
-synthesis the RAM wrappers build any array over 4,096 bits from the PDK's
-RAM macros (``cll_ram_macro_sp`` and ``cll_ram_macro_1r1w``). No unit gates
+synthesis the RAM wrappers build any array of 4,096 bits or more from the
+PDK's RAM macros (``cll_ram_macro_sp`` and ``cll_ram_macro_1r1w``). No unit gates
 its clock, so the ``cll_clock_gate`` wrapper is not instantiated.
 
 Transmit path
@@ -377,7 +377,8 @@ Memories
      - 4 x 512 slots, 32 KiB
      - ``cll_ram_1r1w`` banks of 128 bits per channel, bank = slot index mod
        B, where B is the payload slots of a beat rounded up to a power of two
-       (8 at the default)
+       (8 at the default). A bank holds 64 rows at the default and 32 rows
+       (4,096 bits) at MAX_LANES = 8, and synthesis builds both from macros
    * - Packer flit buffers
      - two or more per channel, 14 slots each
      - flops

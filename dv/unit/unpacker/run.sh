@@ -1,5 +1,5 @@
 #!/bin/sh
-# Build and run the unpacker testbench at several configurations
+# Build and run the unpacker testbench at several configurations (base, or lanes8)
 set -u
 root=$(cd "$(dirname "$0")/../../.." && pwd)
 cd "$root" || exit 1
@@ -47,10 +47,22 @@ run() {
   total_fail=$((total_fail + fail))
 }
 
-run default 1
-run lanes2_vc2_slots32 2 +define+CLL_MAX_LANES=2 +define+CLL_NUM_VC=2 -GRX_VC_SLOTS=32
-run lanes8_vc8_slots64 3 +define+CLL_MAX_LANES=8 +define+CLL_NUM_VC=8 -GRX_VC_SLOTS=64
-run slots32 4 -GRX_VC_SLOTS=32
+case "${1:-base}" in
+  base)
+    run default 1
+    run lanes2_vc2_slots32 2 +define+CLL_MAX_LANES=2 +define+CLL_NUM_VC=2 -GRX_VC_SLOTS=32
+    run lanes8_vc8_slots64 3 +define+CLL_MAX_LANES=8 +define+CLL_NUM_VC=8 -GRX_VC_SLOTS=64
+    run slots32 4 -GRX_VC_SLOTS=32
+    ;;
+  lanes8)
+    run lanes8 5 +define+CLL_MAX_LANES=8
+    run lanes8_seed6 6 +define+CLL_MAX_LANES=8
+    ;;
+  *)
+    echo "usage: run.sh [base|lanes8]"
+    exit 2
+    ;;
+esac
 
 echo "$total_pass passed, $total_fail failed"
 [ "$total_fail" -eq 0 ]

@@ -688,6 +688,14 @@ module tb_cll_rx_unpacker
     set_ready(15);
     random_traffic(800, 1'b0);
     drain("random with heavy backpressure");
+
+    // Each port at its own ready rate
+    for (int vc = 0; vc < NUM_VC; vc++) begin
+      ready_pct[vc]  = (vc % 4 == 0) ? 90 : (vc % 4 == 1) ? 50 : (vc % 4 == 2) ? 20 : 5;
+      stall_left[vc] = 0;
+    end
+    random_traffic(800, 1'b0);
+    drain("random with unequal backpressure");
     bank_check("bank mapping after backpressure");
 
     overflow_case();

@@ -22,17 +22,22 @@ for example `bash syn/run.sh synth build/synth cll_crc64_gen`.
 reduced build (for example `CLL_DEFINES="-D CLL_NUM_VC=2"`).
 
 Synthesis reads the RTL with the slang front end and defines `CLL_RAM_MACROS`,
-which makes the RAM wrappers build any array over 4,096 bits from PDK macros.
-Smaller arrays stay in flops. The wrappers pick, for each RAM, one macro type for
-full columns and at most one narrower type for the remaining bits, choosing the
-pair with the least footprint including the 2 um placement halo. At the default
-build this gives:
+which makes the RAM wrappers build any array of 4,096 bits or more from PDK
+macros. Smaller arrays stay in flops. The flow would still accept an array of
+exactly 4,096 bits in flops, but we take macros from that size on, because the
+unpacker's channel banks at MAX_LANES 8 are 4,096 bits each, and in flops
+their 256 Kbit kept ABC from finishing. The wrappers pick, for each RAM, one
+macro type for full columns and at most one narrower type for the remaining
+bits, choosing the pair with the least footprint including the 2 um placement
+halo. At the default build, and for the channel banks at MAX_LANES 8, this
+gives:
 
 | RAM | Size | Macros |
 |---|---|---|
 | replay buffer (`cll_tx_seq`) | 256 x 1,024 bits | 4 `fakeram7_256x256` |
 | reorder buffer (`cll_rx_reorder`) | 256 x 1,101 bits | 36 `fakeregfile_128x64` (2 rows of 18) |
 | receive channel banks (`cll_rx_unpacker`) | 4 channels x 8 banks of 64 x 128 bits | 2 `fakeregfile_64x64` per bank, 64 in all |
+| receive channel banks (`cll_rx_unpacker`), MAX_LANES 8 | 4 channels x 16 banks of 32 x 128 bits | 3 `fakeregfile_32x46` per bank, 192 in all |
 | beat buffer (`cll_rx_decode`) | 1,024 bits wide, at most 32 deep | 23 `fakeregfile_32x46` |
 
 The fakeram7 macros are single-port without a write mask and the fakeregfile

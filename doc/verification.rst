@@ -218,7 +218,7 @@ every bench of RTL units starts from a random initial state. They are built
 with ``--x-assign unique --x-initial unique`` and run with random reset on a
 fixed seed. The unpacker, register, reorder and sequencer benches take it on
 the command line (``+verilator+seed+N +verilator+rand+reset+2``). N is 1 to 4
-for the unpacker builds and 1 to 3 for the register builds. The reorder
+for the unpacker entry, 5 and 6 for unpacker_lanes8, and 1 to 3 for the register builds. The reorder
 entries pass the seed as the third argument of ``run.sh`` (3 for
 reorder_d32_l8 and 1 for the others), and tx_seq runs at seed 1.
 
@@ -281,12 +281,13 @@ reorder_d32_l8 and 1 for the others), and tx_seq runs at seed 1.
      - training, training_lanes2, training_lanes8
    * - ``dv/unit/unpacker``
      - cll_rx_unpacker
-     - Spanning messages, bank mapping, backpressure, pass-through timing
-       (2 cycles) and RAM path timing (4 cycles), overflow with one pulse per
-       beat, truncation at a partner restart, freed and used counts, reset
-       behaviour. Four builds, including MAX_LANES 2 and 8, NUM_VC 2 and 8,
-       RX_VC_SLOTS 32 and 64
-     - unpacker
+     - Spanning messages, bank mapping, backpressure with per-port ready
+       rates, pass-through timing (2 cycles) and RAM path timing (4 cycles),
+       overflow with one pulse per beat, truncation at a partner restart,
+       freed and used counts, reset behaviour. Four builds, including
+       MAX_LANES 2 and 8, NUM_VC 2 and 8, RX_VC_SLOTS 32 and 64, and MAX_LANES
+       8 at 512 slots and four channels at two seeds
+     - unpacker, unpacker_lanes8
    * - ``dv/unit/regs``
      - cll_regs
      - Reset values, PSLVERR cases, PSTRB, configuration outputs, counters

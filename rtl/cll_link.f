@@ -16,6 +16,7 @@ rtl/cll_fec_enc.sv
 rtl/cll_tx_ctrl_fill.sv
 rtl/cll_lane_adapter_tx.sv
 rtl/cll_lane_adapter_rx.sv
+rtl/cll_rx_deskew.sv
 rtl/cll_rx_aligner.sv
 rtl/cll_lane_destripe.sv
 rtl/cll_crc64_chk.sv

@@ -42,16 +42,7 @@ module cll_rx_aligner
 );
 
   localparam int unsigned DEPTH = MAX_SKEW_WORDS + SKEW_SLACK;
-  localparam int unsigned IDX_W = $clog2(DEPTH);
-  localparam int unsigned CNT_W = $clog2(DEPTH + 1);
   localparam int unsigned LOCK_W = $clog2(LOCK_WORDS + 1);
-  localparam int unsigned ENTRY_W = LANE_W + 1;
-
-  typedef logic [IDX_W-1:0] idx_t;
-
-  function automatic idx_t idx_next(idx_t idx);
-    return (32'(idx) == DEPTH - 1) ? '0 : idx + 1'b1;
-  endfunction
 
   logic clear;
   assign clear = restart_i || link_ctrl_i.flush;
@@ -109,31 +100,29 @@ module cll_rx_aligner
     end
   end
 
-  // Deskew buffers, one per lane, with the incoming word passed straight to
-  // the head when the buffer is empty
-  logic [ENTRY_W-1:0] buf_q[MAX_LANES][DEPTH];
-  idx_t [MAX_LANES-1:0] buf_rd_q;
-  idx_t [MAX_LANES-1:0] buf_wr_q;
-  logic [MAX_LANES-1:0][CNT_W-1:0] buf_count_q;
-
-  logic [MAX_LANES-1:0] buf_empty;
+  // Deskew buffers
   logic [MAX_LANES-1:0] buf_full;
   logic [MAX_LANES-1:0] head_valid;
   logic [MAX_LANES-1:0] head_ts;
   logic [MAX_LANES-1:0][LANE_W-1:0] head_word;
+  logic [MAX_LANES-1:0] pop;
 
-  always_comb begin
-    for (int p = 0; p < MAX_LANES; p++) begin
-      buf_empty[p]  = (buf_count_q[p] == '0);
-      buf_full[p]   = (32'(buf_count_q[p]) == DEPTH);
-      head_valid[p] = !buf_empty[p] || word_valid_i[p];
-      if (buf_empty[p]) begin
-        head_ts[p]   = in_ts[p];
-        head_word[p] = word_i[p];
-      end else begin
-        {head_ts[p], head_word[p]} = buf_q[p][buf_rd_q[p]];
-      end
-    end
+  for (genvar p = 0; p < MAX_LANES; p++) begin : g_buf
+    cll_rx_deskew #(
+        .DEPTH(DEPTH)
+    ) u_deskew (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .clear_i     (clear),
+        .word_valid_i(word_valid_i[p]),
+        .word_ts_i   (in_ts[p]),
+        .word_i      (word_i[p]),
+        .pop_i       (pop[p]),
+        .full_o      (buf_full[p]),
+        .head_valid_o(head_valid[p]),
+        .head_ts_o   (head_ts[p]),
+        .head_word_o (head_word[p])
+    );
   end
 
   // Alignment
@@ -142,7 +131,6 @@ module cll_rx_aligner
   logic all_heads;
   logic all_heads_ts;
   logic [MAX_LANES-1:0] behind;
-  logic [MAX_LANES-1:0] pop;
   logic align_done;
   logic col;
   logic overrun;
@@ -191,42 +179,6 @@ module cll_rx_aligner
     for (int p = 0; p < MAX_LANES; p++) begin
       if (lanes_i[p] && deskewed_q && buf_full[p] && word_valid_i[p] && !pop[p]) begin
         overrun = 1'b1;
-      end
-    end
-  end
-
-  // Buffer update
-  always_ff @(posedge clk_i) begin
-    for (int p = 0; p < MAX_LANES; p++) begin
-      // A full buffer that makes room writes over the head it drops
-      if (word_valid_i[p] && (!buf_full[p] || pop[p]) && !(buf_empty[p] && pop[p])) begin
-        buf_q[p][buf_wr_q[p]] <= {in_ts[p], word_i[p]};
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      buf_rd_q    <= '0;
-      buf_wr_q    <= '0;
-      buf_count_q <= '0;
-    end else if (clear) begin
-      buf_rd_q    <= '0;
-      buf_wr_q    <= '0;
-      buf_count_q <= '0;
-    end else begin
-      for (int p = 0; p < MAX_LANES; p++) begin
-        logic take;
-        logic push;
-        take = pop[p] && !buf_empty[p];
-        push = word_valid_i[p] && !(buf_empty[p] && pop[p]) && (!buf_full[p] || take);
-        if (take) begin
-          buf_rd_q[p] <= idx_next(buf_rd_q[p]);
-        end
-        if (push) begin
-          buf_wr_q[p] <= idx_next(buf_wr_q[p]);
-        end
-        buf_count_q[p] <= buf_count_q[p] + CNT_W'(push) - CNT_W'(take);
       end
     end
   end
@@ -345,9 +297,6 @@ module cll_rx_aligner
 
   // Checks
   `CLL_ASSERT_INIT(lock_words_a, LOCK_WORDS >= 2)
-  for (genvar p = 0; p < MAX_LANES; p++) begin : g_check
-    `CLL_ASSERT(count_in_range_a, buf_count_q[p] <= CNT_W'(DEPTH), clk_i, rst_ni)
-  end
   `CLL_ASSERT_NEVER(pop_without_head_a, |(pop & ~head_valid), clk_i, rst_ni)
   `CLL_ASSERT_NEVER(flit_before_deskew_a, flit_mode_q && !deskewed_q, clk_i, rst_ni)
   `CLL_ASSERT(marker_taken_when_allowed_a, $rose(start_seen_q) |-> $past(take_marker_i), clk_i,

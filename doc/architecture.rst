@@ -117,7 +117,8 @@ decoder is built from ``cll_fec_syndrome``, ``cll_fec_solver``,
 engine keeps its NAK state in ``cll_rx_reorder_nak`` and finds set bits with
 ``cll_rx_reorder_first``. Link training uses ``cll_ltssm_ts_gen``,
 ``cll_ltssm_ts_crc`` (also used by the aligner) and ``cll_ltssm_lane_map``,
-and the registers keep the error log in ``cll_regs_log``. Both lane adapters
+the aligner keeps one ``cll_rx_deskew`` buffer per lane, and the registers
+keep the error log in ``cll_regs_log``. Both lane adapters
 use one ``cll_async_fifo`` per physical lane.
 
 Shared types, field widths and states are in ``cll_pkg``, and the GF(2^8) and
@@ -206,6 +207,20 @@ lets it take a marker only in configure after rx_ready is set, or in active,
 so a marker that the partner started on our words from before a restart or a
 retrain frames nothing. The destriper applies the lane map and assembles
 beats.
+
+Each lane's deskew buffer (``cll_rx_deskew``) holds 20 words, the 16 of the
+skew limit and 4 more for words that reach the core a cycle apart through
+separate lane FIFOs. The words wait in a ``cll_ram_1r1w`` of 32 rows (its
+macro build takes only a power-of-two depth), whose read data comes a cycle
+after the address. To keep that cycle out of the
+latency, we refill the RAM's read register as soon as its word leaves, so it
+holds the oldest word the RAM has, and a word that arrives with nothing
+older stored goes to a capture register instead of the RAM. The head of a
+lane is the capture register, else the read register, else the arriving word
+itself. A column therefore leaves in the cycle its last word arrives. For
+example, when lane 0 runs two words ahead of lane 1, lane 0's first word
+waits in the capture register and its second goes to the RAM and is read in
+the next cycle, so both are at the head when lane 1's matching words arrive.
 
 In the decode section the CRC checker runs on the raw beats alongside the
 syndrome computation. When all 16 syndromes of a flit are zero the raw CRC
@@ -390,7 +405,8 @@ Memories
      - flops, gray-coded pointers through ``cll_sync``
    * - Deskew buffers
      - 20 words per lane
-     - flops
+     - ``cll_ram_1r1w`` of 32 rows per lane, behind a capture register and
+       the RAM's read register
    * - Decode beat buffer
      - 16 beats at MAX_LANES = 4
      - ``cll_ram_1r1w``, sizes per MAX_LANES in `Receive path`_

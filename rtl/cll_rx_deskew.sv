@@ -1,10 +1,9 @@
-// Deskew buffer of one receive lane. Words wait in a two-port RAM, and the
-// RAM's own read register is kept loaded with the oldest stored word, so a
-// word that has waited leaves with no extra read cycle. A word that arrives
-// with nothing ahead of it goes to a capture register instead of the RAM, and
-// one that arrives into an empty buffer while the head is taken passes straight
-// through. The head is the capture register, else the read register, else the
-// incoming word.
+// Deskew buffer of one receive lane. Words wait in a two-port RAM whose read
+// register is refilled as soon as its word leaves, so a word that has waited
+// leaves with no extra read cycle. A word that arrives with nothing older
+// stored goes to a capture register instead, and one that arrives at an empty
+// buffer while the head is taken passes straight through. The head is the
+// capture register, else the read register, else the arriving word.
 
 `include "cll_assert.svh"
 

@@ -475,7 +475,7 @@ repeated on this version and are not given here.
        partner's window, must stay within the re-NAK bounds
      - Corrected flit followed by a clean flit waiting behind it. Selective
        replay
-     - passes (link). Fails in link_unequal, known issue
+     - passes (link, link_unequal)
    * - goodput
      - Backlog in both directions, once with no errors and once with 1% of
        flits uncorrectable in bursts of 1 to 8 flits, each at the channel
@@ -522,21 +522,21 @@ repeated on this version and are not given here.
        within the re-NAK bounds. No retrain, scoreboard after a drain
      - Reorder overflow and the go-back-N that follows. Renewal of a NAK by
        a resend
-     - fails, known issue (link_gbn)
+     - passes (link_gbn)
    * - gbn_nak_lost
      - As gbn_resend_lost, and the first selective NAK of X that B sends
        after the pass starts is lost. At the default RENAK_INTERVAL of 512
        the next NAK of X, or a good copy of X from A, must follow within two
        intervals and 8 cycles of the lost NAK
      - Re-NAK
-     - fails, known issue (link_gbn)
+     - passes (link_gbn)
    * - gbn_nak_lost_timer
      - As gbn_nak_lost with B's RENAK_INTERVAL at 0. B must not NAK X again
        after the lost NAK, and A's replay timer must send a good copy of X
        within REPLAY_TIMEOUT and 32 cycles of the last lost resend. The
        replay timeout counter at A must move
      - Replay timeout with the flit then delivered
-     - fails, known issue (link_gbn)
+     - passes (link_gbn)
    * - lane_fail_replay
      - A flit lost to start a replay, then lane 3 lost as its replay goes
        out. The link retrains at a lower width, the degrade counter moves and
@@ -1007,8 +1007,7 @@ on the loaded machine).
      - 180 s
    * - link_unequal
      - A default, B with REPLAY_DEPTH 32 and REORDER_DEPTH 32
-     - fails, known issue. clean_x4, reset_lane_a and reorder_overflow pass,
-       errors fails 1 of 18 checks
+     - passes (clean_x4, errors, reset_lane_a, reorder_overflow)
      - 253 s
 
 The wall times are those of the last full ``make test`` run, which runs
@@ -2557,7 +2556,7 @@ a heavier load.
 Known issues and weaknesses
 ===========================
 
-``dv/known_failures.list`` names link_unequal and link_gbn, and
+``dv/known_failures.list`` is empty, and
 ``dv/mutants/survivors.list`` is empty. The other
 rows below are known from the runs above or from reading the code.
 
@@ -2567,14 +2566,6 @@ rows below are known from the runs above or from reading the code.
 
    * - Issue
      - Reason and status
-   * - A receiver smaller than the partner's window fails the errors test
-       (link_unequal)
-     - The errors test holds B's NAKs to the re-NAK bounds, and six numbers
-       exceed them at seed 1 because of the NAK renewal below. The
-       correctable-error phase passes its go-back-N cost bound. Nothing is
-       lost or repeated, neither side reaches its replay limit and the link
-       does not retrain (see `Builds`_). Open until the renewal is taken once
-       per number
    * - The go-back-N cost bound of the errors test is loose
      - Where a receiver is shorter than the flits in flight over one round
        trip, each go-back-N NAK that it sends allows the sender's whole
@@ -2598,16 +2589,24 @@ rows below are known from the runs above or from reading the code.
        not used. The phase of each side at a loss is read from what it
        sends, which lags its state by a few cycles
    * - NAK renewal during a go-back-N (link_gbn, link_unequal)
-     - The specification takes the renewal of a NAK by a resend once per
-       missing number, and the design does not yet, as its wire shows. While a
-       go-back-N passes a receiver that misses flit X, every copy above X is
-       a resend below S and renews the NAK of X, so X is NAKed on nearly
-       every outgoing flit and resent for each NAK. At seed 1 gbn_resend_lost
-       counts 35 selective NAKs of X on B's wire in 1,344 ns against a bound
-       of 2, gbn_nak_lost 38, and gbn_nak_lost_timer 38 with re-NAK off,
-       where X then comes back through these NAKs before the replay timer
-       can act. The replay count takes one resend per re-NAK interval, so no
-       retrain follows, but the extra resends take flit slots. Open
+     - Closed. Before the renewal was taken once per number, gbn_resend_lost
+       counted 35 selective NAKs of X on B's wire in 1,344 ns against a
+       bound of 2, and the errors test in link_unequal found six numbers over
+       the bound at seed 1. With it, X gets 2 selective NAKs and every case
+       passes at seeds 1 to 3 (runs of the three cases and errors outside
+       ``make test`` for seeds 2 and 3)
+   * - The one renewal can be spent early in a pass (design review NS-3)
+     - In a go-back-N pass the copy after the one that shows a number
+       missing renews its NAK a few cycles after the first NAK, before any
+       resend could have returned. A resend of that number lost later in the
+       pass then waits for the re-NAK counter, one to two intervals. This
+       costs one extra resend per number and stays within the bound. Open
+   * - Both recovery timers at zero (design review NS-2)
+     - With RENAK_INTERVAL and REPLAY_TIMEOUT both at zero, a resend and its
+       renewed resend that both fail while later flits wait in the reorder
+       buffer are never sent again. The specification requires one of them
+       to be non-zero, and the registers do not refuse the pair. No test
+       runs that pair under errors. Open
    * - The window binds at x8 over the default channel (link_lanes8_rate)
      - With every channel backlogged at x8 over the default channel (least
        round trip 451.5 ns), new data flits leave in 92.93% and 93.46% of

@@ -25,6 +25,7 @@ int test_ack_behind_resume(Checks& checks, uint64_t seed, bool trace);
 int test_lane_loss_sweep(Checks& checks, uint64_t seed, bool trace);
 int test_lane_loss_remask(Checks& checks, uint64_t seed, bool trace);
 int test_gbn_pass(Checks& checks, uint64_t seed, bool trace, bool lose_renewal, bool renak_off);
+int test_lane_corrupt(Checks& checks, uint64_t seed, bool trace, bool timer_off);
 namespace {
 
 constexpr uint64_t kTrainCycles = 300000;  // core cycles allowed for one training
@@ -885,6 +886,8 @@ const std::vector<TestEntry>& registry() {
       {"gbn_nak_lost_timer", [](Checks& c, uint64_t s, bool t) { return test_gbn_pass(c, s, t, true, true); }},
       {"lane_fail_replay", [](Checks& c, uint64_t s, bool t) { return run_lane_loss(c, s, t, true, "lane_fail_replay"); }},
       {"lane_loss", [](Checks& c, uint64_t s, bool t) { return run_lane_loss(c, s, t, false, "lane_loss"); }},
+      {"lane_corrupt", [](Checks& c, uint64_t s, bool t) { return test_lane_corrupt(c, s, t, false); }},
+      {"lane_corrupt_stall", [](Checks& c, uint64_t s, bool t) { return test_lane_corrupt(c, s, t, true); }},
       {"credit_corrupt", test_credit_corrupt},
       {"training_payload", test_training_payload},
       {"reversal", test_reversal},

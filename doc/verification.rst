@@ -547,6 +547,33 @@ repeated on this version and are not given here.
        and all messages arrive
      -
      - passes (link_resets)
+   * - lane_corrupt, lane_corrupt_stall
+     - A's channels are backlogged from the end of reset, and B sends
+       nothing until the link is back. From A's first flit on, every word on
+       A's transmit lane 2 is damaged beyond the FEC while lock and signal
+       detect stay up, so B never receives a good flit and NAKs nothing.
+       REPLAY_TIMEOUT (1024), REPLAY_LIMIT (8) and TRAIN_TIMEOUT (100,000)
+       are read back first. In lane_corrupt A's last flit at x4 must leave
+       9 timer periods after the oldest flit was first sent, within 64
+       cycles a period. The oldest flit must be resent 8 or 9 times, 1,016
+       to 1,088 cycles apart, because the ninth resend starts the retrain
+       and the flush may drop it. The first flit at x2 must follow within
+       TRAIN_TIMEOUT and 10,000 cycles, since lock waits out one timeout
+       before it leaves the lane out. A must count 9 replay timeouts and one
+       replay limit. In lane_corrupt_stall A's REPLAY_TIMEOUT is 0. For
+       27,648 cycles (three times 9 default periods) no A->B message may
+       arrive and there may be no resend, timeout or retrain, with both
+       sides active at x4. A retrain is then requested through A's CONTROL
+       register, and the first flit at x2 must follow within TRAIN_TIMEOUT
+       and 10,000 cycles. In both, no A->B message may arrive before the
+       retrain. STATUS at each side must give x2 and the locked lanes and
+       reversal of the lane rules, with B's receive lane 2 not locked, and
+       A must send nothing on lane 2. Each side counts one degrade and no
+       training failure, and the scoreboard passes after traffic both ways
+       and a drain
+     - Replay timeout with the flit then delivered. Degrade x4 to x2
+     - passes (link_lane_corrupt), run alone at seed 1. Both also pass at
+       seeds 2 and 3, run outside ``make test``
    * - credit_corrupt
      - Backlog with B's master ports ready 30% of the time, so credit limits
        the rate, and three in four flits from B that carry channel 0's credit

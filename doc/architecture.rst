@@ -254,8 +254,7 @@ the interface specification allows it, the engine marks the NAK front F due
 at once and moves it on by one. In the RTL F is ``nak_hi_q``, the register
 that already bounds the numbers marked for a NAK. The sent bound S
 (``sent_q``) and the new-data note (``new_data_q``) sit beside it. The mark is
-a single entry, so it uses the existing range decode of the NAK tracker with
-a count of one.
+the single entry at F.
 
 A new NAK must reach the control fill in the cycle after it is known. The
 head register normally lags the due bits by one cycle, because the priority
@@ -273,9 +272,18 @@ F follows only if it equalled E, because the run of stored flits that E
 passes ends at or below F. This keeps the modulo compares of the update in
 parallel rather than in series behind the window end and the run finder.
 
+The range that a flit marks always starts at F, and there are three kinds of
+range. A stored flit ahead of F and an idle flit inside the window mark F to
+seq - 1, an idle flit beyond the window marks F to the window end, and a
+failed flit marks F alone. We decode all three side by side from F, the
+flit's seq and R, and the kind of range picks one vector at the end. At
+MAX_LANES 8 a flit is classified and committed in the same cycle, so the kind
+is known late, and with one decode behind the choice of range end the mark
+was the engine's worst path.
+
 Pulling F back to S clears the due, NAKed and aged bits of a range of
-entries. This is a second range decode of the same shape as the mark, 128
-compares of a 7-bit offset against an 8-bit count at the default depth, so a
+entries. This is a range decode of its own in the NAK tracker, 128 compares
+of a 7-bit offset against an 8-bit count at the default depth, so a
 whole window (F - S = REORDER_DEPTH) clears every entry. It runs on the last
 beat of a good idle flit and in the first quiet cycle of a resume, never in
 the same cycle as a mark, and it takes F and S from registers.

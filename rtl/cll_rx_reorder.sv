@@ -56,6 +56,13 @@ module cll_rx_reorder
     ACT_STORE = 2'd2
   } action_e;
 
+  // Range of missing numbers marked, each starting at the NAK front
+  typedef enum logic [1:0] {
+    MARK_GAP    = 2'd0,
+    MARK_WINDOW = 2'd1,
+    MARK_FRONT  = 2'd2
+  } mark_case_e;
+
   typedef struct packed {
     cll_rx_status_t status;
     cll_lcw_t lcw;
@@ -245,9 +252,9 @@ module cll_rx_reorder
 
   // Missing numbers and window update
   logic mark_valid;
-  logic [SEQ_W-1:0] mark_first;
+  mark_case_e mark_case;
   logic [SEQ_W-1:0] mark_end;
-  logic [IDX_W:0] mark_count;
+  logic [REORDER_DEPTH-1:0] mark_bits;
   logic fill_valid;
   logic [IDX_W-1:0] fill_entry;
   logic gbn_request;
@@ -280,7 +287,7 @@ module cll_rx_reorder
     occupied_d   = occupied_q;
     complete_d   = complete_q;
     mark_valid   = 1'b0;
-    mark_first   = nak_hi_q;
+    mark_case    = MARK_GAP;
     mark_end     = nak_hi_q;
     fill_valid   = 1'b0;
     fill_entry   = entry_of(commit_seq);
@@ -322,6 +329,7 @@ module cll_rx_reorder
     if (commit && commit_idle_nak) begin
       if ((commit_seq - release_q) > DEPTH_SEQ) begin
         mark_valid = (nak_hi_q != window_end);
+        mark_case  = MARK_WINDOW;
         mark_end   = window_end;
       end else begin
         mark_valid = (commit_seq - expected_q) > front_ahead;
@@ -334,6 +342,7 @@ module cll_rx_reorder
 
     if (early_nak) begin
       mark_valid = 1'b1;
+      mark_case  = MARK_FRONT;
       mark_end   = nak_hi_q + SEQ_W'(1);
       nak_hi_d   = mark_end;
     end
@@ -391,7 +400,39 @@ module cll_rx_reorder
     end
   end
 
-  assign mark_count  = (IDX_W + 1)'(mark_end - mark_first);
+  // Mark decode. Each case decodes its own range from the front, so the case,
+  // which the classification of the flit settles late, only picks a vector at the
+  // end. A range from the front to a flit's seq serves a gap and an idle inside
+  // the window alike.
+  logic [IDX_W:0] gap_count;
+  logic [IDX_W:0] window_count;
+  logic [REORDER_DEPTH-1:0] gap_bits;
+  logic [REORDER_DEPTH-1:0] window_bits;
+  logic [REORDER_DEPTH-1:0] front_bits;
+
+  assign gap_count = (IDX_W + 1)'(commit_seq - nak_hi_q);
+  assign window_count = (IDX_W + 1)'(window_end - nak_hi_q);
+
+  always_comb begin
+    for (int unsigned i = 0; i < REORDER_DEPTH; i++) begin
+      logic [IDX_W-1:0] offset;
+      offset         = IDX_W'(i) - entry_of(nak_hi_q);
+      gap_bits[i]    = {1'b0, offset} < gap_count;
+      window_bits[i] = {1'b0, offset} < window_count;
+      front_bits[i]  = offset == '0;
+    end
+  end
+
+  always_comb begin
+    mark_bits = '0;
+    if (mark_valid) begin
+      unique case (mark_case)
+        MARK_WINDOW: mark_bits = window_bits;
+        MARK_FRONT:  mark_bits = front_bits;
+        default:     mark_bits = gap_bits;
+      endcase
+    end
+  end
 
   assign gbn_request = in_beat_valid && in_i.first && class_overflow && !fresh;
 
@@ -437,8 +478,8 @@ module cll_rx_reorder
       .occupied_i      (occupied_d),
       .renak_interval_i(cfg_i.renak_interval),
       .mark_valid_i    (mark_valid),
-      .mark_first_i    (entry_of(mark_first)),
-      .mark_count_i    (mark_count),
+      .mark_first_i    (entry_of(nak_hi_q)),
+      .mark_bits_i     (mark_bits),
       .forget_valid_i  (forget_valid),
       .renew_valid_i   (renew_valid),
       .range_first_i   (renew_valid ? entry_of(expected_q) : entry_of(sent_d)),

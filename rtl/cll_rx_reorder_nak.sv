@@ -19,10 +19,10 @@ module cll_rx_reorder_nak
     input logic [DEPTH-1:0] occupied_i,
     input logic [     15:0] renak_interval_i,
 
-    // Numbers [first, first + count) found missing
+    // Entries found missing, the lowest at first
     input logic             mark_valid_i,
     input logic [IDX_W-1:0] mark_first_i,
-    input logic [  IDX_W:0] mark_count_i,
+    input logic [DEPTH-1:0] mark_bits_i,
 
     // Numbers [first, first + count) whose NAK state goes, because they were never
     // sent, or whose NAK is renewed, because a later replay overtook them
@@ -83,19 +83,14 @@ module cll_rx_reorder_nak
   logic [15:0] tick_count_d;
   logic tick;
 
-  // Mark and forget range decode
-  logic [DEPTH-1:0] mark_bits;
+  // Forget and renew range decode
   logic [DEPTH-1:0] range_bits;
 
   always_comb begin
-    mark_bits  = '0;
     range_bits = '0;
     for (int unsigned i = 0; i < DEPTH; i++) begin
-      logic [IDX_W-1:0] mark_offset;
       logic [IDX_W-1:0] range_offset;
-      mark_offset   = IDX_W'(i) - mark_first_i;
       range_offset  = IDX_W'(i) - range_first_i;
-      mark_bits[i]  = mark_valid_i && ({1'b0, mark_offset} < mark_count_i);
       range_bits[i] = {1'b0, range_offset} < range_count_i;
     end
   end
@@ -180,7 +175,7 @@ module cll_rx_reorder_nak
       renewed_d = '0;
     end
 
-    due_d = due_d | (mark_bits & ~occupied_i);
+    due_d = due_d | (mark_bits_i & ~occupied_i);
 
     if (forget_valid_i) begin
       due_d     = due_d & ~range_bits;
@@ -309,6 +304,8 @@ module cll_rx_reorder_nak
   `CLL_ASSERT_NEVER(renewed_and_occupied_a, |(renewed_d & occupied_i), clk_i, rst_ni)
   `CLL_ASSERT_NEVER(renewed_without_nak_a, |(renewed_q & ~(due_q | naked_q)), clk_i, rst_ni)
   `CLL_ASSERT_NEVER(renewed_and_cleared_a, (clear_i || resume_i) && |renewed_d, clk_i, rst_ni)
+  `CLL_ASSERT_NEVER(mark_without_valid_a, !mark_valid_i && |mark_bits_i, clk_i, rst_ni)
+  `CLL_ASSERT(mark_starts_at_first_a, !mark_valid_i || mark_bits_i[mark_first_i], clk_i, rst_ni)
   `CLL_ASSERT_NEVER(bypass_stored_a, head_bypass && occupied_i[mark_first_i], clk_i, rst_ni)
 
 endmodule

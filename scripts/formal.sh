@@ -6,7 +6,10 @@ root=$(pwd)
 out=${1:-build/formal}
 [[ $out = /* ]] || out="$root/$out"
 mkdir -p "$out"
-limit=${FORMAL_TIMEOUT:-420}
+# Under the load of make ci, with tests and mutants beside the proofs, the
+# reorder engine's order and NAK proofs took 430 s and 370 s and
+# credit_mgr.fresh_field came close to 420 s, so each proof gets 900 s
+limit=${FORMAL_TIMEOUT:-900}
 
 for tool in sby yosys verilator; do
   command -v "$tool" > /dev/null || { echo "formal: $tool not found"; echo "0 passed, 1 failed"; exit 1; }

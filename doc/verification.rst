@@ -299,13 +299,13 @@ reorder_d32_l8 and 1 for the others), and tx_seq runs at seed 1.
      - regs
    * - ``dv/unit/reorder``
      - cll_rx_reorder
-     - 23 cases: in_order, pass_latency, dr1_gap_then_replay,
+     - 24 cases: in_order, pass_latency, dr1_gap_then_replay,
        nak_list_and_renak (re-NAK inside [interval, 2 x interval + 8]),
        nak_order_top_entry, tail_loss_idle, overflow_go_back_n,
        duplicates_and_bad_flits, partner_fresh, early_nak_burst,
        gap_nak_next_cycle, early_nak_idle_resync, early_nak_resume,
        early_nak_gated, gbn_once_per_e, resume_renak,
-       early_nak_after_resend, full_pull_back, renew_on_replay,
+       early_nak_after_resend, full_pull_back, renew_on_replay, renew_once,
        renak_order_wrap, random_loss_wrap, random_lost_naks and
        random_overflow. Released order exactly once against a bench model
      - reorder (REORDER_DEPTH 128, MAX_LANES 4), reorder_d32_l8,

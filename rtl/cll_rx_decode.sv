@@ -287,11 +287,21 @@ module cll_rx_decode
   logic read_valid_q;
   logic head_beat_valid;
   logic [BEAT_BITS-1:0] head_beat;
+  logic head_ready_unflushed;
+  logic read_emit;
+  logic [BUF_AW:0] read_next;
 
   assign buf_we = beat_valid_i && !flush_i;
   assign buf_rd_next = buf_rd_q + {{BUF_AW{1'b0}}, emit};
   assign buf_drain_end = buf_rd_q + (BUF_AW + 1)'(BEATS) - (BUF_AW + 1)'(emit_index_q);
-  assign buf_re = flush_i ? (drain && !emit_last) : (buf_rd_next != buf_wr_q);
+
+  // The read port leaves flush_i out, so the flush net and the macro enable
+  // net are never in series. A read in a flush cycle that the flush would have
+  // stopped is dropped by read_valid_q, and nothing is written in that cycle.
+  assign head_ready_unflushed = rec_empty ? (syn_valid && syn_clean) : ready_q[rec_rd_index];
+  assign read_emit = head_beat_valid && (mid_flit || head_ready_unflushed);
+  assign read_next = buf_rd_q + {{BUF_AW{1'b0}}, read_emit};
+  assign buf_re = (read_next != buf_wr_q);
 
   cll_ram_1r1w #(
       .WIDTH(BEAT_BITS),
@@ -303,7 +313,7 @@ module cll_rx_decode
       .waddr_i(buf_wr_q[BUF_AW-1:0]),
       .wdata_i(beat_i.data),
       .re_i   (buf_re),
-      .raddr_i(buf_rd_next[BUF_AW-1:0]),
+      .raddr_i(read_next[BUF_AW-1:0]),
       .rdata_o(buf_rdata)
   );
 
@@ -315,7 +325,7 @@ module cll_rx_decode
     end else if (flush_i) begin
       buf_wr_q     <= drain ? buf_drain_end : buf_rd_q;
       buf_rd_q     <= buf_rd_next;
-      read_valid_q <= buf_re;
+      read_valid_q <= drain && !emit_last;
     end else begin
       buf_wr_q     <= buf_wr_q + {{BUF_AW{1'b0}}, buf_we};
       buf_rd_q     <= buf_rd_next;
@@ -435,6 +445,9 @@ module cll_rx_decode
       complete_pending_a,
       !complete || (!ready_q[complete_index] && ({1'b0, complete_index - rec_rd_index} < rec_wr_q - rec_rd_q)),
       clk_i, rst_ni)
+  `CLL_ASSERT(read_port_follows_a, flush_i || (read_next == buf_rd_next), clk_i, rst_ni)
+  `CLL_ASSERT(drain_reads_next_beat_a,
+              !(drain && !emit_last) || (buf_re && (read_next == buf_rd_next)), clk_i, rst_ni)
   `CLL_ASSERT(head_beat_ready_a,
               (flush_i && !mid_flit) || !(mid_flit || head_ready) || head_beat_valid, clk_i, rst_ni)
 

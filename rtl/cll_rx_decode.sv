@@ -290,6 +290,9 @@ module cll_rx_decode
   logic head_ready_unflushed;
   logic read_emit;
   logic [BUF_AW:0] read_next;
+  logic [BUF_AW:0] buf_count_q;
+  logic buf_empty;
+  logic buf_single;
 
   assign buf_we = beat_valid_i && !flush_i;
   assign buf_rd_next = buf_rd_q + {{BUF_AW{1'b0}}, emit};
@@ -298,10 +301,14 @@ module cll_rx_decode
   // The read port leaves flush_i out, so the flush net and the macro enable
   // net are never in series. A read in a flush cycle that the flush would have
   // stopped is dropped by read_valid_q, and nothing is written in that cycle.
+  // The enable is taken from a beat count rather than from buf_wr_q, because
+  // each pointer bit already drives an address pin of every macro.
   assign head_ready_unflushed = rec_empty ? (syn_valid && syn_clean) : ready_q[rec_rd_index];
   assign read_emit = head_beat_valid && (mid_flit || head_ready_unflushed);
   assign read_next = buf_rd_q + {{BUF_AW{1'b0}}, read_emit};
-  assign buf_re = (read_next != buf_wr_q);
+  assign buf_empty = (buf_count_q == '0);
+  assign buf_single = (buf_count_q == (BUF_AW + 1)'(1));
+  assign buf_re = read_emit ? !buf_single : !buf_empty;
 
   cll_ram_1r1w #(
       .WIDTH(BEAT_BITS),
@@ -321,14 +328,17 @@ module cll_rx_decode
     if (!rst_ni) begin
       buf_wr_q     <= '0;
       buf_rd_q     <= '0;
+      buf_count_q  <= '0;
       read_valid_q <= 1'b0;
     end else if (flush_i) begin
       buf_wr_q     <= drain ? buf_drain_end : buf_rd_q;
       buf_rd_q     <= buf_rd_next;
+      buf_count_q  <= drain ? buf_drain_end - buf_rd_next : '0;
       read_valid_q <= drain && !emit_last;
     end else begin
       buf_wr_q     <= buf_wr_q + {{BUF_AW{1'b0}}, buf_we};
       buf_rd_q     <= buf_rd_next;
+      buf_count_q  <= buf_count_q + {{BUF_AW{1'b0}}, buf_we} - {{BUF_AW{1'b0}}, emit};
       read_valid_q <= buf_re;
     end
   end
@@ -343,7 +353,7 @@ module cll_rx_decode
       if (!rst_ni) begin
         bypass_q <= 1'b0;
       end else begin
-        bypass_q <= buf_we && (buf_rd_next == buf_wr_q);
+        bypass_q <= buf_we && (emit ? buf_single : buf_empty);
       end
     end
 
@@ -445,6 +455,7 @@ module cll_rx_decode
       complete_pending_a,
       !complete || (!ready_q[complete_index] && ({1'b0, complete_index - rec_rd_index} < rec_wr_q - rec_rd_q)),
       clk_i, rst_ni)
+  `CLL_ASSERT(beat_count_a, buf_count_q == buf_wr_q - buf_rd_q, clk_i, rst_ni)
   `CLL_ASSERT(read_port_follows_a, flush_i || (read_next == buf_rd_next), clk_i, rst_ni)
   `CLL_ASSERT(drain_reads_next_beat_a,
               !(drain && !emit_last) || (buf_re && (read_next == buf_rd_next)), clk_i, rst_ni)

@@ -106,9 +106,10 @@ other figures alone come from earlier RTL, and the de-striper's from before
 its lane index fix. The reorder engine's figure alone is from
 before its restructure. The netlist names the reorder engine's
 nak_hi_q register after the mark_first signal that copies it, and the tables
-give the register's own name. The packer (+929 ps, 137,637 cells), the decode
-section (+529 ps) and the unpacker were timed alone before, and their RTL has
-not changed since.
+give the register's own name. The packer (+929 ps, 137,637 cells) and the
+unpacker were timed alone before, and their RTL has not changed since. The
+decode section was timed alone at +529 ps before its read port change (see
+the MAX_LANES 8 table below), and the whole-design figures are from before it.
 
 | Unit | Cells | Macros | Worst setup slack alone | Worst path alone | In the whole design |
 |---|---|---|---|---|---|
@@ -124,28 +125,62 @@ not changed since.
 
 The units whose width grows with MAX_LANES were synthesized alone at
 MAX_LANES 8, where a whole flit is one beat
-(`CLL_DEFINES="-D CLL_MAX_LANES=8" bash syn/run.sh synth DIR UNIT`).
+(`CLL_DEFINES="-D CLL_MAX_LANES=8" bash syn/run.sh synth DIR UNIT`), each
+run limited to 60 minutes. The RTL column says which RTL each row ran on. The
+release RTL is the RTL of the default-build table above, and the decode
+section's read port change is described below. Only the receive lane adapter
+has flops on the lane clock.
 
-| Unit | Cells | Macros | Worst setup slack | Worst path |
-|---|---|---|---|---|
-| De-striper (`cll_lane_destripe`) | 36,036 | 0 | +1,351.4 ps | `col_first_i` to `beat_o[2049]` |
-| Decode section with the FEC decoder (`cll_rx_decode`) | 152,722 | 45 | -59.4 ps | `flush_i` to `read_valid_q`, through two unbuffered nets of 47 and 46 loads |
-| Reorder engine (`cll_rx_reorder`) | 26,008 | 34 | -141.3 ps | the NAK front update from `release_q` (-814.9 ps before the restructure) |
-| Unpacker (`cll_rx_unpacker`) | stopped after 70 minutes in ABC | | | |
-| CRC-64 generator (`cll_crc64_gen`) | 41,326 | 0 | +1,518.3 ps | `beat_i[1249]` to `beat_o[1857]` |
-| CRC-64 checker (`cll_crc64_chk`) | 31,954 | 0 | +1,546.7 ps | `beat_i[870]` to `residue_o[30]` |
-| FEC encoder (`cll_fec_enc`) | 26,312 | 0 | +1,640.4 ps | `beat_i[1606]` to `beat_o[1987]` |
+| Unit | RTL | Cells | Macros | Worst setup slack, `core_clk` | Worst setup slack, `lane_clk` | Worst path |
+|---|---|---|---|---|---|---|
+| De-striper (`cll_lane_destripe`) | release | 39,261 | 0 | +1,351.3 ps | | `col_first_i` to `beat_o[2049]` |
+| Decode section with the FEC decoder (`cll_rx_decode`) | release | 152,722 | 45 | -59.4 ps | | `flush_i` to `read_valid_q`, through two unbuffered nets of 47 and 46 loads |
+| Decode section with the FEC decoder (`cll_rx_decode`) | read port without `flush_i`, enable from `buf_wr_q` | stopped after 60 minutes in ABC | | | | |
+| Decode section with the FEC decoder (`cll_rx_decode`) | read port without `flush_i`, enable from the beat count | not run | | | | |
+| Reorder engine (`cll_rx_reorder`) | earlier release | 26,008 | 34 | -141.3 ps | | the NAK front update from `release_q` (-814.9 ps before the restructure) |
+| Unpacker (`cll_rx_unpacker`) | earlier release | stopped after 70 minutes in ABC | | | | |
+| CRC-64 generator (`cll_crc64_gen`) | release | 41,326 | 0 | +1,518.3 ps | | `beat_i[1249]` to `beat_o[1857]` |
+| CRC-64 checker (`cll_crc64_chk`) | release | 31,954 | 0 | +1,546.7 ps | | `beat_i[870]` to `residue_o[30]` |
+| FEC encoder (`cll_fec_enc`) | release | 26,312 | 0 | +1,640.4 ps | | `beat_i[1606]` to `beat_o[1987]` |
+| Control fill (`cll_tx_ctrl_fill`) | release | 4,377 | 0 | +1,218.6 ps | | `rx_ack_i[1]` to `beat_o[1885]` |
+| Sequencer with replay RAM and control fill (`cll_tx_seq`) | release | 18,754 | 32 | +452.5 ps | | `fb_i[24]` to `gbn_q` |
+| Receive lane adapter (`cll_lane_adapter_rx`) | release | 94,492 | 0 | +1,953.0 ps | +2,567.5 ps | `flush_i` to `g_lane[0].u_fifo.r_pending_q` (core), `r_state_q[0]` to `u_to_write_sync.meta_q[5]` of lane 0 (lane) |
+| Transmit lane adapter (`cll_lane_adapter_tx`) | | not run | | | | |
+| Packer (`cll_tx_packer`) | | not run | | | | |
 
-At MAX_LANES 8 the reorder engine still misses timing alone, by 141.3 ps on
-the NAK front update, after two attempts (814.9 ps before its restructure).
-The decode section misses by 59.4 ps, on the path from `flush_i` to
+The release decode section missed by 59.4 ps on the path from `flush_i` to
 `read_valid_q`. Before placement the two nets on it are unbuffered, with 47
 and 46 loads, and take 777 ps and 756 ps on single gates. The net of 46 loads
-feeds the read enables of the beat buffer macros. Its area is 26,154.5 um^2
-(21,558.0 um^2 of standard cells and 4,596.5 um^2 of macros), and the run took
-about 35 minutes. The unpacker was stopped twice in ABC, after 16 minutes and
-after 70 minutes. These three figures come from the release RTL before the
-change to the training units, which touches none of them.
+is the read enable of the 45 beat buffer macros. That run took about 35
+minutes.
+
+We now keep `flush_i` out of the beat buffer read port. The port reads as if
+no flush were asserted, and `read_valid_q` alone applies the flush. A read that
+the flush would have stopped is dropped, and no beat is written in a flush
+cycle, so nothing changes at the ports. The first version took the read
+enable from a compare against `buf_wr_q`. Each bit of that pointer already
+drives the write address pin of every macro, so it put a second macro net in
+series on the enable path. The enable now comes from a count of the beats in
+the buffer, which drives no macro pin. The full run of the first version was
+stopped at the 60-minute limit, and the full run of the second was not made
+at MAX_LANES 8.
+
+To see the decode section's own paths in a run that finishes, we also
+synthesized a copy in which the FEC decoder and the two CRC checkers were
+replaced by registered stand-ins that drive every output from a flop. These
+figures time the section's own logic only, not the unit. With the first
+version the copy missed by 285.2 ps (46,013 cells) on `buf_wr_q[2]`, through
+a 50-load net of 1,489 ps and then the 45-load read enable net, to the
+macros' `ren_in`. With the beat count it met with +135.4 ps (44,484 cells),
+its worst path running from `flush_i` through the 48-load write enable net
+to `lcw_raw_q`.
+
+The reorder engine still misses alone at MAX_LANES 8, by 141.3 ps on the NAK
+front update, after two attempts (814.9 ps before its restructure). The
+unpacker was stopped twice in ABC, after 16 minutes and after 70 minutes. Both
+rows come from the release RTL before the change to the training units, which
+touches neither. The transmit lane adapter and the packer were not run at
+MAX_LANES 8 for lack of time. At the default build each is past 100,000 cells.
 
 ### Paths fixed
 

@@ -143,7 +143,11 @@ has flops on the lane clock.
 | Decode section with the FEC decoder (`cll_rx_decode`) | read port without `flush_i`, enable from `buf_wr_q` | stopped after 60 minutes in ABC | | | | |
 | Decode section with the FEC decoder (`cll_rx_decode`) | read port without `flush_i`, enable from the beat count | not run | | | | |
 | Reorder engine (`cll_rx_reorder`) | earlier release | 26,008 | 34 | -141.3 ps | | the NAK front update from `release_q` (-814.9 ps before the restructure) |
-| Unpacker (`cll_rx_unpacker`) | earlier release | stopped after 70 minutes in ABC | | | | |
+| Reorder engine (`cll_rx_reorder`) | once-only renewal, before the mark decode change | 26,624 | 34 | +36.6 ps | | `release_q[6]` to `u_nak.again_q[76]` |
+| Reorder engine (`cll_rx_reorder`) | mark ranges decoded side by side | 27,794 | 34 | +778.9 ps | | `in_i[2126]` to `u_nak.aged_q[0]` |
+| Unpacker (`cll_rx_unpacker`) | earlier release, banks in flops | stopped after 70 minutes in ABC | | | | |
+| Unpacker (`cll_rx_unpacker`) | banks of 4,096 bits in macros | 113,697 | 192 | +1,561.5 ps | | `read_ptr_q` of a channel to a bank macro's `ren_in` |
+| Aligner (`cll_rx_aligner`) | deskew buffers in RAM | 41,579 | 48 | +922.0 ps | | `word_i[1296]` to `g_buf[5].u_deskew.read_ptr_q[1]` |
 | CRC-64 generator (`cll_crc64_gen`) | release | 41,326 | 0 | +1,518.3 ps | | `beat_i[1249]` to `beat_o[1857]` |
 | CRC-64 checker (`cll_crc64_chk`) | release | 31,954 | 0 | +1,546.7 ps | | `beat_i[870]` to `residue_o[30]` |
 | FEC encoder (`cll_fec_enc`) | release | 26,312 | 0 | +1,640.4 ps | | `beat_i[1606]` to `beat_o[1987]` |
@@ -180,11 +184,26 @@ macros' `ren_in`. With the beat count it met with +135.4 ps (44,484 cells),
 its worst path running from `flush_i` through the 48-load write enable net
 to `lcw_raw_q`.
 
-The reorder engine still misses alone at MAX_LANES 8, by 141.3 ps on the NAK
-front update, after two attempts (814.9 ps before its restructure). The
-unpacker was stopped twice in ABC, after 16 minutes and after 70 minutes. Both
-rows come from the release RTL before the change to the training units, which
-touches neither. The transmit lane adapter and the packer were not run at
+The reorder engine missed alone at MAX_LANES 8 by 141.3 ps on the NAK front
+update of the earlier release. On the RTL with the once-only renewal it met
+by only 36.6 ps, through the idle window compare, the choice of the range
+end, the count subtraction and the 128 range compares into the due bits, with
+an unbuffered 42-load net on `release_q[6]`. Each kind of marked range (front
+to a flit's seq, front to the window end, the front alone) now has its own
+decode from the registered front, and the late classification of the flit
+only picks one vector, which gives +778.9 ps. We did not separate that gain
+from a different mapping of the `release_q` net. At the default build the
+engine now meets by +677.9 ps alone (23,277 cells, 36 macros, `in_i[1102]`
+to `u_nak.again_q[44]`).
+
+The unpacker was stopped twice in ABC while its channel banks, 4,096 bits
+each at MAX_LANES 8, were in flops. The RAM wrappers now take macros from
+4,096 bits up, and the run took about 26 minutes. At the default build the
+unpacker keeps its 64 macros and meets by +1,601.5 ps (62,610 cells). The
+aligner's deskew buffers are now one RAM per lane behind the wrapper, 6
+`fakeregfile_32x46` each, and the aligner meets by +1,112.7 ps at MAX_LANES
+2 (10,207 cells), +922.8 ps at the default build (20,561 cells) and +922.0 ps
+at MAX_LANES 8. The transmit lane adapter and the packer were not run at
 MAX_LANES 8 for lack of time. At the default build each is past 100,000 cells.
 
 ### Paths fixed

@@ -39,6 +39,7 @@ gives:
 | receive channel banks (`cll_rx_unpacker`) | 4 channels x 8 banks of 64 x 128 bits | 2 `fakeregfile_64x64` per bank, 64 in all |
 | receive channel banks (`cll_rx_unpacker`), MAX_LANES 8 | 4 channels x 16 banks of 32 x 128 bits | 3 `fakeregfile_32x46` per bank, 192 in all |
 | beat buffer (`cll_rx_decode`) | 1,024 bits wide, at most 32 deep | 23 `fakeregfile_32x46` |
+| deskew buffers (`cll_rx_aligner`) | 4 lanes x 32 x 257 bits, 20 rows used | 6 `fakeregfile_32x46` per lane, 24 in all |
 
 The fakeram7 macros are single-port without a write mask and the fakeregfile
 macros have one write and one read port (the write mask is tied high). The PDK
@@ -119,8 +120,8 @@ the MAX_LANES 8 table below), and the whole-design figures are from before it.
 | Unit | Cells | Macros | Worst setup slack alone | Worst path alone | In the whole design |
 |---|---|---|---|---|---|
 | Sequencer with replay RAM and control fill (`cll_tx_seq`) | 15,744 | 4 | +949.2 ps (+591.9 ps on the release RTL) | `cfg_i[49]` to `timer_q[13]` | +877.5 ps |
-| Reorder engine (`cll_rx_reorder`) | 18,620 | 36 | +167.7 ps | `in_i[1102]` to `nak_hi_q[2]` | +538.3 ps |
-| Aligner (`cll_rx_aligner`) | 123,140 | 0 | +1,082.3 ps | `word_i[656]` to `buf_wr_q[4]` | +1,391.8 ps |
+| Reorder engine (`cll_rx_reorder`) | 23,277 | 36 | +677.9 ps (current RTL) | `in_i[1102]` to `u_nak.again_q[44]` | +538.3 ps |
+| Aligner (`cll_rx_aligner`) | 20,561 | 24 | +922.8 ps (deskew buffers in RAM) | `word_i[6]` to `g_buf[2].u_deskew.ram_count_q[1]` | +1,391.8 ps (flop deskew buffers) |
 | De-striper (`cll_lane_destripe`) | 10,565 | 0 | +1,420.9 ps | `col_first_i` to `beat_o[1025]` | +2,233.0 ps |
 | Transmit lane adapter (`cll_lane_adapter_tx`) | not run alone | | | | +978.8 ps |
 | Receive lane adapter (`cll_lane_adapter_rx`) | 46,570 | 0 | +2,035.7 ps | `flush_i` to `g_lane[1].u_fifo.r_pending_q` | +2,229.0 ps |

@@ -109,7 +109,10 @@ nak_hi_q register after the mark_first signal that copies it, and the tables
 give the register's own name. The packer (+929 ps, 137,637 cells) and the
 unpacker were timed alone before, and their RTL has not changed since. The
 decode section was timed alone at +529 ps before its read port change (see
-the MAX_LANES 8 table below), and the whole-design figures are from before it.
+the MAX_LANES 8 table below), and at +1,348.2 ps after it (86,226 cells, 23
+macros, a run of 25 minutes). Its worst path now runs from a syndrome register
+of the FEC decoder through the clean check and the 23-load read enable net to
+the macros' `ren_in`. The whole-design figures are from before the change.
 
 | Unit | Cells | Macros | Worst setup slack alone | Worst path alone | In the whole design |
 |---|---|---|---|---|---|

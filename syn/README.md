@@ -129,29 +129,29 @@ the macros' `ren_in`. The whole-design figures are from before the change.
 The units whose width grows with MAX_LANES were synthesized alone at
 MAX_LANES 8, where a whole flit is one beat
 (`CLL_DEFINES="-D CLL_MAX_LANES=8" bash syn/run.sh synth DIR UNIT`), each
-run limited to 60 minutes. The RTL column says which RTL each row ran on. The
-release RTL is the RTL of the default-build table above, and the decode
-section's read port change is described below. Only the receive lane adapter
-has flops on the lane clock.
+run limited to 60 minutes. The RTL column says which RTL each row ran on.
+Current means the RTL as it stands, and for the decode section the read port
+versions are described below. Only the receive lane adapter has flops on the
+lane clock.
 
 | Unit | RTL | Cells | Macros | Worst setup slack, `core_clk` | Worst setup slack, `lane_clk` | Worst path |
 |---|---|---|---|---|---|---|
-| De-striper (`cll_lane_destripe`) | release | 39,261 | 0 | +1,351.3 ps | | `col_first_i` to `beat_o[2049]` |
-| Decode section with the FEC decoder (`cll_rx_decode`) | release | 152,722 | 45 | -59.4 ps | | `flush_i` to `read_valid_q`, through two unbuffered nets of 47 and 46 loads |
+| De-striper (`cll_lane_destripe`) | current | 39,261 | 0 | +1,351.3 ps | | `col_first_i` to `beat_o[2049]` |
+| Decode section with the FEC decoder (`cll_rx_decode`) | before the read port change | 152,722 | 45 | -59.4 ps | | `flush_i` to `read_valid_q`, through two unbuffered nets of 47 and 46 loads |
 | Decode section with the FEC decoder (`cll_rx_decode`) | read port without `flush_i`, enable from `buf_wr_q` | stopped after 60 minutes in ABC | | | | |
 | Decode section with the FEC decoder (`cll_rx_decode`) | read port without `flush_i`, enable from the beat count | not run | | | | |
-| Reorder engine (`cll_rx_reorder`) | earlier release | 26,008 | 34 | -141.3 ps | | the NAK front update from `release_q` (-814.9 ps before the restructure) |
-| Unpacker (`cll_rx_unpacker`) | earlier release | stopped after 70 minutes in ABC | | | | |
-| CRC-64 generator (`cll_crc64_gen`) | release | 41,326 | 0 | +1,518.3 ps | | `beat_i[1249]` to `beat_o[1857]` |
-| CRC-64 checker (`cll_crc64_chk`) | release | 31,954 | 0 | +1,546.7 ps | | `beat_i[870]` to `residue_o[30]` |
-| FEC encoder (`cll_fec_enc`) | release | 26,312 | 0 | +1,640.4 ps | | `beat_i[1606]` to `beat_o[1987]` |
-| Control fill (`cll_tx_ctrl_fill`) | release | 4,377 | 0 | +1,218.6 ps | | `rx_ack_i[1]` to `beat_o[1885]` |
-| Sequencer with replay RAM and control fill (`cll_tx_seq`) | release | 18,754 | 32 | +452.5 ps | | `fb_i[24]` to `gbn_q` |
-| Receive lane adapter (`cll_lane_adapter_rx`) | release | 94,492 | 0 | +1,953.0 ps | +2,567.5 ps | `flush_i` to `g_lane[0].u_fifo.r_pending_q` (core), `r_state_q[0]` to `u_to_write_sync.meta_q[5]` of lane 0 (lane) |
+| Reorder engine (`cll_rx_reorder`) | earlier | 26,008 | 34 | -141.3 ps | | the NAK front update from `release_q` (-814.9 ps before the restructure) |
+| Unpacker (`cll_rx_unpacker`) | earlier | stopped after 70 minutes in ABC | | | | |
+| CRC-64 generator (`cll_crc64_gen`) | current | 41,326 | 0 | +1,518.3 ps | | `beat_i[1249]` to `beat_o[1857]` |
+| CRC-64 checker (`cll_crc64_chk`) | current | 31,954 | 0 | +1,546.7 ps | | `beat_i[870]` to `residue_o[30]` |
+| FEC encoder (`cll_fec_enc`) | current | 26,312 | 0 | +1,640.4 ps | | `beat_i[1606]` to `beat_o[1987]` |
+| Control fill (`cll_tx_ctrl_fill`) | current | 4,377 | 0 | +1,218.6 ps | | `rx_ack_i[1]` to `beat_o[1885]` |
+| Sequencer with replay RAM and control fill (`cll_tx_seq`) | current | 18,754 | 32 | +452.5 ps | | `fb_i[24]` to `gbn_q` |
+| Receive lane adapter (`cll_lane_adapter_rx`) | current | 94,492 | 0 | +1,953.0 ps | +2,567.5 ps | `flush_i` to `g_lane[0].u_fifo.r_pending_q` (core), `r_state_q[0]` to `u_to_write_sync.meta_q[5]` of lane 0 (lane) |
 | Transmit lane adapter (`cll_lane_adapter_tx`) | | not run | | | | |
 | Packer (`cll_tx_packer`) | | not run | | | | |
 
-The release decode section missed by 59.4 ps on the path from `flush_i` to
+Before the change the decode section missed by 59.4 ps on the path from `flush_i` to
 `read_valid_q`. Before placement the two nets on it are unbuffered, with 47
 and 46 loads, and take 777 ps and 756 ps on single gates. The net of 46 loads
 is the read enable of the 45 beat buffer macros. That run took about 35

@@ -126,6 +126,7 @@ the macros' `ren_in`. The whole-design figures are from before the change.
 | Reorder engine (`cll_rx_reorder`) | 23,277 | 36 | +677.9 ps (current RTL) | `in_i[1102]` to `u_nak.again_q[44]` | +538.3 ps |
 | Aligner (`cll_rx_aligner`) | 20,561 | 24 | +922.8 ps (deskew buffers in RAM) | `word_i[6]` to `g_buf[2].u_deskew.ram_count_q[1]` | +1,391.8 ps (flop deskew buffers) |
 | De-striper (`cll_lane_destripe`) | 10,565 | 0 | +1,420.9 ps | `col_first_i` to `beat_o[1025]` | +2,233.0 ps |
+| Decode section (`cll_rx_decode`) | 86,226 | 23 | +1,348.2 ps (read port without `flush_i`) | a syndrome register through the clean check and the 23-load read enable to a macro's `ren_in` | +577.1 ps (before the read port change) |
 | Transmit lane adapter (`cll_lane_adapter_tx`) | not run alone | | | | +978.8 ps |
 | Receive lane adapter (`cll_lane_adapter_rx`) | 46,570 | 0 | +2,035.7 ps | `flush_i` to `g_lane[1].u_fifo.r_pending_q` | +2,229.0 ps |
 | Link training (`cll_ltssm`) | 2,858 | 0 | +1,226.7 ps | `rx_expected_i[3]` to `train_word_o[1016]` | +1,657.5 ps |

@@ -2383,8 +2383,8 @@ lane FIFOs by the link harness).
      - None in ``make formal``. A miter of the sequencer at REPLAY_DEPTH 32
        and MAX_LANES 4 proved equal outputs by k-induction (length 6) when
        run alone, but took 350 s, most of it in Yosys on the two replay RAMs,
-       which is too close to the 420 s limit of ``make formal``, so it is not
-       in the repository
+       which was too close to the 420 s limit that ``make formal`` had then,
+       so it is not in the repository
      - Active falls only with a flush, resume comes after active has been low
        for more than a flit's beats, and partner_fresh only with resume
        (``active_falls_with_flush_a``, ``resume_after_idle_a``,

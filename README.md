@@ -226,51 +226,51 @@ Not run, or run only in part:
 - With train_timeout at 0, a lane that fails in detect or lock before it has
   ever been left out is waited for until it is set in lane_disable, because
   only a timeout leaves such a lane out (design review LR3-2).
-- Laid out alone with the current SDC, the reorder engine and the unpacker
-  at NUM_VC 2 meet hold after CTS but fail global routing on local congestion
-  (a total overflow of 245 and 65 after 30 iterations), after two attempts
-  each. The sequencer, which missed hold at CTS twice with the earlier SDCs,
-  meets it with the current one, but its layout was stopped in detail
-  routing. The CRC-64 generator was stopped in detail routing in both of its
-  attempts (at best 3,353 router violations at 60% of the second iteration),
-  and the FEC decoder in its one attempt, for memory and time, so neither
-  has a finished layout. The packer's channel lane and the CRC-64 checker
-  have not been laid out. The transmit lane adapter and the aligner are past
-  40,000 cells even at MAX_LANES 2 (72,562 and 61,473 cells) and have no
-  split the one SDC can time, so they are not laid out.
-- Synthesized alone at MAX_LANES 8, the reorder engine misses the core clock
-  by 141.3 ps before placement, on the update of the NAK front, and the
-  decode section by 59.4 ps, from `flush_i` to `read_valid_q` through two
-  unbuffered nets of 47 and 46 loads. The unpacker's synthesis at MAX_LANES 8
-  was stopped twice in ABC (after 16 and 70 minutes), so it is not timed at
-  that width. The default build meets timing.
+- LAYOUT_ISSUES
+- At MAX_LANES 8 the decode section missed the core clock by 59.4 ps from
+  `flush_i` to `read_valid_q`. Its beat buffer read port no longer uses
+  `flush_i` and takes its enable from a beat count, and a copy with the FEC
+  decoder and CRC checkers replaced by registered stand-ins meets by
+  +135.4 ps, but DECODE8_TEXT The transmit lane adapter and the packer have
+  not been synthesized at MAX_LANES 8. Every other unit meets alone at
+  MAX_LANES 8, and the default build meets timing.
 - A receiver with REORDER_DEPTH 32 facing a 128-flit window falls back to
-  go-back-N at every reorder overflow. Nothing is lost or repeated and
-  neither side reaches its replay limit, but the replays exceed the errors
-  test's bound of one flit in 200, which assumes selective replay (`make
-  test`, link_unequal, a listed known failure). While such a go-back-N
-  passes, the missing flit is NAKed and resent on nearly every outgoing flit
-  until a copy arrives, which takes flit slots.
+  go-back-N at every reorder overflow. Nothing is lost or repeated and the
+  NAKs of each number stay within the specification's bound, but the errors
+  test can bound the resends of such a receiver only loosely, by the sender's
+  REPLAY_DEPTH for each go-back-N NAK (`make test`, link_unequal).
+- In a go-back-N pass the one renewal of a missing number's NAK is often
+  spent a few cycles after its first NAK, so a resend of it lost later in the
+  pass waits for the re-NAK counter (design review NS-3).
+- With RENAK_INTERVAL and REPLAY_TIMEOUT both at zero, a resend and its
+  renewed resend that both fail while later flits wait are never sent again,
+  and with REPLAY_TIMEOUT at zero a lane that keeps its lock but corrupts
+  every flit from the first stalls the link until software requests a
+  retrain (`make test`, link_lane_corrupt, lane_corrupt_stall). The
+  specification requires the replay timer to be on while the link carries
+  traffic, and the registers do not refuse zero (design review NS-2).
 - At MAX_LANES 8 with REPLAY_DEPTH 128 the window does not cover the loop
   over the harness's default channel (least round trip 451.5 ns), so new data
   flits leave in 92.93% and 93.46% of flit times there, against 100.00% at the
-  specification's 400 ns round trip. The rate test's window accounting then
-  judges no B to A flit time (`make test`, link_lanes8_rate, a listed known
-  failure).
-- The receive latency reaches 12 core cycles, the target, with no cycle to
-  spare.
+  specification's 400 ns round trip. Every flit time in which the window had
+  room carried a new data flit (`make test`, link_lanes8_rate).
+- The receive latency reaches 12 core cycles at x4, the target, with no
+  cycle to spare. At MAX_LANES 8 it reaches 13 cycles on 2 of 2,571 flits
+  (`make test`, link_lanes8_rate, latency), which is measured and not judged
+  because the target is stated at x4.
 - The reorder engine's bounded proofs run to depth 12 (release order), 10
-  (NAKs) and 8 (its own assertions). `credit_mgr.fresh_field` is close to the
-  420 s limit of `make formal` on a loaded machine.
+  (NAKs) and 8 (its own assertions). Under the load of `make ci` the order
+  and NAK proofs took 430 s and 370 s, so each proof now has 900 s.
 - The ack behind the window after a resume is reached only at MAX_LANES 2
   with 256-flit buffers (link_lanes2_d256), because at x4 the receiver
   releases its stored run before training ends.
-- The protocol model sends three data items, because four ran past five
-  minutes, and its lane that fails every flit comes only before any other
-  loss.
-- `make ci` took 31 minutes 40 seconds on an eight-core machine that was
-  also running three layouts, against the half hour it aims at. It has not
-  been timed on an otherwise idle machine.
+- The protocol model sends three data items and has a one-entry sender NAK
+  FIFO, because four items, or two entries with the extra loss of a renewed
+  number, ran past five minutes. Its lane that fails every flit comes only
+  before any other loss, and it checks three losses, the third only on a
+  renewed number. It took 207 s to 255 s at a load of 23 to 26 on eight
+  cores, close to its five-minute limit.
+- CI_TIMING
 
 The verification plan lists these with the weaknesses of the tests
 themselves, under Known issues and weaknesses.

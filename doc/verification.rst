@@ -1827,10 +1827,13 @@ credit_mgr.fresh_field is close to the 420 s limit on a loaded machine. In
 an earlier ``make formal`` run, with a load average of about 16, the limit
 stopped it at step 15 of 16 and that run failed. Run alone afterwards, next
 to one other proof, it passed in 293 s, and an earlier run recorded 173 s.
-Its solver time grows by about a minute with each step from step 12 on. We
-changed neither its depth nor the limit. Run alone at a load average of about
-17 it needed 206 s of CPU time but 542 s of wall time, so the other stages of
-``make ci`` run at a lower priority than the proofs.
+Its solver time grows by about a minute with each step from step 12 on. Run
+alone at a load average of about 17 it needed 206 s of CPU time but 542 s of
+wall time, so the other stages of ``make ci`` run at a lower priority than
+the proofs. The reorder engine's order and NAK proofs then took 430 s and
+370 s of wall time under load, so the limit is now 900 s a proof. In the
+last ``make ci`` run, with two syntheses and a layout on the same machine,
+fresh_field took 354 s and the reorder proofs 217 s, 177 s and 133 s.
 
 The bounded proofs hold only up to their depth, counted in core cycles from
 reset. The rx_reorder and tx_seq depths are where the run time became too
@@ -2668,10 +2671,10 @@ rows below are known from the runs above or from reading the code.
        timer values, so the configure re-choice is not model-checked, and it
        cannot show that the replay count interval keeps a go-back-N from
        using up the replay limit
-   * - credit_mgr.fresh_field is close to the time limit
-     - It took 309 s in the last ``make formal`` run, but the 420 s limit
-       stopped it at step 15 of 16 in an earlier run, on a more loaded
-       machine (see `Formal`_)
+   * - The longest proofs depend on the machine's load
+     - credit_mgr.fresh_field took 354 s in the last ``make ci`` run, and an
+       earlier 420 s limit stopped it at step 15 of 16 on a more loaded
+       machine. The limit is now 900 s a proof (see `Formal`_). Open
    * - Ack behind the window after a retrain reached only at MAX_LANES 2
        with REORDER_DEPTH 256
      - B's ack after resume lags its advertised E only while B is still

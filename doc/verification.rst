@@ -1437,9 +1437,8 @@ The figures below come from ``make coverage`` in one run of ``bash
 .ci/run`` on a clean clone of the release, after ``make test COVERAGE=1`` in
 the same run. Every link entry of ``dv/tests.list`` counts. Lines and
 branches come from the default build and its REORDER_DEPTH 32 variant, and
-cover points from every build. The report counts 84 passing test runs of the
-link entries. The two tests that failed are errors in link_unequal and rate in
-link_lanes8_rate, both known failures, and their counts are left out.
+cover points from every build. The report counts 90 passing test runs of the
+link entries, and no test failed.
 
 .. list-table::
    :header-rows: 1
@@ -1450,7 +1449,7 @@ link_lanes8_rate, both known failures, and their counts are left out.
      - Result (make coverage)
    * - RTL line and branch points
      - 90%
-     - 98.30% (1,158 of 1,178, with 26 excluded)
+     - 98.31% (1,163 of 1,183, with 26 excluded)
    * - Test plan cover points
      - all 43
      - 43 hit
@@ -2790,16 +2789,17 @@ order of ``dv/tests.order``, and the Verilator builds go through ccache, with
 the cache in ``build/ccache``.
 
 Its last run, ``bash .ci/run`` on a clean clone of the release with an empty
-HOME on an eight-core machine that was also laying out three units, passed in
-1,900 s (31 min 40 s). ``make lint`` found every shipped build clean under
-Verilator and slang, ``make elab`` found no latch, loop, undriven or multiply
-driven net, ``make test`` passed 44 entries with link_unequal and
-link_lanes8_rate failing as listed, ``make coverage`` gave the figures of
-`Coverage`_, ``make formal`` passed its 14 proof tasks and 7 Verilator runs
-(``credit_mgr.fresh_field`` the longest at 229 s), and ``make mutants``
+HOME on an eight-core machine that was also running a layout and two
+syntheses, passed in 3,237 s (53 min 57 s). ``make lint`` found every shipped
+build clean under Verilator and slang, ``make elab`` found no latch, loop,
+undriven or multiply driven net, ``make test`` passed all 49 entries with no
+known failure listed, ``make coverage`` gave the figures of `Coverage`_,
+``make formal`` passed its 14 proof tasks and 7 Verilator runs
+(``credit_mgr.fresh_field`` the longest at 354 s), and ``make mutants``
 killed 37 rows, counted m10 and m32 as proved equivalent and m16 as waived.
-An earlier run of the same targets, on a machine that was also running a
-synthesis, two layouts and a netlist simulation, passed in 2,558 s. The run
+The run before it, on a machine that was laying out three units, passed in
+1,900 s, and one on a machine also running a synthesis, two layouts and a
+netlist simulation in 2,558 s. The run
 before the stages were put side by side took 2,181 s with lint and elab about
 1.5 minutes, ``make test COVERAGE=1`` about 15 minutes, ``make formal`` about
 6.5 minutes and ``make mutants`` about 13.5 minutes.

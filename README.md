@@ -146,20 +146,22 @@ PHY receive port, is 400 to 408 ns.
 | Target | Required | Result | Make target (entry, test) |
 |---|---|---|---|
 | Payload slots filled under backlog, 16 to 256-byte messages over four channels | at least 97% | 100.00% in all four traffic phases, both directions | `make test` (link, fill) |
-| Goodput with 1% of flits uncorrectable in bursts of 1 to 8, 400 ns round trip, against error-free | at least 97% | 98.97%, 98.98%, 98.59%, 98.94% and 99.00% at seeds 1 to 5 | `make test` (link_goodput and link_goodput_s2 to s5, goodput) |
+| Goodput with 1% of flits uncorrectable in bursts of 1 to 8, 400 ns round trip, against error-free | at least 97% | 98.87%, 98.98%, 98.59%, 98.94% and 99.00% at seeds 1 to 5 | `make test` (link_goodput and link_goodput_s2 to s5, goodput) |
 | Corrupted payloads accepted over 200,000 flits with random and burst symbol errors | zero | 0 | `make test` (fec_soak) |
 | Last lane word of a clean flit to its first message word | at most 12 core cycles | at most 12, mean 9.02, over 2,512 flits | `make test` (link, latency) |
 | Setup slack at 360 MHz core and 250 MHz lane clock, ASAP7 slow corner, before placement | no negative slack | core +538.3 ps, lane +2,326.4 ps (702,716 cells, 127 macros, 133,492 um^2) | `make synth` |
 
 | Other figure | Result | Make target (entry) |
 |---|---|---|
-| New data flits per flit time under backlog, all channels, A to B and B to A, over the harness's default channel (least round trip 451.5 to 455.5 ns) | x2 100.01% and 99.98%, x4 100.00% and 100.00%, x8 92.93% and 93.46% | `make test` (link_lanes2_rate, link_cases, link_lanes8_rate, rate) |
+| New data flits per flit time under backlog, all channels, A to B and B to A, over the harness's default channel (least round trip 451.5 to 455.5 ns) | x2 100.01% and 99.98%, x4 100.00% and 100.00%, x8 92.93% and 93.46% where the 128-flit window binds, with every flit time in which the window had room carrying a new data flit (12,908 and 12,982 flit times) | `make test` (link_lanes2_rate, link_cases, link_lanes8_rate, rate) |
 | The same at the 400 ns round trip | x2 99.98% and 100.01%, x4 100.00% and 100.01%, x8 100.00% and 100.00% | `make test` (link_lanes2_rate_rt400, link_rate_rt400, link_lanes8_rate_rt400, rate_rt400) |
+| Receive latency at MAX_LANES 8 (the target is stated at x4) | at most 13 core cycles, mean 9.02, over 2,571 flits | `make test` (link_lanes8_rate, latency) |
 | Mean time from a loss to the ack that frees its replay entry, against the 128-flit window | 117.2 to 127.6 flit times over seeds 1 to 5, both directions | `make test` (link_goodput to link_goodput_s5) |
-| RTL line and branch coverage, test plan cover points | 98.30% of lines and branches (1,158 of 1,178, 26 excluded, in the default and REORDER_DEPTH 32 builds), 43 of 43 cover points over 84 passing test runs of every link entry | `make test COVERAGE=1`, then `make coverage` |
+| Selective NAKs of one missing flit while a go-back-N passes a REORDER_DEPTH 32 receiver, against the specification's bound of 2 + floor(T / renak_interval) | 2 (bound 2) with its resend lost, 3 over 2,976 ns (bound 4) with a NAK lost as well, and at most 2 for any number in the errors test | `make test` (link_gbn, link_unequal) |
+| RTL line and branch coverage, test plan cover points | 98.31% of lines and branches (1,163 of 1,183, 26 excluded, in the default and REORDER_DEPTH 32 builds), 43 of 43 cover points over 90 passing test runs of every link entry | `make test COVERAGE=1`, then `make coverage` |
 | Formal proofs | 4 proved by k-induction (credit manager: the sender's credit never exceeds the receiver's free space, at two sizes; the m32 mutant proofs of the transmit lane adapter) and 1 by PDR (the m10 mutant proof of the de-striper, with its cover task), 8 bounded proofs pass (lane FIFO at depth 40 and 44; credit manager at 16; reorder engine in-order exactly-once release at 12, NAK progress after a loss at 10, its own assertions at 8; sequencer, with no replay entry freed without a covering ack and a NAKed flit replayed within four flit slots, at 14), and the 7 SVA runs of the same properties in Verilator pass | `make formal` |
 | One-line RTL faults (20 in control logic, 20 in data paths) | 37 killed, 2 proved equivalent in use (m10, m32, by the mutant proofs of `make formal`), 1 waived (m16, see the known issues) | `make mutants` |
-| Protocol model at 3-bit sequence numbers | no error, 5,550,506 states and 32,304,950 rules fired in 191 s on two threads | `make model` |
+| Protocol model at 3-bit sequence numbers, with the once-only NAK renewal | no error, 5,083,020 states and 29,382,150 rules fired in 207 s to 255 s on two threads | `make model` |
 | Netlist of the whole default build in Icarus, two instances facing each other | every control output known after a reset from X; 96 of 96 messages delivered intact at x4 in 316 core cycles | `make netlist` |
 | Layout, every net routed, no DRC violation, no negative setup or hold slack at WC and BC | pass for the registers, de-striper, link training, credit manager, control fill and FEC encoder with the current SDC, and for the receive lane adapter (MAX_LANES 2) with an earlier one. The reorder engine and the unpacker (NUM_VC 2) meet hold at CTS but fail global routing on congestion. The sequencer, CRC-64 generator and FEC decoder pass global routing and were stopped in detail routing. The other units are not laid out (see `syn/README.md`) | `make pnr` |
 

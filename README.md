@@ -162,7 +162,7 @@ PHY receive port, is 400 to 408 ns.
 | Formal proofs | 4 proved by k-induction (credit manager: the sender's credit never exceeds the receiver's free space, at two sizes; the m32 mutant proofs of the transmit lane adapter) and 1 by PDR (the m10 mutant proof of the de-striper, with its cover task), 8 bounded proofs pass (lane FIFO at depth 40 and 44; credit manager at 16; reorder engine in-order exactly-once release at 12, NAK progress after a loss at 10, its own assertions at 8; sequencer, with no replay entry freed without a covering ack and a NAKed flit replayed within four flit slots, at 14), and the 7 SVA runs of the same properties in Verilator pass | `make formal` |
 | One-line RTL faults (20 in control logic, 20 in data paths) | 37 killed, 2 proved equivalent in use (m10, m32, by the mutant proofs of `make formal`), 1 waived (m16, see the known issues) | `make mutants` |
 | Protocol model at 3-bit sequence numbers, with the once-only NAK renewal | no error, 5,083,020 states and 29,382,150 rules fired in 207 s to 255 s on two threads | `make model` |
-| Netlist of the whole default build in Icarus, two instances facing each other | every control output known after a reset from X; 96 of 96 messages delivered intact at x4 in 316 core cycles | `make netlist` |
+| Netlist of the whole default build in Icarus, two instances facing each other | every control output known after a reset from X; 96 of 96 messages delivered intact at x4 in 316 core cycles, on the RTL before the changes to the reorder engine, aligner, decode section and RAM wrappers | `make netlist` |
 | Layout, every net routed, no DRC violation, no negative setup or hold slack at WC and BC | pass for the registers, de-striper, link training, credit manager, control fill and FEC encoder with the current SDC, and for the receive lane adapter (MAX_LANES 2) with an earlier one. The reorder engine and the unpacker (NUM_VC 2) meet hold at CTS but fail global routing on congestion. The sequencer, CRC-64 generator and FEC decoder pass global routing and were stopped in detail routing. The other units are not laid out (see `syn/README.md`) | `make pnr` |
 
 A rate above 100% means that the test counted one more new data flit than
@@ -172,28 +172,20 @@ whole flit times in its window.
 
 The test, coverage, formal and mutant figures come from one run of `bash
 .ci/run` on a clean clone of the release, with an empty HOME, which passed in
-31 min 40 s on an eight-core machine that was also laying out three units.
-In the same run `make lint` found every shipped build clean under Verilator
-and slang, and `make elab` found no latch, loop, undriven or multiply driven
-net. `make synth` and `make netlist` ran on the release RTL, and so did the
-layouts of the registers, de-striper, credit manager, control fill, link
-training and FEC encoder with the current SDC. The layouts of the reorder engine, unpacker, sequencer, CRC-64
-generator and FEC decoder ran on RTL of those units that the release has not
-changed. The verification plan lists every test with its status and `make
-test` entry, and `syn/README.md` gives the timing and layout of each unit.
+53 min 57 s on an eight-core machine that was also running a layout and two
+syntheses. In the same run `make lint` found every shipped build clean under
+Verilator and slang, and `make elab` found no latch, loop, undriven or
+multiply driven net. `make model` ran on the release's model. SYNTH_TEXT The
+verification plan lists every test with its status and `make test` entry,
+and `syn/README.md` gives the timing and layout of each unit.
 
 Not run, or run only in part:
 
-- `make pnr` has met every check on seven units, six of them on the
-  release RTL with the current SDC, whose input delays count from the clock
-  arrival at a reference flop of the unit. The receive lane adapter (MAX_LANES
-  2) was laid out with the ideal clock edge, on RTL of its own that the
-  release has not changed. The sequencer, the CRC-64 generator and the FEC
-  decoder were stopped in detail routing for memory and time, and the
-  packer's channel lane and the CRC-64 checker have not been laid out.
-- `make netlist` runs two netlists facing each other, not a netlist against
-  the RTL. Icarus cannot read the RTL and Verilator cannot read the PDK's
-  flop models. Only the default build and clean traffic are simulated.
+- PNR_TEXT
+- `make netlist` was not run on the release RTL. It runs two netlists facing
+  each other, not a netlist against the RTL, because Icarus cannot read the
+  RTL and Verilator cannot read the PDK's flop models. Only the default
+  build and clean traffic are simulated.
 - The builds other than the default run three or four top-level tests each at
   seed 1, plus the rate, degrade, reset and first-cycle tests at MAX_LANES 8,
   the rate tests at MAX_LANES 2 and one test at MAX_LANES 2 with 256-flit
@@ -201,7 +193,8 @@ Not run, or run only in part:
 - The protocol model has no training and no lane widths, so the configure
   re-choice and the width change are not model-checked. Its timers and
   count interval are free choices, so it cannot show that the interval
-  keeps a go-back-N from using up the replay limit.
+  keeps a go-back-N from using up the replay limit. It counts selective NAKs
+  against the renewal bound but not go-back-N NAKs.
 
 ## Known issues
 

@@ -265,7 +265,10 @@ Not run, or run only in part:
   before any other loss, and it checks three losses, the third only on a
   renewed number. It took 207 s to 255 s at a load of 23 to 26 on eight
   cores, close to its five-minute limit.
-- CI_TIMING
+- `make ci` took 53 minutes 57 seconds on an eight-core machine that was
+  also running a layout and two syntheses, against the half hour it aims at.
+  The run before took 31 minutes 40 seconds beside three layouts. It has not
+  been timed on an otherwise idle machine.
 
 The verification plan lists these with the weaknesses of the tests
 themselves, under Known issues and weaknesses.

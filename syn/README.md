@@ -80,24 +80,26 @@ counts, the area from the LEF outlines, the worst setup slack at WC of each
 capturing clock, and for the whole design the worst endpoint in each kept unit.
 Clocks are ideal and the reset pins are not timed (see Constraints). These
 figures come from `make synth` on the release RTL at the default build, which
-took 40 minutes on an eight-core machine shared with two layouts and a CI run
-(an earlier run peaked at 3.8 GB, and one on a quieter machine took about 35
-minutes).
+took 66 minutes on an eight-core machine shared with a layout, another
+synthesis and, for its first 37 minutes, a CI run (an earlier run peaked at
+3.8 GB, and one on a quieter machine took about 35 minutes).
 
 | Figure | Whole design |
 |---|---|
-| Cells | 702,716 |
-| Area | 133,492 um^2 (94,878 standard cells, 38,615 macros) |
-| Macros | 127 (4 `fakeram7_256x256`, 36 `fakeregfile_128x64`, 64 `fakeregfile_64x64`, 23 `fakeregfile_32x46`) |
-| Worst setup slack, `core_clk` | +538.3 ps, `u_rx_reorder` `release_q[1]` to `u_nak` `again_q[78]` |
+| Cells | 599,182 |
+| Area | 121,458.6 um^2 (80,392.4 standard cells, 41,066.1 macros) |
+| Macros | 151 (4 `fakeram7_256x256`, 36 `fakeregfile_128x64`, 64 `fakeregfile_64x64`, 47 `fakeregfile_32x46`) |
+| Worst setup slack, `core_clk` | +711.6 ps, `u_rx_reorder` `release_beat_q` to `u_nak` `again_q[5]` |
 | Worst setup slack, `lane_clk` | +2,326.4 ps, a lane FIFO word of `u_lane_adapter_tx` to `phy_tx_data_o`, under the one-period crossing bound |
 
 The first whole-design run, before the recovery loop was shortened, missed
 the core clock by 63.4 ps in the reorder engine's update of the NAK range
 (nak_hi_q), through three modulo compares in series, 39 cells deep, with a
 45-load net adding 627 ps. The engine now makes one compare per case against
-the registered NAK front, and in the run above its worst path has 538.3 ps
-of slack. The decode section is next at 577.1 ps.
+the registered NAK front and decodes each kind of marked range on its own,
+and in the run above its worst path has 711.6 ps of slack. The sequencer is
+next at 1,071.2 ps. The design has 103,534 cells fewer than before, most of
+them the aligner's deskew buffers, which are now RAM macros.
 
 ### Units
 
@@ -118,19 +120,20 @@ decode section was timed alone at +529 ps before its read port change (see
 the MAX_LANES 8 table below), and at +1,348.2 ps after it (86,226 cells, 23
 macros, a run of 25 minutes). Its worst path now runs from a syndrome register
 of the FEC decoder through the clean check and the 23-load read enable net to
-the macros' `ren_in`. The whole-design figures are from before the change.
+the macros' `ren_in`. The last column is from the whole-design run above,
+on the release RTL.
 
 | Unit | Cells | Macros | Worst setup slack alone | Worst path alone | In the whole design |
 |---|---|---|---|---|---|
-| Sequencer with replay RAM and control fill (`cll_tx_seq`) | 15,744 | 4 | +949.2 ps (+591.9 ps on the release RTL) | `cfg_i[49]` to `timer_q[13]` | +877.5 ps |
-| Reorder engine (`cll_rx_reorder`) | 23,277 | 36 | +677.9 ps (current RTL) | `in_i[1102]` to `u_nak.again_q[44]` | +538.3 ps |
-| Aligner (`cll_rx_aligner`) | 20,561 | 24 | +922.8 ps (deskew buffers in RAM) | `word_i[6]` to `g_buf[2].u_deskew.ram_count_q[1]` | +1,391.8 ps (flop deskew buffers) |
-| De-striper (`cll_lane_destripe`) | 10,565 | 0 | +1,420.9 ps | `col_first_i` to `beat_o[1025]` | +2,233.0 ps |
-| Decode section (`cll_rx_decode`) | 86,226 | 23 | +1,348.2 ps (read port without `flush_i`) | a syndrome register through the clean check and the 23-load read enable to a macro's `ren_in` | +577.1 ps (before the read port change) |
-| Transmit lane adapter (`cll_lane_adapter_tx`) | not run alone | | | | +978.8 ps |
+| Sequencer with replay RAM and control fill (`cll_tx_seq`) | 15,744 | 4 | +949.2 ps (+591.9 ps on the release RTL) | `cfg_i[49]` to `timer_q[13]` | +1,071.2 ps |
+| Reorder engine (`cll_rx_reorder`) | 23,277 | 36 | +677.9 ps (current RTL) | `in_i[1102]` to `u_nak.again_q[44]` | +711.6 ps |
+| Aligner (`cll_rx_aligner`) | 20,561 | 24 | +922.8 ps (deskew buffers in RAM) | `word_i[6]` to `g_buf[2].u_deskew.ram_count_q[1]` | +1,261.8 ps |
+| De-striper (`cll_lane_destripe`) | 10,565 | 0 | +1,420.9 ps | `col_first_i` to `beat_o[1025]` | +2,247.2 ps |
+| Decode section (`cll_rx_decode`) | 86,226 | 23 | +1,348.2 ps (read port without `flush_i`) | a syndrome register through the clean check and the 23-load read enable to a macro's `ren_in` | +1,368.8 ps |
+| Transmit lane adapter (`cll_lane_adapter_tx`) | not run alone | | | | +1,411.9 ps |
 | Receive lane adapter (`cll_lane_adapter_rx`) | 46,570 | 0 | +2,035.7 ps | `flush_i` to `g_lane[1].u_fifo.r_pending_q` | +2,229.0 ps |
-| Link training (`cll_ltssm`) | 2,858 | 0 | +1,226.7 ps | `rx_expected_i[3]` to `train_word_o[1016]` | +1,657.5 ps |
-| Registers (`cll_regs`) | 12,289 | 0 | +1,541.6 ps | `paddr_i[2]` to `counter_q[503]` | +1,483.3 ps |
+| Link training (`cll_ltssm`) | 2,858 | 0 | +1,226.7 ps | `rx_expected_i[3]` to `train_word_o[1016]` | +1,621.8 ps |
+| Registers (`cll_regs`) | 12,289 | 0 | +1,541.6 ps | `paddr_i[2]` to `counter_q[503]` | +1,447.7 ps |
 | Credit manager (`cll_credit_mgr`) | 991 | 0 | +1,831.2 ps | `sent_q[21]` to `credit_avail_o[28]` | +1,245.0 ps |
 
 The units whose width grows with MAX_LANES were synthesized alone at

@@ -66,12 +66,14 @@ The flat run was slow because of ABC. Flattened, the whole design reaches ABC
 as one network, which maps to about 708,000 cells, and the flow's speed script
 runs five rounds of restructuring and mapping over it, then buffers and sizes
 the gates against the timing of the whole network. That call was still
-running when the run was stopped after an hour. With the units kept, the
-largest network is the aligner with its deskew buffers (116,670 cells), and
-the 99 calls take 1,492 s in all. We did not profile the flat call further, so we do
-not know which of its steps takes the time. The next slowest step is Yosys'
-memory priority pass (227 s), most of it on the aligner's deskew buffers,
-where four lanes write one array.
+running when the run was stopped after an hour. With the units kept, and
+while the aligner still held its deskew buffers in flops, the largest
+network was the aligner (116,670 cells), and the 99 calls took 1,492 s in
+all. The next slowest step was Yosys' memory priority pass (227 s), most of
+it on those buffers, where four lanes wrote one array. The buffers are now
+RAM macros, and we did not time the steps of the last run. We did not
+profile the flat call further, so we do not know which of its steps takes
+the time.
 
 ## Timing after synthesis
 

@@ -223,13 +223,11 @@ Not run, or run only in part:
   ever been left out is waited for until it is set in lane_disable, because
   only a timeout leaves such a lane out (design review LR3-2).
 - LAYOUT_ISSUES
-- At MAX_LANES 8 the decode section missed the core clock by 59.4 ps from
-  `flush_i` to `read_valid_q`. Its beat buffer read port no longer uses
-  `flush_i` and takes its enable from a beat count, and a copy with the FEC
-  decoder and CRC checkers replaced by registered stand-ins meets by
-  +135.4 ps, but DECODE8_TEXT The transmit lane adapter and the packer have
-  not been synthesized at MAX_LANES 8. Every other unit meets alone at
-  MAX_LANES 8, and the default build meets timing.
+- The transmit lane adapter and the packer have not been synthesized alone
+  at MAX_LANES 8. Every other unit whose width grows with MAX_LANES meets the
+  core clock alone at MAX_LANES 8 before placement, the decode section by
+  +380.3 ps and the sequencer by +452.5 ps, the least margins
+  (`syn/README.md`, Units).
 - A receiver with REORDER_DEPTH 32 facing a 128-flit window falls back to
   go-back-N at every reorder overflow. Nothing is lost or repeated and the
   NAKs of each number stay within the specification's bound, but the errors

@@ -151,7 +151,7 @@ lane clock.
 | De-striper (`cll_lane_destripe`) | current | 39,261 | 0 | +1,351.3 ps | | `col_first_i` to `beat_o[2049]` |
 | Decode section with the FEC decoder (`cll_rx_decode`) | before the read port change | 152,722 | 45 | -59.4 ps | | `flush_i` to `read_valid_q`, through two unbuffered nets of 47 and 46 loads |
 | Decode section with the FEC decoder (`cll_rx_decode`) | read port without `flush_i`, enable from `buf_wr_q` | stopped after 60 minutes in ABC | | | | |
-| Decode section with the FEC decoder (`cll_rx_decode`) | read port without `flush_i`, enable from the beat count | not run | | | | |
+| Decode section with the FEC decoder (`cll_rx_decode`) | current: read port without `flush_i`, enable from the beat count | 153,522 | 45 | +380.3 ps | | `u_fec_dec.u_syndrome.syndrome_o[97]` to `read_valid_q` |
 | Reorder engine (`cll_rx_reorder`) | earlier | 26,008 | 34 | -141.3 ps | | the NAK front update from `release_q` (-814.9 ps before the restructure) |
 | Reorder engine (`cll_rx_reorder`) | once-only renewal, before the mark decode change | 26,624 | 34 | +36.6 ps | | `release_q[6]` to `u_nak.again_q[76]` |
 | Reorder engine (`cll_rx_reorder`) | mark ranges decoded side by side | 27,794 | 34 | +778.9 ps | | `in_i[2126]` to `u_nak.aged_q[0]` |
@@ -181,8 +181,10 @@ enable from a compare against `buf_wr_q`. Each bit of that pointer already
 drives the write address pin of every macro, so it put a second macro net in
 series on the enable path. The enable now comes from a count of the beats in
 the buffer, which drives no macro pin. The full run of the first version was
-stopped at the 60-minute limit, and the full run of the second was not made
-at MAX_LANES 8.
+stopped at the 60-minute limit. The full run of the second, with a 90-minute
+limit, met by +380.3 ps in 70 minutes on a machine shared with a layout,
+another synthesis and a CI run. Its worst path runs from a syndrome register
+through the clean check to `read_valid_q`.
 
 To see the decode section's own paths in a run that finishes, we also
 synthesized a copy in which the FEC decoder and the two CRC checkers were

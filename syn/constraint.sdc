@@ -4,28 +4,63 @@
 set clk_period 2780
 set lane_period 4000
 
+# Clock and reset ports
+#
+# The async FIFO laid out alone has a write clock and a read clock in place of
+# clk_i and lane_clk_i. CLL_WRITE_CLOCK (core or lane) says which of the two
+# is the core clock, and the ports of the lane clock's side go with it.
+set core_clock_name clk_i
+set lane_clock_name lane_clk_i
+set lane_port_pattern phy_*
+set reset_names {rst_ni lane_rst_ni}
+if {[llength [get_ports -quiet wclk_i]] > 0} {
+  set write_clock {}
+  if {[info exists ::env(CLL_WRITE_CLOCK)]} {
+    set write_clock $::env(CLL_WRITE_CLOCK)
+  }
+  if {$write_clock eq "core"} {
+    set core_clock_name wclk_i
+    set lane_clock_name rclk_i
+    set lane_port_pattern r*
+  } elseif {$write_clock eq "lane"} {
+    set core_clock_name rclk_i
+    set lane_clock_name wclk_i
+    set lane_port_pattern w*
+  } else {
+    error "CLL_WRITE_CLOCK must be core or lane for a design with a wclk_i port"
+  }
+  set reset_names {wrst_ni rrst_ni}
+}
+
 # Clocks
-create_clock -name core_clk -period $clk_period [get_ports clk_i]
-set lane_clock_port [get_ports -quiet lane_clk_i]
+create_clock -name core_clk -period $clk_period [get_ports $core_clock_name]
+set lane_clock_port [get_ports -quiet $lane_clock_name]
 if {[llength $lane_clock_port] > 0} {
   create_clock -name lane_clk -period $lane_period $lane_clock_port
 }
 
-# Port groups. PHY ports belong to the lane clock, every other port to the core clock.
-set clock_ports [get_ports -quiet {clk_i lane_clk_i}]
-set reset_ports [get_ports -quiet {rst_ni lane_rst_ni}]
-set lane_inputs [get_ports -quiet phy_*_i]
-set lane_outputs [get_ports -quiet phy_*_o]
+# Port groups. Ports of the lane side belong to the lane clock, every other
+# port to the core clock.
+set reset_ports [get_ports -quiet $reset_names]
 set core_inputs {}
+set lane_inputs {}
 foreach port [all_inputs] {
   set name [get_full_name $port]
-  if {![string match phy_* $name] && $name ne "clk_i" && $name ne "lane_clk_i"} {
+  if {$name eq $core_clock_name || $name eq $lane_clock_name} {
+    continue
+  }
+  if {[string match $lane_port_pattern $name]} {
+    lappend lane_inputs $port
+  } else {
     lappend core_inputs $port
   }
 }
 set core_outputs {}
+set lane_outputs {}
 foreach port [all_outputs] {
-  if {![string match phy_* [get_full_name $port]]} {
+  if {[string match $lane_port_pattern [get_full_name $port]]} {
+    lappend lane_outputs $port
+  } else {
     lappend core_outputs $port
   }
 }

@@ -27,9 +27,18 @@ declare -A UNIT_DEFINES=(
 declare -A UNIT_SPLIT=(
   [cll_tx_packer]="cll_tx_pack_lane"
   [cll_rx_decode]="cll_fec_dec cll_crc64_chk"
+  [cll_lane_adapter_tx]="cll_async_fifo"
 )
 declare -A UNIT_PARAMS=(
   [cll_fec_dec]="TAG_W 67"
+  [cll_async_fifo]="WIDTH 257 DEPTH 16"
+)
+
+# The lane FIFO has no clk_i or lane_clk_i, so the SDC takes its write clock
+# as the core clock or the lane clock from CLL_WRITE_CLOCK. The transmit
+# adapter writes its FIFOs on the core clock.
+declare -A UNIT_WRITE_CLOCK=(
+  [cll_async_fifo]=core
 )
 
 # Placement per unit: the highest core utilization (%), the placement density
@@ -140,6 +149,7 @@ fi
 # Layout: every unit routed, no DRC violation, no negative setup or hold slack
 [[ -n ${CLL_DEFINES+set} ]] && CLL_DEFINES_GIVEN=$CLL_DEFINES
 [[ -n ${CLL_TOP_PARAMS+set} ]] && CLL_TOP_PARAMS_GIVEN=$CLL_TOP_PARAMS
+[[ -n ${CLL_WRITE_CLOCK+set} ]] && CLL_WRITE_CLOCK_GIVEN=$CLL_WRITE_CLOCK
 given=("$@")
 [[ ${#given[@]} -gt 0 ]] || given=("${UNITS[@]}")
 units=()
@@ -156,8 +166,10 @@ failed=0
 for unit in "${units[@]}"; do
   log=$out/$unit/flow.log
   mkdir -p "$out/$unit"
+  start=$SECONDS
   export CLL_DEFINES=${CLL_DEFINES_GIVEN-${UNIT_DEFINES[$unit]:-}}
   export CLL_TOP_PARAMS=${CLL_TOP_PARAMS_GIVEN-${UNIT_PARAMS[$unit]:-}}
+  export CLL_WRITE_CLOCK=${CLL_WRITE_CLOCK_GIVEN-${UNIT_WRITE_CLOCK[$unit]:-}}
   echo "pnr: $unit, build \"${CLL_DEFINES:-default}\"${CLL_TOP_PARAMS:+, parameters \"$CLL_TOP_PARAMS\"}, log in $log"
 
   # Past 40,000 cells a unit needs a reduced build or a split
@@ -233,6 +245,9 @@ for unit in "${units[@]}"; do
       unit_failed=1
     fi
   done
+  peak=$(grep -h -o 'Peak memory: [0-9]*KB' "$out/$unit/logs/asap7/$unit/base/"*.log |
+    awk '{ kb = $3 + 0; if (kb > most) most = kb } END { printf "%.1f", most / 1048576 }') || true
+  echo "pnr: $unit run time $(((SECONDS - start) / 60)) min, peak memory $peak GB"
   [[ $unit_failed == 0 ]] && echo "pnr: $unit passed"
   failed=$((failed | unit_failed))
 done

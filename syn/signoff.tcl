@@ -64,7 +64,7 @@ foreach corner {WC BC} {
 # the clock arrival on the SDC's reference flop.
 set data_inputs {}
 foreach port [all_inputs] {
-  if {[get_full_name $port] ni {clk_i lane_clk_i rst_ni lane_rst_ni}} {
+  if {[get_full_name $port] ni {clk_i lane_clk_i rst_ni lane_rst_ni wclk_i rclk_i wrst_ni rrst_ni}} {
     lappend data_inputs $port
   }
 }

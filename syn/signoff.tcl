@@ -40,7 +40,7 @@ foreach net [[ord::get_db_block] getNets] {
 }
 puts "cll: unrouted nets $unrouted"
 
-# Worst setup and hold slack per corner
+# Worst and total negative setup and hold slack per corner
 foreach corner {WC BC} {
   foreach {check delay} {setup max hold min} {
     set ends [find_timing_paths -path_delay $delay -corner $corner -sort_by_slack -group_path_count 1]
@@ -49,6 +49,7 @@ foreach corner {WC BC} {
     } else {
       puts "cll: $check slack $corner none"
     }
+    puts "cll: $check tns $corner [format %.1f [total_negative_slack -corner $corner -$delay]]"
   }
 }
 

@@ -1,6 +1,6 @@
 # Caddis-LL timing constraints, ASAP7 (times in ps)
 
-# The flow reads the core period for ABC from the first clk_period or -period in this file
+# The flow passes the first clk_period setting to ABC as its delay target
 set clk_period 2780
 set lane_period 4000
 

@@ -41,33 +41,33 @@ declare -A UNIT_WRITE_CLOCK=(
   [cll_async_fifo]=core
 )
 
-# Placement per unit: the highest core utilization (%), the placement density
-# and the macro halo (um) where the config's 40%, 0.55 and 2 um do not route.
-# The XOR matrices of the CRC-64 units, the FEC units and the control fill
-# fill every track around them, so they are spread at a lower density. The
-# reorder engine's 36 macros and the unpacker's 32 have a pin on every track of
-# their long edge, so they get wide halos and a lower utilization to leave
-# channels for those pins.
+# Placement per unit where the config's 40% core utilization, 0.55 placement
+# density and 2 um macro halo did not route. Each entry gives the trouble the
+# earlier run had. A lower cap only matters where the port rule below leaves
+# the utilization above it.
 declare -A UNIT_UTILIZATION=(
+  # XOR matrices fill every track around them (5,138 router violations after
+  # the first pass of the generator at 40%)
   [cll_crc64_gen]=25
   [cll_crc64_chk]=25
-  [cll_fec_enc]=30
   [cll_fec_dec]=25
-  [cll_tx_ctrl_fill]=30
+  # 141 of the 227 overflowing regions were vertical, at the macros' pin edges
   [cll_rx_reorder]=20
   [cll_rx_unpacker]=20
+  # 986 router violations at 40% of the first pass, with the macros at 2 um
   [cll_tx_seq]=30
 )
 declare -A UNIT_DENSITY=(
   [cll_crc64_gen]=0.40
   [cll_crc64_chk]=0.40
-  [cll_fec_enc]=0.45
   [cll_fec_dec]=0.40
-  [cll_tx_ctrl_fill]=0.45
   [cll_rx_reorder]=0.45
   [cll_rx_unpacker]=0.45
   [cll_tx_seq]=0.45
 )
+# The reorder engine's 36 macros and the unpacker's 32 have a pin on every
+# track of their long edge. The sequencer's four replay macros get 4 um to
+# leave the router more room at their pins.
 declare -A UNIT_HALO=(
   [cll_rx_reorder]="6 6"
   [cll_rx_unpacker]="6 6"

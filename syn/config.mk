@@ -17,9 +17,9 @@ export SDC_FILE = $(CLL_HOME)/syn/constraint.sdc
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 export ADDER_MAP_FILE :=
-# Lane FIFOs, deskew buffers and the adapter's input buffer are flops by
-# design and reach 20,560 bits, so the flow is allowed to keep such arrays in
-# flops. Arrays that should be RAM go through the wrappers and become macros.
+# The lane FIFOs are flops by design, and the transmit adapter's hold 4,112
+# bits each, so the flow is allowed to keep arrays past the platform's 4,096
+# bits in flops. Arrays that should be RAM go through the wrappers.
 export SYNTH_MEMORY_MAX_BITS = 32768
 
 # The whole design keeps its units, and anything above the platform's keep

@@ -21,7 +21,6 @@ UNITS=(cll_tx_packer cll_credit_mgr cll_tx_seq cll_tx_ctrl_fill cll_crc64_gen
 declare -A UNIT_DEFINES=(
   [cll_lane_adapter_rx]="-D CLL_MAX_LANES=2"
   [cll_lane_adapter_tx]="-D CLL_MAX_LANES=2"
-  [cll_rx_aligner]="-D CLL_MAX_LANES=2"
   [cll_rx_unpacker]="-D CLL_NUM_VC=2"
 )
 declare -A UNIT_SPLIT=(

@@ -171,7 +171,13 @@ for that table and for the check value assertion.
 | `lane_clk` | `lane_clk_i` | 4,000 ps (250 MHz) |
 
 PHY ports (`phy_*`) are timed against the lane clock and every other port
-against the core clock. Inputs and outputs get a maximum external delay of 20%
+against the core clock. The lane FIFO laid out alone (`cll_async_fifo`, see
+Layout) has a write clock (`wclk_i`) and a read clock (`rclk_i`) instead.
+The SDC recognises it by its `wclk_i` port and reads `CLL_WRITE_CLOCK`
+(`core` or `lane`, set by `run.sh`) to map the two ports to `core_clk` and
+`lane_clk`. The ports on the lane clock's side (`r*` in the transmit
+adapter's FIFO) then take the place of the PHY ports. Without
+`CLL_WRITE_CLOCK` the SDC stops with an error. Inputs and outputs get a maximum external delay of 20%
 of the period. The minimum input delay is 2.5% of the period and the minimum
 output delay is zero.
 

@@ -17,10 +17,10 @@ UNITS=(cll_tx_packer cll_credit_mgr cll_tx_seq cll_tx_ctrl_fill cll_crc64_gen
 # (UNIT_DEFINES) or as its submodules, each laid out as a top of its own at the
 # default build (UNIT_SPLIT) with the parameters its parent gives it
 # (UNIT_PARAMS). syn/README.md gives the cell counts behind each choice.
-# CLL_DEFINES or CLL_TOP_PARAMS set in the environment replaces its table.
+# CLL_DEFINES, CLL_TOP_PARAMS or CLL_WRITE_CLOCK set in the environment
+# replaces its table.
 declare -A UNIT_DEFINES=(
   [cll_lane_adapter_rx]="-D CLL_MAX_LANES=2"
-  [cll_lane_adapter_tx]="-D CLL_MAX_LANES=2"
   [cll_rx_unpacker]="-D CLL_NUM_VC=2"
 )
 declare -A UNIT_SPLIT=(

@@ -252,8 +252,9 @@ reduced build, the smallest step down that the project tests (MAX_LANES 2 or
 NUM_VC 2). Where that still leaves it past 40,000 cells, `UNIT_SPLIT` lays out
 its largest submodules instead, each as a top of its own at the default build
 with the parameters its parent gives it (`UNIT_PARAMS`). The log of `make pnr`
-names the build or the parts of each unit. `CLL_DEFINES` or `CLL_TOP_PARAMS`
-set in the environment replaces the table for every unit named.
+names the build or the parts of each unit. `CLL_DEFINES`, `CLL_TOP_PARAMS` or
+`CLL_WRITE_CLOCK` set in the environment replaces its table for every unit
+named.
 
 | Unit | Cells at the default build | Laid out as | Reason |
 |---|---|---|---|
@@ -261,8 +262,7 @@ set in the environment replaces the table for every unit named.
 | Unpacker (`cll_rx_unpacker`) | about 66,100 | NUM_VC 2, 36,614 cells and 32 macros | four channel buffers of 13,373 cells and 12,588 cells of its own |
 | Packer (`cll_tx_packer`) | 137,637 | `cll_tx_pack_lane`, one channel lane, 34,134 cells | at NUM_VC 2 its two lanes alone are about 67,700 cells |
 | Decode section (`cll_rx_decode`) | about 82,600 | `cll_fec_dec` (TAG_W 67, about 28,700 cells) and `cll_crc64_chk` (16,037 cells) | the four codeword decoders (21,640 cells) do not shrink with MAX_LANES |
-| Transmit lane adapter (`cll_lane_adapter_tx`) | 120,532 | MAX_LANES 2, 72,562 cells, still past 40,000 | two lane FIFOs of 22,654 cells and the beat buffer |
-| Aligner (`cll_rx_aligner`) | 123,140 | MAX_LANES 2, 61,473 cells, still past 40,000 | deskew buffers of 20 words per lane |
+| Transmit lane adapter (`cll_lane_adapter_tx`) | 120,532 | `cll_async_fifo`, one lane FIFO (WIDTH 257, DEPTH 16), 19,986 cells | at MAX_LANES 2 it is still 72,562 cells |
 
 The counts of whole units come from synthesis alone (`bash syn/run.sh synth
 DIR UNIT`, with `CLL_DEFINES` set to the build for the reduced ones), and the
@@ -270,31 +270,49 @@ receive lane adapter's reduced count from `make pnr`. The counts of
 submodules, and the sums marked "about", are the kept modules of `make synth`,
 and `make pnr` checks the real count of each part after its own synthesis. At
 the reduced builds the unpacker meets setup at WC by 1,605.3 ps after
-synthesis, the aligner by 1,118.7 ps and the transmit lane adapter by
-1,423.5 ps.
+synthesis. The aligner, with its deskew buffers now in macros, is 20,561
+cells and 24 macros at the default build and is laid out whole.
 
-A split leaves the parent's own logic out of the layout, which is 14,166
-cells of channel arbitration and flit assembly in the packer, and 16,606
-cells, the two error-beat modules (2,751 cells each) and the 23-macro beat
-buffer in the decode section. The packer's four lanes are the same module, as
-are the decode section's two CRC checkers apart from the seed (`SEEDED`).
+A split leaves the parent's own logic out of the layout. That is 14,166 cells
+of channel arbitration and flit assembly in the packer, and 16,606 cells, the
+two error-beat modules (2,751 cells each) and the 23-macro beat buffer in the
+decode section. The paths between the parent's logic and a part are timed on
+the part's side only, against the port delays of the SDC. The packer's four
+lanes are the same module, as are the decode section's two CRC checkers apart
+from the seed (`SEEDED`) and the transmit adapter's lane FIFOs.
 
-The transmit lane adapter and the aligner have no split that the flow can
-take. The aligner's only submodule is the training word CRC (1,675 cells per
-lane). The adapters' FIFOs (`cll_async_fifo`) name their clocks `wclk_i` and
-`rclk_i`, and the write side runs on the core clock in one adapter and on the
-lane clock in the other, so the one SDC cannot time a FIFO as a top. `make pnr`
-therefore stops both after synthesis at MAX_LANES 2 on the 40,000-cell check
-and reports them as failed. Both are listed in the known issues.
+The transmit lane adapter's FIFOs write on the core clock and read on the
+lane clock. `run.sh` sets `CLL_WRITE_CLOCK=core` for the FIFO part, so the
+SDC times `wclk_i` as `core_clk` and `rclk_i` as `lane_clk` (see
+Constraints). Synthesized alone, the FIFO meets setup at WC by 1,730.3 ps,
+on the crossing bound from a word flop to `rdata_o`. Everything else in the
+adapter is left out, which is the beat buffer, the column mover, the room
+budget and the lane output register, and with them the paths from the column
+data into the FIFOs and from the FIFO fill to `room_o`. At MAX_LANES 2 that
+logic is 26,791 cells beside two FIFOs of 20,572 and 20,596 cells (the
+adapter synthesized with its modules kept, `SYNTH_HIERARCHICAL=1`), so it would
+fit a layout of its own, but it is not a module. To lay it out, the RTL would
+move it into a submodule whose ports are the adapter's ports and the FIFO
+ports, and `UNIT_SPLIT` would name that module beside `cll_async_fifo`. The
+SDC already handles its two clocks.
 
 Most units have far more port bits than their cells would give die edge at
 40% utilization, and the pin placer then stops (PPL-0024). After synthesis
 `run.sh` reads the port bits and cell area from the synthesis report and
 lowers the core utilization until the die edge holds every port bit with 15%
 to spare, at about one pin position per 0.099 um of edge. The link training
-unit, for example, has 3,312 port bits and is laid out at about 4%
-utilization. A unit timed alone also carries the port delays of the SDC on
-both sides of every feed-through path, which the whole design does not.
+unit, for example, has 3,314 port bits and is laid out at 3.9% utilization.
+A unit timed alone also carries the port delays of the SDC on both sides of
+every feed-through path, which the whole design does not.
+
+Where a unit did not route at the configuration's 40% cap, 0.55 placement
+density and 2 um macro halo, `run.sh` gives it a lower cap, a lower density
+or a wider halo (`UNIT_UTILIZATION`, `UNIT_DENSITY` and `UNIT_HALO`), each
+entry with the trouble that the earlier run had. The CRC-64 units and the
+FEC decoder are XOR matrices that fill every track around them. The macros
+of the reorder engine and the unpacker have a pin on every track of their
+long edge. Note that a lower utilization makes the die larger, and the
+detailed router then needs more time and memory.
 
 The table gives the layouts with every check met. Each row comes from `make
 pnr` on the unit named (`bash syn/run.sh pnr DIR UNIT`, which applies the

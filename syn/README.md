@@ -315,35 +315,38 @@ long edge. Note that a lower utilization makes the die larger, and the
 detailed router then needs more time and memory.
 
 The table gives the layouts with every check met. Each row comes from `make
-pnr` on the unit named (`bash syn/run.sh pnr DIR UNIT`, which applies the
-unit's build from `run.sh`), each a separate run with `NUM_CORES=3` unless said below, and its
-sign-off lines (`cll:` in `signoff.log`). The SDC column names the input delay
-model of the run (see Constraints): the reference flop of the current SDC, the
-fixed insertion allowance before it, or the ideal edge before that. The least
-clock latency is that of any clock sink at BC, from `report_clock_latency` in
-the sign-off report.
+pnr` on the unit named, with the command in the last column, and from its
+sign-off lines (`cll:` in `signoff.log`). `DIR` is the build folder. The SDC
+column names the input delay model of the run (see Constraints): the
+reference flop of the current SDC, the fixed insertion allowance before it,
+or the ideal edge before that. The lane FIFO mapping added since changes no
+constraint of these units. The utilization is the one the port rule gives
+for the unit's synthesis result, and the density is the configuration's
+unless the unit has an entry in `run.sh`. No row has a negative slack, so
+the total negative slack is zero at both corners throughout. The least clock
+latency is that of any clock sink at BC, from `report_clock_latency` in the
+sign-off report.
 
-| Unit | Build | SDC | Cells after synthesis | DRC violations | Unrouted nets | Setup WC | Hold WC | Setup BC | Hold BC | Least clock latency | Run time |
-|---|---|---|---|---|---|---|---|---|---|---|---|
-| Credit manager (`cll_credit_mgr`) | default | reference flop | 991 | 0 | 0 | +1,619.5 ps | +93.0 ps | +1,946.9 ps | +48.5 ps | 49.0 ps | 6 min 36 s |
-| Registers (`cll_regs`) | default | reference flop | 12,289 | 0 | 0 | +797.8 ps | +52.3 ps | +1,520.1 ps | +37.1 ps | 84.4 ps | 61 min 57 s |
-| De-striper (`cll_lane_destripe`) | default | reference flop | 12,276 | 0 | 0 | +1,127.5 ps | +68.9 ps | +1,425.6 ps | +37.9 ps | 82.3 ps | 62 min 58 s |
-| Link training (`cll_ltssm`) | default | reference flop | 2,990 | 0 | 0 | +938.3 ps | +80.5 ps | +1,317.3 ps | +36.1 ps | 64.1 ps | 12 min 56 s |
-| Control fill (`cll_tx_ctrl_fill`) | default | reference flop (none, no clocked sink) | 3,353 | 0 | 0 | +870.0 ps | +69.5 ps | +1,302.7 ps | +69.5 ps | no clocked sink | 6 min 24 s |
-| Receive lane adapter (`cll_lane_adapter_rx`) | MAX_LANES 2 | ideal edge | 23,156 | 0 | 0 | +1,650.0 ps | +35.9 ps | +2,055.4 ps | +27.3 ps | core 78.8 ps, lane 101.7 ps | not recorded |
-| FEC encoder (`cll_fec_enc`) | default | reference flop | 14,746 | 0 | 0 | +1,282.0 ps | +83.4 ps | +1,720.8 ps | +37.6 ps | 81.0 ps | 38 min 45 s |
+| Unit | Build | SDC | Cells after synthesis | Utilization | Density | DRC violations | Unrouted nets | Setup WC | Hold WC | Setup BC | Hold BC | Least clock latency | Run time | Command |
+|---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|
+| Credit manager (`cll_credit_mgr`) | default | reference flop | 991 | 40% | 0.55 | 0 | 0 | +1,619.5 ps | +93.0 ps | +1,946.9 ps | +48.5 ps | 49.0 ps | 6 min 36 s | `NUM_CORES=3 bash syn/run.sh pnr DIR cll_credit_mgr` |
+| Registers (`cll_regs`) | default | reference flop | 12,289 | 40% | 0.55 | 0 | 0 | +797.8 ps | +52.3 ps | +1,520.1 ps | +37.1 ps | 84.4 ps | 61 min 57 s | `NUM_CORES=1 bash syn/run.sh pnr DIR cll_regs` |
+| De-striper (`cll_lane_destripe`) | default | reference flop | 12,276 | 40% | 0.55 | 0 | 0 | +1,127.5 ps | +68.9 ps | +1,425.6 ps | +37.9 ps | 82.3 ps | 62 min 58 s | `NUM_CORES=1 bash syn/run.sh pnr DIR cll_lane_destripe` |
+| Link training (`cll_ltssm`) | default | reference flop | 2,990 | 3.9% | 0.55 | 0 | 0 | +938.3 ps | +80.5 ps | +1,317.3 ps | +36.1 ps | 64.1 ps | 12 min 56 s | `NUM_CORES=4 bash syn/run.sh pnr DIR cll_ltssm` |
+| Control fill (`cll_tx_ctrl_fill`) | default | reference flop (none, no clocked sink) | 3,353 | 5.7% | 0.55 | 0 | 0 | +870.0 ps | +69.5 ps | +1,302.7 ps | +69.5 ps | no clocked sink | 6 min 24 s | `NUM_CORES=3 bash syn/run.sh pnr DIR cll_tx_ctrl_fill` |
+| Receive lane adapter (`cll_lane_adapter_rx`) | MAX_LANES 2 | ideal edge | 23,156 | 40% | 0.55 | 0 | 0 | +1,650.0 ps | +35.9 ps | +2,055.4 ps | +27.3 ps | core 78.8 ps, lane 101.7 ps | not recorded | `NUM_CORES=3 bash syn/run.sh pnr DIR cll_lane_adapter_rx` |
+| FEC encoder (`cll_fec_enc`) | default | reference flop | 14,746 | 40% | 0.55 | 0 | 0 | +1,282.0 ps | +83.4 ps | +1,720.8 ps | +37.6 ps | 81.0 ps | 38 min 45 s | `NUM_CORES=2 bash syn/run.sh pnr DIR cll_fec_enc` |
 
 Every unit but the receive lane adapter ran on the release RTL and the
-current SDC, the link training with `NUM_CORES=4` after the configure restart
-and the other training changes, the FEC encoder with `NUM_CORES=2`, and the
-registers and the de-striper with `NUM_CORES=1` on a machine shared with a CI
-run. With the earlier SDCs the FEC encoder had passed with setup WC
+current SDC, the link training after the configure restart and the other
+training changes. The registers and the de-striper ran on a machine shared
+with a CI run. With the earlier SDCs the FEC encoder had passed with setup WC
 +1,426.0 ps and hold WC +32.2 ps, the registers with +985.7 ps and +29.4 ps,
-and the de-striper with +1,131.2 ps and +39.1 ps. The
-control fill has no flop, so its input delays stay on the ideal edge and its
-figures are the same as with the earlier SDCs. The credit manager's worst hold at WC went
-from +9.2 ps with the ideal edge to +93.0 ps, because the reference flop's
-clock arrival (about 120 ps at WC) now delays the launch of every input. The
+and the de-striper with +1,131.2 ps and +39.1 ps. The control fill has no
+flop, so its input delays stay on the ideal edge and its figures are the same
+as with the earlier SDCs. The credit manager's worst hold at WC went from
++9.2 ps with the ideal edge to +93.0 ps, because the reference flop's clock
+arrival (about 120 ps at WC) now delays the launch of every input. The
 receive lane adapter was laid out with the ideal edge, and its RTL has not
 changed since.
 

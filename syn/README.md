@@ -336,6 +336,7 @@ sign-off report.
 | Control fill (`cll_tx_ctrl_fill`) | default | reference flop (none, no clocked sink) | 3,353 | 5.7% | 0.55 | 0 | 0 | +870.0 ps | +69.5 ps | +1,302.7 ps | +69.5 ps | no clocked sink | 6 min 24 s | `NUM_CORES=3 bash syn/run.sh pnr DIR cll_tx_ctrl_fill` |
 | Receive lane adapter (`cll_lane_adapter_rx`) | MAX_LANES 2 | ideal edge | 23,156 | 40% | 0.55 | 0 | 0 | +1,650.0 ps | +35.9 ps | +2,055.4 ps | +27.3 ps | core 78.8 ps, lane 101.7 ps | not recorded | `NUM_CORES=3 bash syn/run.sh pnr DIR cll_lane_adapter_rx` |
 | FEC encoder (`cll_fec_enc`) | default | reference flop | 14,746 | 40% | 0.55 | 0 | 0 | +1,282.0 ps | +83.4 ps | +1,720.8 ps | +37.6 ps | 81.0 ps | 38 min 45 s | `NUM_CORES=2 bash syn/run.sh pnr DIR cll_fec_enc` |
+| CRC-64 generator (`cll_crc64_gen`) | default | reference flop | 20,745 | 25% | 0.40 | 0 | 0 | +1,020.8 ps | +85.8 ps | +1,594.1 ps | +38.8 ps | 107.5 ps | 2 h 31 min | `NUM_CORES=4 bash syn/run.sh pnr DIR cll_crc64_gen` |
 
 Every unit but the receive lane adapter ran on the release RTL and the
 current SDC, the link training after the configure restart and the other
@@ -349,6 +350,15 @@ as with the earlier SDCs. The credit manager's worst hold at WC went from
 arrival (about 120 ps at WC) now delays the launch of every input. The
 receive lane adapter was laid out with the ideal edge, and its RTL has not
 changed since.
+
+The CRC-64 generator passed on its third attempt, the first with its entry in
+the placement table. Its two attempts at 40% and 0.55 had been stopped in
+detail routing with 3,773 and 5,138 violations after the router's first pass.
+At 25% the first pass left 4,788, and the router then brought them down to
+877, 504, 6 and 0 in four more passes. Detail routing took 2 h 3 min and
+11.0 GB at its peak, against 8.6 GB at 40%, because the die is 1.6 times as
+large. Its worst setup path at WC ends at `beat_o[858]`, and its worst input
+hold path at BC runs from `beat_i[446]` to `beat_o[446]` with +77.8 ps.
 
 The other units are not laid out, or missed a check. These figures come from
 the same runs of `make pnr`, read from the flow's logs (the CTS log for the
@@ -366,11 +376,10 @@ the repair that follows global routing, so its figures are those after CTS.
 | Sequencer (`cll_tx_seq`) | default | first attempt stopped at CTS | 15,529 cells. The hold repair reached the resizer's buffer limit after 4,060 buffers, with the worst hold at WC moved from -381.2 ps to -320.0 ps. Every worst endpoint was a bit of `flit_q`, the input flit register that the ports feed directly |
 | Sequencer (`cll_tx_seq`) | default | second attempt, release RTL with the allowance, stopped at CTS | 15,557 cells. The hold repair reached the buffer limit after 4,101 buffers on 2,251 failing endpoints, with the worst hold at WC moved from -317.8 ps to -275.2 ps, again on `flit_q` |
 | Sequencer (`cll_tx_seq`) | default | third attempt, reference flop, hold met at CTS, stopped in detail routing after 27 min 8 s, to free memory for a netlist simulation and because it could not finish in the time left | 15,557 cells. The hold repair at CTS fixed all 287 failing endpoints (worst -30.4 ps, at RAM macro write data) with 543 buffers, and the one after global routing added 1,407. Global routing left no overflow. The detailed router had reached 40% of its first iteration with 986 violations, at 8.3 GB. After global routing: setup WC +111.9 ps, hold WC +53.4 ps, setup BC +1,057.1 ps, hold BC +6.2 ps. The worst input hold path (`flit_i[1262]` to `flit_q[1262]`) had +54.6 ps at BC, with the reference flop's clock at 312.1 ps. Least clock latency 273.1 ps at BC (371.1 ps at WC) |
-| CRC-64 generator (`cll_crc64_gen`) | default | first attempt, stopped in detail routing to free memory | 20,745 cells, router iteration 1 at 80% with 3,773 violations after 27 minutes |
-| CRC-64 generator (`cll_crc64_gen`) | default | second attempt, reference flop, stopped in detail routing after 42 min 39 s, to free memory for a netlist simulation and because it could not finish in the time left | 20,745 cells. No hold violation at CTS, and global routing left no overflow. The detailed router ended its first iteration with 5,138 violations after 16 min 42 s and had reached 60% of the second with 3,353, at 8.6 GB. After global routing: setup WC +1,111.3 ps, hold WC +85.4 ps, setup BC +1,672.8 ps, hold BC +39.7 ps. The worst input hold path (`beat_i[576]` to `beat_o[576]`) had +74.3 ps at BC. Least clock latency 129.7 ps at BC (197.1 ps at WC) |
 | FEC decoder (`cll_fec_dec`) | TAG_W 67 | first attempt, reference flop, stopped in detail routing after 29 min 52 s to keep the two layouts under 16 GB | 30,122 cells. No hold violation at CTS, and global routing left no overflow. The detailed router had reached 8.0 GB and 50% of its first iteration, with 1,206 violations. After global routing: setup WC +1,403.7 ps, hold WC +73.6 ps, setup BC +1,789.1 ps, hold BC +24.6 ps. The worst input hold path (`beat_i[1024]` to `u_syndrome.done_o`) had +64.9 ps at BC. Least clock latency 142.6 ps at BC (222.4 ps at WC) |
 | Packer channel lane (`cll_tx_pack_lane`), CRC-64 checker (`cll_crc64_chk`) | default | not run | |
-| Transmit lane adapter (`cll_lane_adapter_tx`), aligner (`cll_rx_aligner`) | MAX_LANES 2 | past 40,000 cells, not laid out | 72,562 and 61,473 cells |
+| Transmit lane adapter (`cll_lane_adapter_tx`) | lane FIFO | not run | 19,986 cells after synthesis, and the adapter's own logic not laid out (see above) |
+| Aligner (`cll_rx_aligner`) | default | not run on its deskew macros | 20,561 cells and 24 macros after synthesis. At MAX_LANES 2, with the deskew buffers in flops, it was 61,473 cells and could not be laid out |
 
 The reorder engine and the unpacker missed after two attempts. With the fixed
 allowance they and the sequencer failed a hold check between their ports and a
@@ -380,13 +389,14 @@ hold repair of all three finished at CTS, and the worst hold before repair
 moved to the RAM macros' write data, whose clock arrives up to about 200 ps
 after the flops' (the macros have a tree of their own). The reorder engine
 and the unpacker then failed global routing on local congestion, with about
-30% of the routing resources used overall. A third attempt would need a lower
-core utilization for units with macros. That changes the one configuration,
-so every unit would have to be laid out again.
+30% of the routing resources used overall. The placement table now gives
+both a 20% cap, a density of 0.45 and 6 um macro halos, and both have new RTL
+since (the reorder engine's once-only NAK renewal and mark decode). Neither
+has been laid out with them.
 
-The sequencer, the CRC-64 generator and the FEC decoder passed global routing
-and were stopped in detail routing, where each router took 8 to 9 GB, so we
-could run only one of them at a time beside other work. None of the runs with
+The sequencer and the FEC decoder passed global routing and were stopped in
+detail routing, where each router took 8 to 9 GB, so we could run only one of
+them at a time beside other work. None of the runs with
 the reference flop shows a setup failure, so we have no path to send back to
 the RTL. The only negative hold figures left (-15.8 ps in the reorder engine
 and -0.2 ps in the unpacker, at BC) were measured after CTS, before the hold

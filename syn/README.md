@@ -353,11 +353,11 @@ changed since.
 
 The CRC-64 generator passed on its third attempt, the first with its entry in
 the placement table. Its two attempts at 40% and 0.55 had been stopped in
-detail routing with 3,773 and 5,138 violations after the router's first pass.
-At 25% the first pass left 4,788, and the router then brought them down to
-877, 504, 6 and 0 in four more passes. Detail routing took 2 h 3 min and
-11.0 GB at its peak, against 8.6 GB at 40%, because the die is 1.6 times as
-large. Its worst setup path at WC ends at `beat_o[858]`, and its worst input
+detail routing, with 3,773 violations at 80% of the router's first pass and
+with 5,138 after it. At 25% the first pass left 4,788, and the router brought
+them down to 877, 504, 6 and 0 in four more passes. Detail routing took
+2 h 3 min and 11.0 GB at its peak, on a die 1.6 times as large (the run at
+40% had reached 8.6 GB when it was stopped). Its worst setup path at WC ends at `beat_o[858]`, and its worst input
 hold path at BC runs from `beat_i[446]` to `beat_o[446]` with +77.8 ps.
 
 The other units are not laid out, or missed a check. These figures come from

@@ -169,7 +169,7 @@ for unit in "${units[@]}"; do
   export CLL_DEFINES=${CLL_DEFINES_GIVEN-${UNIT_DEFINES[$unit]:-}}
   export CLL_TOP_PARAMS=${CLL_TOP_PARAMS_GIVEN-${UNIT_PARAMS[$unit]:-}}
   export CLL_WRITE_CLOCK=${CLL_WRITE_CLOCK_GIVEN-${UNIT_WRITE_CLOCK[$unit]:-}}
-  echo "pnr: $unit, build \"${CLL_DEFINES:-default}\"${CLL_TOP_PARAMS:+, parameters \"$CLL_TOP_PARAMS\"}, log in $log"
+  echo "pnr: $unit, build \"${CLL_DEFINES:-default}\"${CLL_TOP_PARAMS:+, parameters \"$CLL_TOP_PARAMS\"}${CLL_WRITE_CLOCK:+, write clock $CLL_WRITE_CLOCK}, log in $log"
 
   # Past 40,000 cells a unit needs a reduced build or a split
   if ! flow "$unit" synth > "$log" 2>&1; then

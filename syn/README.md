@@ -229,6 +229,12 @@ launch shows the reference flop's clock arrival. Synthesis does not check
 hold, and its clocks are ideal, so the figures of `make synth` do not depend
 on the reference flop.
 
+The flow passes the first `clk_period` setting in the SDC to ABC as its
+delay target. Until the comment above that line was reworded, the flow's
+parse took the word "in" from the comment instead. The ABC speed script of
+the flow does not use the delay target, so the earlier netlists do not
+depend on it.
+
 The two clocks are asynchronous. Every crossing ends in a `cll_sync` first stage
 or is an async FIFO word guarded by Gray pointers, so we bound all crossing
 paths to one core period without clock latency and drop hold checks between
@@ -399,9 +405,8 @@ The sequencer and the FEC decoder passed global routing and have not
 finished detail routing, where each router takes 8 to 12 GB, so we can run
 only one of them at a time beside other work. The sequencer's fourth attempt
 was still running when these notes were written, so it is neither a pass nor
-a miss yet. None of the runs with
-the reference flop shows a setup failure, so we have no path to send back to
-the RTL. The only negative hold figures left (-15.8 ps in the reorder engine
+a miss yet. None of the runs with the reference flop shows a setup failure,
+so we have no path to send back to the RTL. The only negative hold figures left (-15.8 ps in the reorder engine
 and -0.2 ps in the unpacker, at BC) were measured after CTS, before the hold
 repair that follows global routing, which those two runs never reached.
 

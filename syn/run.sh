@@ -17,48 +17,56 @@ UNITS=(cll_tx_packer cll_credit_mgr cll_tx_seq cll_tx_ctrl_fill cll_crc64_gen
 # (UNIT_DEFINES) or as its submodules, each laid out as a top of its own at the
 # default build (UNIT_SPLIT) with the parameters its parent gives it
 # (UNIT_PARAMS). syn/README.md gives the cell counts behind each choice.
-# CLL_DEFINES or CLL_TOP_PARAMS set in the environment replaces its table.
+# CLL_DEFINES, CLL_TOP_PARAMS or CLL_WRITE_CLOCK set in the environment
+# replaces its table.
 declare -A UNIT_DEFINES=(
   [cll_lane_adapter_rx]="-D CLL_MAX_LANES=2"
-  [cll_lane_adapter_tx]="-D CLL_MAX_LANES=2"
-  [cll_rx_aligner]="-D CLL_MAX_LANES=2"
   [cll_rx_unpacker]="-D CLL_NUM_VC=2"
 )
 declare -A UNIT_SPLIT=(
   [cll_tx_packer]="cll_tx_pack_lane"
   [cll_rx_decode]="cll_fec_dec cll_crc64_chk"
+  [cll_lane_adapter_tx]="cll_async_fifo"
 )
 declare -A UNIT_PARAMS=(
   [cll_fec_dec]="TAG_W 67"
+  [cll_async_fifo]="WIDTH 257 DEPTH 16"
 )
 
-# Placement per unit: the highest core utilization (%), the placement density
-# and the macro halo (um) where the config's 40%, 0.55 and 2 um do not route.
-# The XOR matrices of the CRC-64 units, the FEC units and the control fill
-# fill every track around them, so they are spread at a lower density. The
-# reorder engine's 36 macros and the unpacker's 32 have a pin on every track of
-# their long edge, so they get wide halos and a lower utilization to leave
-# channels for those pins.
+# The lane FIFO has no clk_i or lane_clk_i, so the SDC takes its write clock
+# as the core clock or the lane clock from CLL_WRITE_CLOCK. The transmit
+# adapter writes its FIFOs on the core clock.
+declare -A UNIT_WRITE_CLOCK=(
+  [cll_async_fifo]=core
+)
+
+# Placement per unit where the config's 40% core utilization, 0.55 placement
+# density and 2 um macro halo did not route. Each entry gives the trouble the
+# earlier run had. A lower cap only matters where the port rule below leaves
+# the utilization above it.
 declare -A UNIT_UTILIZATION=(
+  # XOR matrices fill every track around them (5,138 router violations after
+  # the first pass of the generator at 40%)
   [cll_crc64_gen]=25
   [cll_crc64_chk]=25
-  [cll_fec_enc]=30
   [cll_fec_dec]=25
-  [cll_tx_ctrl_fill]=30
+  # 141 of the 227 overflowing regions were vertical, at the macros' pin edges
   [cll_rx_reorder]=20
   [cll_rx_unpacker]=20
+  # 986 router violations at 40% of the first pass, with the macros at 2 um
   [cll_tx_seq]=30
 )
 declare -A UNIT_DENSITY=(
   [cll_crc64_gen]=0.40
   [cll_crc64_chk]=0.40
-  [cll_fec_enc]=0.45
   [cll_fec_dec]=0.40
-  [cll_tx_ctrl_fill]=0.45
   [cll_rx_reorder]=0.45
   [cll_rx_unpacker]=0.45
   [cll_tx_seq]=0.45
 )
+# The reorder engine's 36 macros and the unpacker's 32 have a pin on every
+# track of their long edge. The sequencer's four replay macros get 4 um to
+# leave the router more room at their pins.
 declare -A UNIT_HALO=(
   [cll_rx_reorder]="6 6"
   [cll_rx_unpacker]="6 6"
@@ -140,6 +148,7 @@ fi
 # Layout: every unit routed, no DRC violation, no negative setup or hold slack
 [[ -n ${CLL_DEFINES+set} ]] && CLL_DEFINES_GIVEN=$CLL_DEFINES
 [[ -n ${CLL_TOP_PARAMS+set} ]] && CLL_TOP_PARAMS_GIVEN=$CLL_TOP_PARAMS
+[[ -n ${CLL_WRITE_CLOCK+set} ]] && CLL_WRITE_CLOCK_GIVEN=$CLL_WRITE_CLOCK
 given=("$@")
 [[ ${#given[@]} -gt 0 ]] || given=("${UNITS[@]}")
 units=()
@@ -156,9 +165,11 @@ failed=0
 for unit in "${units[@]}"; do
   log=$out/$unit/flow.log
   mkdir -p "$out/$unit"
+  start=$SECONDS
   export CLL_DEFINES=${CLL_DEFINES_GIVEN-${UNIT_DEFINES[$unit]:-}}
   export CLL_TOP_PARAMS=${CLL_TOP_PARAMS_GIVEN-${UNIT_PARAMS[$unit]:-}}
-  echo "pnr: $unit, build \"${CLL_DEFINES:-default}\"${CLL_TOP_PARAMS:+, parameters \"$CLL_TOP_PARAMS\"}, log in $log"
+  export CLL_WRITE_CLOCK=${CLL_WRITE_CLOCK_GIVEN-${UNIT_WRITE_CLOCK[$unit]:-}}
+  echo "pnr: $unit, build \"${CLL_DEFINES:-default}\"${CLL_TOP_PARAMS:+, parameters \"$CLL_TOP_PARAMS\"}${CLL_WRITE_CLOCK:+, write clock $CLL_WRITE_CLOCK}, log in $log"
 
   # Past 40,000 cells a unit needs a reduced build or a split
   if ! flow "$unit" synth > "$log" 2>&1; then
@@ -233,6 +244,9 @@ for unit in "${units[@]}"; do
       unit_failed=1
     fi
   done
+  peak=$(grep -h -o 'Peak memory: [0-9]*KB' "$out/$unit/logs/asap7/$unit/base/"*.log |
+    awk '{ kb = $3 + 0; if (kb > most) most = kb } END { printf "%.1f", most / 1048576 }') || true
+  echo "pnr: $unit run time $(((SECONDS - start) / 60)) min, peak memory $peak GB"
   [[ $unit_failed == 0 ]] && echo "pnr: $unit passed"
   failed=$((failed | unit_failed))
 done

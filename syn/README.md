@@ -242,7 +242,13 @@ for that table and for the check value assertion.
 | `lane_clk` | `lane_clk_i` | 4,000 ps (250 MHz) |
 
 PHY ports (`phy_*`) are timed against the lane clock and every other port
-against the core clock. Inputs and outputs get a maximum external delay of 20%
+against the core clock. The lane FIFO laid out alone (`cll_async_fifo`, see
+Layout) has a write clock (`wclk_i`) and a read clock (`rclk_i`) instead.
+The SDC recognises it by its `wclk_i` port and reads `CLL_WRITE_CLOCK`
+(`core` or `lane`, set by `run.sh`) to map the two ports to `core_clk` and
+`lane_clk`. The ports on the lane clock's side (`r*` in the transmit
+adapter's FIFO) then take the place of the PHY ports. Without
+`CLL_WRITE_CLOCK` the SDC stops with an error. Inputs and outputs get a maximum external delay of 20%
 of the period. The minimum input delay is 2.5% of the period and the minimum
 output delay is zero.
 
@@ -294,6 +300,12 @@ launch shows the reference flop's clock arrival. Synthesis does not check
 hold, and its clocks are ideal, so the figures of `make synth` do not depend
 on the reference flop.
 
+The flow passes the first `clk_period` setting in the SDC to ABC as its
+delay target. Until the comment above that line was reworded, the flow's
+parse took the word "in" from the comment instead. The ABC speed script of
+the flow does not use the delay target, so the earlier netlists do not
+depend on it.
+
 The two clocks are asynchronous. Every crossing ends in a `cll_sync` first stage
 or is an async FIFO word guarded by Gray pointers, so we bound all crossing
 paths to one core period without clock latency and drop hold checks between
@@ -317,8 +329,9 @@ reduced build, the smallest step down that the project tests (MAX_LANES 2 or
 NUM_VC 2). Where that still leaves it past 40,000 cells, `UNIT_SPLIT` lays out
 its largest submodules instead, each as a top of its own at the default build
 with the parameters its parent gives it (`UNIT_PARAMS`). The log of `make pnr`
-names the build or the parts of each unit. `CLL_DEFINES` or `CLL_TOP_PARAMS`
-set in the environment replaces the table for every unit named.
+names the build or the parts of each unit. `CLL_DEFINES`, `CLL_TOP_PARAMS` or
+`CLL_WRITE_CLOCK` set in the environment replaces its table for every unit
+named.
 
 | Unit | Cells at the default build | Laid out as | Reason |
 |---|---|---|---|
@@ -326,8 +339,7 @@ set in the environment replaces the table for every unit named.
 | Unpacker (`cll_rx_unpacker`) | about 66,100 | NUM_VC 2, 36,614 cells and 32 macros | four channel buffers of 13,373 cells and 12,588 cells of its own |
 | Packer (`cll_tx_packer`) | 137,637 | `cll_tx_pack_lane`, one channel lane, 34,134 cells | at NUM_VC 2 its two lanes alone are about 67,700 cells |
 | Decode section (`cll_rx_decode`) | about 82,600 | `cll_fec_dec` (TAG_W 67, about 28,700 cells) and `cll_crc64_chk` (16,037 cells) | the four codeword decoders (21,640 cells) do not shrink with MAX_LANES |
-| Transmit lane adapter (`cll_lane_adapter_tx`) | 120,532 | MAX_LANES 2, 72,562 cells, still past 40,000 | two lane FIFOs of 22,654 cells and the beat buffer |
-| Aligner (`cll_rx_aligner`) | 123,140 | MAX_LANES 2, 61,473 cells, still past 40,000 | deskew buffers of 20 words per lane |
+| Transmit lane adapter (`cll_lane_adapter_tx`) | 120,532 | `cll_async_fifo`, one lane FIFO (WIDTH 257, DEPTH 16), 19,986 cells | at MAX_LANES 2 it is still 72,562 cells |
 
 The counts of whole units come from synthesis alone (`bash syn/run.sh synth
 DIR UNIT`, with `CLL_DEFINES` set to the build for the reduced ones), and the
@@ -335,64 +347,95 @@ receive lane adapter's reduced count from `make pnr`. The counts of
 submodules, and the sums marked "about", are the kept modules of `make synth`,
 and `make pnr` checks the real count of each part after its own synthesis. At
 the reduced builds the unpacker meets setup at WC by 1,605.3 ps after
-synthesis, the aligner by 1,118.7 ps and the transmit lane adapter by
-1,423.5 ps.
+synthesis. The aligner, with its deskew buffers now in macros, is 20,561
+cells and 24 macros at the default build and is laid out whole.
 
-A split leaves the parent's own logic out of the layout, which is 14,166
-cells of channel arbitration and flit assembly in the packer, and 16,606
-cells, the two error-beat modules (2,751 cells each) and the 23-macro beat
-buffer in the decode section. The packer's four lanes are the same module, as
-are the decode section's two CRC checkers apart from the seed (`SEEDED`).
+A split leaves the parent's own logic out of the layout. That is 14,166 cells
+of channel arbitration and flit assembly in the packer, and 16,606 cells, the
+two error-beat modules (2,751 cells each) and the 23-macro beat buffer in the
+decode section. The paths between the parent's logic and a part are timed on
+the part's side only, against the port delays of the SDC. The packer's four
+lanes are the same module, as are the decode section's two CRC checkers apart
+from the seed (`SEEDED`) and the transmit adapter's lane FIFOs.
 
-The transmit lane adapter and the aligner have no split that the flow can
-take. The aligner's only submodule is the training word CRC (1,675 cells per
-lane). The adapters' FIFOs (`cll_async_fifo`) name their clocks `wclk_i` and
-`rclk_i`, and the write side runs on the core clock in one adapter and on the
-lane clock in the other, so the one SDC cannot time a FIFO as a top. `make pnr`
-therefore stops both after synthesis at MAX_LANES 2 on the 40,000-cell check
-and reports them as failed. Both are listed in the known issues.
+The transmit lane adapter's FIFOs write on the core clock and read on the
+lane clock. `run.sh` sets `CLL_WRITE_CLOCK=core` for the FIFO part, so the
+SDC times `wclk_i` as `core_clk` and `rclk_i` as `lane_clk` (see
+Constraints). Synthesized alone, the FIFO meets setup at WC by 1,730.3 ps,
+on the crossing bound from a word flop to `rdata_o`. Everything else in the
+adapter is left out, which is the beat buffer, the column mover, the room
+budget and the lane output register, and with them the paths from the column
+data into the FIFOs and from the FIFO fill to `room_o`. At MAX_LANES 2 that
+logic is 26,791 cells beside two FIFOs of 20,572 and 20,596 cells (the
+adapter synthesized with its modules kept, `SYNTH_HIERARCHICAL=1`), so it would
+fit a layout of its own, but it is not a module. To lay it out, the RTL would
+move it into a submodule whose ports are the adapter's ports and the FIFO
+ports, and `UNIT_SPLIT` would name that module beside `cll_async_fifo`. The
+SDC already handles its two clocks.
 
 Most units have far more port bits than their cells would give die edge at
 40% utilization, and the pin placer then stops (PPL-0024). After synthesis
 `run.sh` reads the port bits and cell area from the synthesis report and
 lowers the core utilization until the die edge holds every port bit with 15%
 to spare, at about one pin position per 0.099 um of edge. The link training
-unit, for example, has 3,312 port bits and is laid out at about 4%
-utilization. A unit timed alone also carries the port delays of the SDC on
-both sides of every feed-through path, which the whole design does not.
+unit, for example, has 3,314 port bits and is laid out at 3.9% utilization.
+A unit timed alone also carries the port delays of the SDC on both sides of
+every feed-through path, which the whole design does not.
+
+Where a unit did not route at the configuration's 40% cap, 0.55 placement
+density and 2 um macro halo, `run.sh` gives it a lower cap, a lower density
+or a wider halo (`UNIT_UTILIZATION`, `UNIT_DENSITY` and `UNIT_HALO`), each
+entry with the trouble that the earlier run had. The CRC-64 units and the
+FEC decoder are XOR matrices that fill every track around them. The macros
+of the reorder engine and the unpacker have a pin on every track of their
+long edge. Note that a lower utilization makes the die larger, and the
+detailed router then needs more time and memory.
 
 The table gives the layouts with every check met. Each row comes from `make
-pnr` on the unit named (`bash syn/run.sh pnr DIR UNIT`, which applies the
-unit's build from `run.sh`), each a separate run with `NUM_CORES=3` unless said below, and its
-sign-off lines (`cll:` in `signoff.log`). The SDC column names the input delay
-model of the run (see Constraints): the reference flop of the current SDC, the
-fixed insertion allowance before it, or the ideal edge before that. The least
-clock latency is that of any clock sink at BC, from `report_clock_latency` in
-the sign-off report.
+pnr` on the unit named, with the command in the last column, and from its
+sign-off lines (`cll:` in `signoff.log`). `DIR` is the build folder. The SDC
+column names the input delay model of the run (see Constraints): the
+reference flop of the current SDC, the fixed insertion allowance before it,
+or the ideal edge before that. The lane FIFO mapping added since changes no
+constraint of these units. The utilization is the one the port rule gives
+for the unit's synthesis result, and the density is the configuration's
+unless the unit has an entry in `run.sh`. No row has a negative slack, so
+the total negative slack is zero at both corners throughout. The least clock
+latency is that of any clock sink at BC, from `report_clock_latency` in the
+sign-off report.
 
-| Unit | Build | SDC | Cells after synthesis | DRC violations | Unrouted nets | Setup WC | Hold WC | Setup BC | Hold BC | Least clock latency | Run time |
-|---|---|---|---|---|---|---|---|---|---|---|---|
-| Credit manager (`cll_credit_mgr`) | default | reference flop | 991 | 0 | 0 | +1,619.5 ps | +93.0 ps | +1,946.9 ps | +48.5 ps | 49.0 ps | 6 min 36 s |
-| Registers (`cll_regs`) | default | reference flop | 12,289 | 0 | 0 | +797.8 ps | +52.3 ps | +1,520.1 ps | +37.1 ps | 84.4 ps | 61 min 57 s |
-| De-striper (`cll_lane_destripe`) | default | reference flop | 12,276 | 0 | 0 | +1,127.5 ps | +68.9 ps | +1,425.6 ps | +37.9 ps | 82.3 ps | 62 min 58 s |
-| Link training (`cll_ltssm`) | default | reference flop | 2,990 | 0 | 0 | +938.3 ps | +80.5 ps | +1,317.3 ps | +36.1 ps | 64.1 ps | 12 min 56 s |
-| Control fill (`cll_tx_ctrl_fill`) | default | reference flop (none, no clocked sink) | 3,353 | 0 | 0 | +870.0 ps | +69.5 ps | +1,302.7 ps | +69.5 ps | no clocked sink | 6 min 24 s |
-| Receive lane adapter (`cll_lane_adapter_rx`) | MAX_LANES 2 | ideal edge | 23,156 | 0 | 0 | +1,650.0 ps | +35.9 ps | +2,055.4 ps | +27.3 ps | core 78.8 ps, lane 101.7 ps | not recorded |
-| FEC encoder (`cll_fec_enc`) | default | reference flop | 14,746 | 0 | 0 | +1,282.0 ps | +83.4 ps | +1,720.8 ps | +37.6 ps | 81.0 ps | 38 min 45 s |
+| Unit | Build | SDC | Cells after synthesis | Utilization | Density | DRC violations | Unrouted nets | Setup WC | Hold WC | Setup BC | Hold BC | Least clock latency | Run time | Command |
+|---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|
+| Credit manager (`cll_credit_mgr`) | default | reference flop | 991 | 40% | 0.55 | 0 | 0 | +1,619.5 ps | +93.0 ps | +1,946.9 ps | +48.5 ps | 49.0 ps | 6 min 36 s | `NUM_CORES=3 bash syn/run.sh pnr DIR cll_credit_mgr` |
+| Registers (`cll_regs`) | default | reference flop | 12,289 | 40% | 0.55 | 0 | 0 | +797.8 ps | +52.3 ps | +1,520.1 ps | +37.1 ps | 84.4 ps | 61 min 57 s | `NUM_CORES=1 bash syn/run.sh pnr DIR cll_regs` |
+| De-striper (`cll_lane_destripe`) | default | reference flop | 12,276 | 40% | 0.55 | 0 | 0 | +1,127.5 ps | +68.9 ps | +1,425.6 ps | +37.9 ps | 82.3 ps | 62 min 58 s | `NUM_CORES=1 bash syn/run.sh pnr DIR cll_lane_destripe` |
+| Link training (`cll_ltssm`) | default | reference flop | 2,990 | 3.9% | 0.55 | 0 | 0 | +938.3 ps | +80.5 ps | +1,317.3 ps | +36.1 ps | 64.1 ps | 12 min 56 s | `NUM_CORES=4 bash syn/run.sh pnr DIR cll_ltssm` |
+| Control fill (`cll_tx_ctrl_fill`) | default | reference flop (none, no clocked sink) | 3,353 | 5.7% | 0.55 | 0 | 0 | +870.0 ps | +69.5 ps | +1,302.7 ps | +69.5 ps | no clocked sink | 6 min 24 s | `NUM_CORES=3 bash syn/run.sh pnr DIR cll_tx_ctrl_fill` |
+| Receive lane adapter (`cll_lane_adapter_rx`) | MAX_LANES 2 | ideal edge | 23,156 | 40% | 0.55 | 0 | 0 | +1,650.0 ps | +35.9 ps | +2,055.4 ps | +27.3 ps | core 78.8 ps, lane 101.7 ps | not recorded | `NUM_CORES=3 bash syn/run.sh pnr DIR cll_lane_adapter_rx` |
+| FEC encoder (`cll_fec_enc`) | default | reference flop | 14,746 | 40% | 0.55 | 0 | 0 | +1,282.0 ps | +83.4 ps | +1,720.8 ps | +37.6 ps | 81.0 ps | 38 min 45 s | `NUM_CORES=2 bash syn/run.sh pnr DIR cll_fec_enc` |
+| CRC-64 generator (`cll_crc64_gen`) | default | reference flop | 20,745 | 25% | 0.40 | 0 | 0 | +1,020.8 ps | +85.8 ps | +1,594.1 ps | +38.8 ps | 107.5 ps | 2 h 31 min | `NUM_CORES=4 bash syn/run.sh pnr DIR cll_crc64_gen` |
 
 Every unit but the receive lane adapter ran on the release RTL and the
-current SDC, the link training with `NUM_CORES=4` after the configure restart
-and the other training changes, the FEC encoder with `NUM_CORES=2`, and the
-registers and the de-striper with `NUM_CORES=1` on a machine shared with a CI
-run. With the earlier SDCs the FEC encoder had passed with setup WC
+current SDC, the link training after the configure restart and the other
+training changes. The registers and the de-striper ran on a machine shared
+with a CI run. With the earlier SDCs the FEC encoder had passed with setup WC
 +1,426.0 ps and hold WC +32.2 ps, the registers with +985.7 ps and +29.4 ps,
-and the de-striper with +1,131.2 ps and +39.1 ps. The
-control fill has no flop, so its input delays stay on the ideal edge and its
-figures are the same as with the earlier SDCs. The credit manager's worst hold at WC went
-from +9.2 ps with the ideal edge to +93.0 ps, because the reference flop's
-clock arrival (about 120 ps at WC) now delays the launch of every input. The
+and the de-striper with +1,131.2 ps and +39.1 ps. The control fill has no
+flop, so its input delays stay on the ideal edge and its figures are the same
+as with the earlier SDCs. The credit manager's worst hold at WC went from
++9.2 ps with the ideal edge to +93.0 ps, because the reference flop's clock
+arrival (about 120 ps at WC) now delays the launch of every input. The
 receive lane adapter was laid out with the ideal edge, and its RTL has not
 changed since.
+
+The CRC-64 generator passed on its third attempt, the first with its entry in
+the placement table. Its two attempts at 40% and 0.55 had been stopped in
+detail routing, with 3,773 violations at 80% of the router's first pass and
+with 5,138 after it. At 25% the first pass left 4,788, and the router brought
+them down to 877, 504, 6 and 0 in four more passes. Detail routing took
+2 h 3 min and 11.0 GB at its peak, on a die 1.6 times as large (the run at
+40% had reached 8.6 GB when it was stopped). Its worst setup path at WC ends at `beat_o[858]`, and its worst input
+hold path at BC runs from `beat_i[446]` to `beat_o[446]` with +77.8 ps.
 
 The other units are not laid out, or missed a check. These figures come from
 the same runs of `make pnr`, read from the flow's logs (the CTS log for the
@@ -410,11 +453,11 @@ the repair that follows global routing, so its figures are those after CTS.
 | Sequencer (`cll_tx_seq`) | default | first attempt stopped at CTS | 15,529 cells. The hold repair reached the resizer's buffer limit after 4,060 buffers, with the worst hold at WC moved from -381.2 ps to -320.0 ps. Every worst endpoint was a bit of `flit_q`, the input flit register that the ports feed directly |
 | Sequencer (`cll_tx_seq`) | default | second attempt, release RTL with the allowance, stopped at CTS | 15,557 cells. The hold repair reached the buffer limit after 4,101 buffers on 2,251 failing endpoints, with the worst hold at WC moved from -317.8 ps to -275.2 ps, again on `flit_q` |
 | Sequencer (`cll_tx_seq`) | default | third attempt, reference flop, hold met at CTS, stopped in detail routing after 27 min 8 s, to free memory for a netlist simulation and because it could not finish in the time left | 15,557 cells. The hold repair at CTS fixed all 287 failing endpoints (worst -30.4 ps, at RAM macro write data) with 543 buffers, and the one after global routing added 1,407. Global routing left no overflow. The detailed router had reached 40% of its first iteration with 986 violations, at 8.3 GB. After global routing: setup WC +111.9 ps, hold WC +53.4 ps, setup BC +1,057.1 ps, hold BC +6.2 ps. The worst input hold path (`flit_i[1262]` to `flit_q[1262]`) had +54.6 ps at BC, with the reference flop's clock at 312.1 ps. Least clock latency 273.1 ps at BC (371.1 ps at WC) |
-| CRC-64 generator (`cll_crc64_gen`) | default | first attempt, stopped in detail routing to free memory | 20,745 cells, router iteration 1 at 80% with 3,773 violations after 27 minutes |
-| CRC-64 generator (`cll_crc64_gen`) | default | second attempt, reference flop, stopped in detail routing after 42 min 39 s, to free memory for a netlist simulation and because it could not finish in the time left | 20,745 cells. No hold violation at CTS, and global routing left no overflow. The detailed router ended its first iteration with 5,138 violations after 16 min 42 s and had reached 60% of the second with 3,353, at 8.6 GB. After global routing: setup WC +1,111.3 ps, hold WC +85.4 ps, setup BC +1,672.8 ps, hold BC +39.7 ps. The worst input hold path (`beat_i[576]` to `beat_o[576]`) had +74.3 ps at BC. Least clock latency 129.7 ps at BC (197.1 ps at WC) |
+| Sequencer (`cll_tx_seq`) | default | fourth attempt, current RTL and SDC, 30%, 0.45 and 4 um halos, `NUM_CORES=4`, still in detail routing when these notes were written, 46 min after its start | 15,557 cells. The hold repair at CTS fixed its one failing endpoint with one buffer, and the one after global routing fixed 321 with 458 buffers. Global routing left no overflow. The detailed router had reached 80% of its first pass with 2,421 violations, at 12.0 GB. After global routing: setup WC +169.0 ps (at `gbn_q`), hold WC +67.2 ps, setup BC +1,107.0 ps, hold BC +22.1 ps (at replay macro write data), no negative slack. Least clock latency 239.8 ps at BC (343.7 ps at WC) |
 | FEC decoder (`cll_fec_dec`) | TAG_W 67 | first attempt, reference flop, stopped in detail routing after 29 min 52 s to keep the two layouts under 16 GB | 30,122 cells. No hold violation at CTS, and global routing left no overflow. The detailed router had reached 8.0 GB and 50% of its first iteration, with 1,206 violations. After global routing: setup WC +1,403.7 ps, hold WC +73.6 ps, setup BC +1,789.1 ps, hold BC +24.6 ps. The worst input hold path (`beat_i[1024]` to `u_syndrome.done_o`) had +64.9 ps at BC. Least clock latency 142.6 ps at BC (222.4 ps at WC) |
 | Packer channel lane (`cll_tx_pack_lane`), CRC-64 checker (`cll_crc64_chk`) | default | not run | |
-| Transmit lane adapter (`cll_lane_adapter_tx`), aligner (`cll_rx_aligner`) | MAX_LANES 2 | past 40,000 cells, not laid out | 72,562 and 61,473 cells |
+| Transmit lane adapter (`cll_lane_adapter_tx`) | lane FIFO | not run | 19,986 cells after synthesis, and the adapter's own logic not laid out (see above) |
+| Aligner (`cll_rx_aligner`) | default | not run on its deskew macros | 20,561 cells and 24 macros after synthesis. At MAX_LANES 2, with the deskew buffers in flops, it was 61,473 cells and could not be laid out |
 
 The reorder engine and the unpacker missed after two attempts. With the fixed
 allowance they and the sequencer failed a hold check between their ports and a
@@ -424,15 +467,17 @@ hold repair of all three finished at CTS, and the worst hold before repair
 moved to the RAM macros' write data, whose clock arrives up to about 200 ps
 after the flops' (the macros have a tree of their own). The reorder engine
 and the unpacker then failed global routing on local congestion, with about
-30% of the routing resources used overall. A third attempt would need a lower
-core utilization for units with macros. That changes the one configuration,
-so every unit would have to be laid out again.
+30% of the routing resources used overall. The placement table now gives
+both a 20% cap, a density of 0.45 and 6 um macro halos, and both have new RTL
+since (the reorder engine's once-only NAK renewal and mark decode). Neither
+has been laid out with them.
 
-The sequencer, the CRC-64 generator and the FEC decoder passed global routing
-and were stopped in detail routing, where each router took 8 to 9 GB, so we
-could run only one of them at a time beside other work. None of the runs with
-the reference flop shows a setup failure, so we have no path to send back to
-the RTL. The only negative hold figures left (-15.8 ps in the reorder engine
+The sequencer and the FEC decoder passed global routing and have not
+finished detail routing, where each router takes 8 to 12 GB, so we can run
+only one of them at a time beside other work. The sequencer's fourth attempt
+was still running when these notes were written, so it is neither a pass nor
+a miss yet. None of the runs with the reference flop shows a setup failure,
+so we have no path to send back to the RTL. The only negative hold figures left (-15.8 ps in the reorder engine
 and -0.2 ps in the unpacker, at BC) were measured after CTS, before the hold
 repair that follows global routing, which those two runs never reached.
 

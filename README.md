@@ -163,7 +163,7 @@ PHY receive port, is 400 to 408 ns.
 | One-line RTL faults (20 in control logic, 20 in data paths) | 37 killed, 2 proved equivalent in use (m10, m32, by the mutant proofs of `make formal`), 1 waived (m16, see the known issues) | `make mutants` |
 | Protocol model at 3-bit sequence numbers, with the once-only NAK renewal | no error, 5,083,020 states and 29,382,150 rules fired in 207 s to 255 s on two threads | `make model` |
 | Netlist of the whole default build in Icarus, two instances facing each other | every control output known after a reset from X; 96 of 96 messages delivered intact at x4 in 316 core cycles, on the RTL before the changes to the reorder engine, aligner, decode section and RAM wrappers | `make netlist` |
-| Layout, every net routed, no DRC violation, no negative setup or hold slack at WC and BC | pass for the registers, de-striper, link training, credit manager, control fill and FEC encoder with the current SDC, and for the receive lane adapter (MAX_LANES 2) with an earlier one. The reorder engine and the unpacker (NUM_VC 2) meet hold at CTS but fail global routing on congestion. The sequencer, CRC-64 generator and FEC decoder pass global routing and were stopped in detail routing. The other units are not laid out (see `syn/README.md`) | `make pnr` |
+| Layout, every net routed, no DRC violation, no negative setup or hold slack at WC and BC | pass for the registers, de-striper, link training, credit manager, control fill, FEC encoder and CRC-64 generator with the current SDC, and for the receive lane adapter (MAX_LANES 2) with an earlier one. The sequencer passes global routing with no negative slack and was still in detail routing at the release. The reorder engine, unpacker (NUM_VC 2), FEC decoder, packer channel lane, CRC-64 checker, aligner and the transmit adapter's lane FIFO are not laid out on the release RTL (see `syn/README.md`) | `make pnr` |
 
 A rate above 100% means that the test counted one more new data flit than
 whole flit times in its window.
@@ -182,7 +182,12 @@ and `syn/README.md` gives the timing and layout of each unit.
 
 Not run, or run only in part:
 
-- PNR_TEXT
+- `make pnr` has met every check on eight units, seven of them with the
+  current SDC, whose input delays count from the clock arrival at a reference
+  flop of the unit. The CRC-64 generator passed with its entry in the new
+  placement table (25% and 0.40) after 2 h 31 min, 11.0 GB at its peak. The
+  receive lane adapter (MAX_LANES 2) was laid out with the ideal clock edge.
+  Every other unit is still to be laid out on the release RTL.
 - `make netlist` was not run on the release RTL. It runs two netlists facing
   each other, not a netlist against the RTL, because Icarus cannot read the
   RTL and Verilator cannot read the PDK's flop models. Only the default
@@ -222,7 +227,20 @@ Not run, or run only in part:
 - With train_timeout at 0, a lane that fails in detect or lock before it has
   ever been left out is waited for until it is set in lane_disable, because
   only a timeout leaves such a lane out (design review LR3-2).
-- LAYOUT_ISSUES
+- Layout is not closed. Eight units pass `make pnr`. The sequencer meets
+  hold at CTS and passes global routing with no negative slack, but its
+  detail routing had not finished at the release (at 80% of the router's
+  first pass with 2,421 violations and 12.0 GB). The reorder engine and the
+  unpacker (NUM_VC 2) failed global routing on congestion in both attempts
+  of the earlier RTL (a total overflow of 245 and 65) and have not been laid
+  out again with their new placement entries and RTL. The FEC decoder was
+  stopped once in detail routing for memory. The packer's channel lane, the
+  CRC-64 checker, the aligner (now 20,561 cells with its deskew buffers in
+  macros) and the transmit adapter's lane FIFO (19,986 cells) have not been
+  laid out, and the rest of the transmit adapter is not a module of its own,
+  so the split leaves it out (`syn/README.md`, Layout). Detail routing of a
+  20,000-cell XOR-heavy unit takes about two hours and 11 GB here, so only
+  one runs at a time.
 - The transmit lane adapter and the packer have not been synthesized alone
   at MAX_LANES 8. Every other unit whose width grows with MAX_LANES meets the
   core clock alone at MAX_LANES 8 before placement, the decode section by

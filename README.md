@@ -229,8 +229,8 @@ Not run, or run only in part:
   only a timeout leaves such a lane out (design review LR3-2).
 - Layout is not closed. Eight units pass `make pnr`. The sequencer meets
   hold at CTS and passes global routing with no negative slack, but its
-  detail routing had not finished at the release (at 80% of the router's
-  first pass with 2,421 violations and 12.0 GB). The reorder engine and the
+  detail routing had not finished at the release (4,427 violations after
+  the router's first pass, at 12.6 GB). The reorder engine and the
   unpacker (NUM_VC 2) failed global routing on congestion in both attempts
   of the earlier RTL (a total overflow of 245 and 65) and have not been laid
   out again with their new placement entries and RTL. The FEC decoder was

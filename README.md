@@ -281,7 +281,9 @@ Not run, or run only in part:
   number, ran past five minutes. Its lane that fails every flit comes only
   before any other loss, and it checks three losses, the third only on a
   renewed number. It took 207 s to 255 s at a load of 23 to 26 on eight
-  cores, close to its five-minute limit.
+  cores, close to its five-minute limit. A copy of the model that keeps the
+  renewed mark across a resume still passed, so the model does not show
+  that this clear is needed.
 - `make ci` took 53 minutes 57 seconds on an eight-core machine that was
   also running a layout and two syntheses, against the half hour it aims at.
   The run before took 31 minutes 40 seconds beside three layouts. It has not

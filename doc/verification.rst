@@ -1955,9 +1955,11 @@ are those of the last ``make formal`` run on this version, where every proof
 and every Verilator run passed, with no listed known failure. It was made
 while the machine was shared with other jobs (load average 10 to 14 on 8
 cores). The times in parentheses are from the same run, which took 11 min in
-all, and the seven Verilator runs took 1 to 15 s each. The four mutant rows
-at the end were added later and come from a run of those proofs alone (see
-`CI and sign-off targets`_).
+all, and the seven Verilator runs took 1 to 15 s each. The m10 and m32 rows
+were added later and come from a run of those proofs alone (see `CI and
+sign-off targets`_). The m16 rows come from a later ``make formal`` run at a
+load average of about 20 on 8 cores, in which all 18 proofs and the seven
+Verilator runs passed in 23 min.
 
 .. list-table::
    :header-rows: 1
@@ -2051,6 +2053,24 @@ at the end were added later and come from a run of those proofs alone (see
        the original task
      - k-induction, 4
      - proved (31 s)
+   * - mutant_m16.prove
+     - Sequencer at REPLAY_DEPTH 32 and MAX_LANES 4 against mutant m16,
+       outputs equal (see `Proofs of the unkilled rows`_)
+     - k-induction, 2
+     - proved (55 s)
+   * - mutant_m16.prove_lanes2
+     - As prove at MAX_LANES 2
+     - k-induction, 2
+     - proved (86 s)
+   * - mutant_m16.prove_lanes8
+     - As prove at MAX_LANES 8
+     - k-induction, 2
+     - proved (44 s)
+   * - mutant_m16.cover
+     - The two copies' abort flags part at a partner restart and a beat
+       leaves after that
+     - cover, 12
+     - reached (27 s)
 
 credit_mgr.fresh_field is close to the 420 s limit on a loaded machine. In
 an earlier ``make formal`` run, with a load average of about 16, the limit
@@ -2640,20 +2660,32 @@ lane FIFOs by the link harness).
        outside a clear (``never_full_a``), which the room rule should give
        but which is checked only in simulation
    * - m16
-     - None in ``make formal``. A miter of the sequencer at REPLAY_DEPTH 32
-       and MAX_LANES 4 proved equal outputs by k-induction (length 6) when
-       run alone, but took 350 s, most of it in Yosys on the two replay RAMs,
-       which was too close to the 420 s limit that ``make formal`` had then,
-       so it is not in the repository
-     - Active falls only with a flush, resume comes after active has been low
-       for more than a flit's beats, and partner_fresh only with resume
-       (``active_falls_with_flush_a``, ``resume_after_idle_a``,
-       ``fresh_with_resume_a`` in the link tests, and
-       ``partner_fresh_with_resume_a`` in cll_ltssm)
+     - Sequencer at REPLAY_DEPTH 32 with its replay RAM, at MAX_LANES 4, 2
+       and 8 (``mutant_m16.prove``, ``prove_lanes2``, ``prove_lanes8``).
+       Equal outputs in every cycle, the beat included, proved by
+       k-induction of length 2 with helper assertions that every register
+       and replay row but the abort flag is equal in both copies and that
+       the flags agree while stage A holds a flit. ``mutant_m16.cover``
+       reaches a partner restart after which the flags differ, and a beat
+       after that. Without the assumption, a bounded run outside ``make
+       formal`` found the outputs apart at step 5, after a resume with
+       partner_fresh in the cycle after an issue
+     - Resume comes only while active rises without a flush, after active
+       has been low for more than a flit's beats (``resume_after_idle_a``
+       in the link tests, and an assertion of the same name on the idle
+       cycles in the training bench). Active, flush, partner_fresh,
+       feedback, configuration and lane room are otherwise free
 
-Both proofs cut the lane words to one free bit per lane (and the training
-sync pattern for m32) and start the data registers that have no reset at zero
-in both copies, because the units move data without steering on it. The m32
+The m10 and m32 proofs cut the lane words to one free bit per lane (and the
+training sync pattern for m32) and start the data registers that have no
+reset at zero in both copies, because the units move data without steering on
+it. The m16 proof cuts the payload to one free bit per beat in the same way
+and keeps the slot map and control word whole. Yosys then drops the replay
+RAM bits that are always written zero, which leaves 33 of the 1,024 bits of a
+row at MAX_LANES 4. Its data registers without reset start at zero, and the
+replay rows start equal in both copies. Its script spells out the steps of
+prep without the check pass, which took about 100 s on the full-width rows,
+and sby runs check on the reduced model. The m32
 proof holds for MAX_LANES 4 only. Its never-full assumption is the weak
 point. Proving it needs the read pointer synchronizer and clear handshake
 invariants of the lane FIFO, which we did not finish (an attempt with the
@@ -2676,6 +2708,20 @@ other rows were not run again. The proofs are SymbiYosys miters, not runs of
 eqy or mcy, because both mutants are equivalent only under the
 specification's rules, which an equivalence check without assumptions cannot
 take.
+
+m16 was proved later with ``mutant_m16`` and moved from the waiver list to
+``dv/mutants/proved.list``, so ``dv/mutants/waived.list`` now holds no row.
+The earlier miter of the sequencer took 350 s, most of it in Yosys on the
+two full-width replay RAMs. With the payload cut and the narrowed RAM, the
+four tasks took 142 s in all when run one at a time with
+``FORMAL_JOBS=1 FORMAL_ONLY=mutant_m16 bash scripts/formal.sh``. A run of
+the same miter at REPLAY_DEPTH 128, the default, outside ``make formal``
+also passed by k-induction of length 2, in 232 s next to one other proof,
+which is too long to add to ``make formal``. Afterwards
+``MUTANT_JOBS=1 VERILATOR_JOBS=2 bash scripts/mutants.sh run
+build/mutants_m16 m10 m16 m32`` judged those three rows again. The aligner,
+training and tx_seq baselines passed, and all three rows survived and were
+counted as proved equivalent (480 s). The other rows were not run again.
 
 Two of the new rows, m36 and m40, change bookkeeping that exists only for
 assertions (inside ``ifndef SYNTHESIS``), and an assertion of the same module
@@ -3114,11 +3160,11 @@ rows below are known from the runs above or from reading the code.
        odd share toward control, and the draw script sorts lines by keyword,
        so m41, a line of the control fill's CRC, counts as control because
        the word feedback contains ack
-   * - m16 is waived without a proof in CI
-     - m10 and m32 are proved equivalent in ``make formal``, and m16 is
-       equivalent in use on a bench assertion. Its miter proof took 350 s
-       outside CI and is not in the repository (see `Proofs of the unkilled
-       rows`_). Open
+   * - The m16 proof runs at REPLAY_DEPTH 32
+     - ``make formal`` proves m16 equivalent at REPLAY_DEPTH 32 only, with
+       the payload cut to one bit per beat. The default of 128 was proved
+       once outside ``make formal`` (see `Proofs of the unkilled rows`_).
+       Open
    * - The m32 proof assumes the lane FIFOs are never full
      - ``mutant_m32.original`` assumes the lane FIFO's own assertions and that
        a transmit lane FIFO is never full outside a clear. The first are

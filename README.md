@@ -161,8 +161,8 @@ PHY receive port, is 400 to 408 ns.
 | Mean time from a loss to the ack that frees its replay entry, against the 128-flit window | 117.2 to 127.6 flit times over seeds 1 to 5, both directions | `make test` (link_goodput to link_goodput_s5) |
 | Selective NAKs of one missing flit while a go-back-N passes a REORDER_DEPTH 32 receiver, against the specification's bound of 2 + floor(T / renak_interval) | 2 (bound 2) with its resend lost, 3 over 2,976 ns (bound 4) with a NAK lost as well, and at most 2 for any number in the errors test | `make test` (link_gbn, link_unequal) |
 | RTL line and branch coverage, test plan cover points | 98.31% of lines and branches (1,163 of 1,183, 26 excluded, in the default and REORDER_DEPTH 32 builds), 43 of 43 cover points over 143 passing test runs of every link entry | `make test COVERAGE=1`, then `make coverage` |
-| Formal proofs | 4 proved by k-induction (credit manager: the sender's credit never exceeds the receiver's free space, at two sizes; the m32 mutant proofs of the transmit lane adapter) and 1 by PDR (the m10 mutant proof of the de-striper, with its cover task), 8 bounded proofs pass (lane FIFO at depth 40 and 44; credit manager at 16; reorder engine in-order exactly-once release at 12, NAK progress after a loss at 10, its own assertions at 8; sequencer, with no replay entry freed without a covering ack and a NAKed flit replayed within four flit slots, at 14), and the 7 SVA runs of the same properties in Verilator pass | `make formal` |
-| One-line RTL faults (24 in control logic, 22 in data paths) | 43 killed, 2 proved equivalent in use (m10, m32, by the mutant proofs of `make formal`), 1 waived (m16, see the known issues) | `make mutants` |
+| Formal proofs | 7 proved by k-induction (credit manager: the sender's credit never exceeds the receiver's free space, at two sizes; the m32 mutant proofs of the transmit lane adapter; the m16 mutant proof of the sequencer at MAX_LANES 4, 2 and 8, with its cover task) and 1 by PDR (the m10 mutant proof of the de-striper, with its cover task), 8 bounded proofs pass (lane FIFO at depth 40 and 44; credit manager at 16; reorder engine in-order exactly-once release at 12, NAK progress after a loss at 10, its own assertions at 8; sequencer, with no replay entry freed without a covering ack and a NAKed flit replayed within four flit slots, at 14), and the 7 SVA runs of the same properties in Verilator pass | `make formal` |
+| One-line RTL faults (24 in control logic, 22 in data paths) | 43 killed, 3 proved equivalent in use (m10, m16, m32, by the mutant proofs of `make formal`), none waived | `make mutants` |
 | Protocol model at 3-bit sequence numbers, with the once-only NAK renewal | no error, 5,083,020 states and 29,382,150 rules fired in 207 s to 255 s on two threads | `make model` |
 | Netlist of the whole default build in Icarus, two instances facing each other | every control output known after a reset from X; 96 of 96 messages delivered intact at x4 in 316 core cycles | `make netlist` |
 | Layout, every net routed, no DRC violation, no negative setup or hold slack at WC and BC | pass for the registers, de-striper, link training, credit manager, control fill, FEC encoder, CRC-64 generator and the transmit adapter's lane FIFO and lane part with the current SDC, and for the receive lane adapter (MAX_LANES 2) with an earlier one. The sequencer, reorder engine and unpacker (NUM_VC 2) are listed misses after their attempts. The FEC decoder, packer channel lane, CRC-64 checker, aligner and the transmit adapter's core part have not passed a layout on the release RTL (see `syn/README.md`) | `make pnr` |
@@ -177,8 +177,11 @@ The test, coverage, formal and mutant figures come from one run of `bash
 47 min 37 s on an eight-core machine that was also running a layout and a
 synthesis. In the same run `make lint` found every shipped build clean under
 Verilator and slang, and `make elab` found no latch, loop, undriven or
-multiply driven net. `make model` ran on the release's model, and `make
-synth` on the release RTL. The
+multiply driven net. The m16 proof was added after that run. Its figures,
+and the formal and mutant rows that count it, come from a later `make
+formal` and from `scripts/mutants.sh run` of rows m10, m16 and m32 alone.
+`make model` ran on the release's model, and `make synth` on the release
+RTL. The
 verification plan lists every test with its status and `make test` entry,
 and `syn/README.md` gives the timing and layout of each unit.
 
@@ -207,18 +210,20 @@ Not run, or run only in part:
 
 ## Known issues
 
-- Mutants m10 (de-striper) and m32 (the transmit lane adapter never marks a
-  flit torn) survive every test and are proved equivalent in use by
-  SymbiYosys miters that `make formal` runs (mutant_m10, mutant_m32), under
-  assumptions that restate the interface specification and that the link
-  tests check as assertions. The proofs use sby directly rather than the eqy
-  or mcy front ends, because both mutants are equivalent only under those
-  assumptions. The m32 proof also assumes that a transmit lane FIFO is never
+- Mutants m10 (de-striper), m16 (the sequencer leaves its stage A abort flag
+  clear at a partner restart) and m32 (the transmit lane adapter never marks
+  a flit torn) survive every test and are proved equivalent in use by
+  SymbiYosys miters that `make formal` runs (mutant_m10, mutant_m16,
+  mutant_m32), under assumptions that restate the interface specification
+  and that the link tests check as assertions. The proofs use sby directly
+  rather than the eqy or mcy front ends, because the mutants are equivalent
+  only under those assumptions. The m16 proof assumes only that resume comes
+  after active has been low for more than a flit's beats. It is proved at
+  REPLAY_DEPTH 32, not at the default 128, with the payload cut to one bit
+  per beat. The m32 proof also assumes that a transmit lane FIFO is never
   full outside a clear, which the link tests check but no proof does. No
   stimulus within the specification tells m32 apart, including lane resets
-  of 8 to 20 ns at 16 starts against a flit in flight. m16 (sequencer) is
-  waived on a bench assertion. Its miter proof took 350 s outside CI and is
-  not in the repository.
+  of 8 to 20 ns at 16 starts against a flit in flight.
 - A lane reset shorter than one core clock period can be missed by the core,
   which then never retrains while the lane FIFOs are emptied (found by a probe
   in the training bench). The interface specification requires every reset

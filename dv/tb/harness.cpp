@@ -228,6 +228,14 @@ void Source::drive(uint64_t /*now*/) {
     wait_cycles_--;
     return;
   }
+  if (!in_message_ && config.null_words > 0) {
+    for (auto& byte : data_) byte = uint8_t((*rng_)());
+    keep_ = 0;
+    last_ = false;
+    null_word_ = true;
+    presenting_ = true;
+    return;
+  }
   if (!in_message_ && config.empty_messages > 0) {
     for (auto& byte : data_) byte = uint8_t((*rng_)());
     keep_ = 0;
@@ -250,6 +258,11 @@ void Source::accept(uint64_t now) {
   if (!presenting_) return;
   presenting_ = false;
   accepted_beats++;
+  if (null_word_) {
+    null_word_ = false;
+    config.null_words--;
+    return;
+  }
   if (empty_message_) {
     empty_message_ = false;
     config.empty_messages--;
@@ -292,6 +305,7 @@ void Source::abort_message() {
   presenting_ = false;
   in_message_ = false;
   empty_message_ = false;
+  null_word_ = false;
   empty_pending_ = false;
   wait_cycles_ = 0;
 }

@@ -177,6 +177,7 @@ struct SourceConfig {
   uint64_t max_messages = UINT64_MAX;
   double training_payload_prob = 0.0;  // message slots copied from a valid training word
   int empty_messages = 0;              // words with no kept slot and TLAST to offer between messages
+  int null_words = 0;                  // words with no kept slot and no TLAST to offer between messages
 };
 
 // AXI4-Stream source for one slave port
@@ -217,6 +218,7 @@ class Source {
 
   bool in_message_ = false;
   bool empty_message_ = false;
+  bool null_word_ = false;
   bool first_beat_ = true;
   bool empty_last_ = false;
   bool empty_pending_ = false;
@@ -242,6 +244,14 @@ class Sink {
   bool sample(bool valid, const uint8_t* data, const uint8_t* keep_bytes, bool last, std::string* error,
               bool* message_done);
   void reset();  // reset of the receiving side drops the partial message
+  // The word on offer and not yet taken, as seen at the last edge
+  bool holding() const { return held_; }
+  int held_slots() const {
+    int slots = 0;
+    for (int k = 0; k < kAxisSlots; k++) slots += held_keep_[size_t(2 * k)] == 0xFF && held_keep_[size_t(2 * k + 1)] == 0xFF;
+    return slots;
+  }
+  bool held_last() const { return held_last_; }
   std::vector<uint8_t> message;
   uint64_t words = 0;
   int last_slots = 0;  // kept slots of the latest word taken

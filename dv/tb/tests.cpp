@@ -29,6 +29,13 @@ int test_lane_corrupt(Checks& checks, uint64_t seed, bool trace, bool timer_off)
 int test_duplex_goodput(Checks& checks, uint64_t seed, bool trace);
 int test_duplex_latency(Checks& checks, uint64_t seed, bool trace);
 int test_lane_stall(Checks& checks, uint64_t seed, bool trace, bool long_gap, bool b_idle);
+int test_restart_drop_credit(Checks& checks, uint64_t seed, bool trace);
+int test_truncate_presented(Checks& checks, uint64_t seed, bool trace);
+int test_restart_rebase_held(Checks& checks, uint64_t seed, bool trace);
+int test_hold_across_retrain(Checks& checks, uint64_t seed, bool trace);
+int test_null_word_wait(Checks& checks, uint64_t seed, bool trace);
+int test_long_message(Checks& checks, uint64_t seed, bool trace);
+int test_truncate_race(Checks& checks, uint64_t seed, bool trace);
 namespace {
 
 constexpr uint64_t kTrainCycles = 300000;  // core cycles allowed for one training
@@ -924,6 +931,13 @@ const std::vector<TestEntry>& registry() {
       {"regs_top_lanes", test_regs_top_lanes},
       {"regs_top_renak", test_regs_top_renak},
       {"regs_top_reorder", test_regs_top_reorder},
+      {"restart_drop_credit", test_restart_drop_credit},
+      {"truncate_presented", test_truncate_presented},
+      {"restart_rebase_held", test_restart_rebase_held},
+      {"hold_across_retrain", test_hold_across_retrain},
+      {"null_word_wait", test_null_word_wait},
+      {"long_message", test_long_message},
+      {"truncate_race", test_truncate_race},
   };
   return tests;
 }

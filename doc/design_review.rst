@@ -757,3 +757,93 @@ so only the architecture text changed.
        buffers in RAM, the same as before, and the Latency section says the
        worst phases are not traced
      - link, latency
+
+Review of the message path
+==========================
+
+The packer, the credit manager and the unpacker were reviewed together,
+across CRC failures, replays, retrains, width changes and resets of one side.
+The review was given the requirements, the interface specification with its
+training and register sections, the architecture and the earlier reviews
+above, and it read no RTL. It worked cases step by step through the rules of
+the Message ports, Credits, Packing and arbitration and Restart after a core
+reset sections, and each case was then written as a top-level test from
+those rules and run on the RTL at seed 1. These were the cases:
+
+- a message open at B's packer at A's core reset, with 8 kept slots still to
+  come on one channel and only the empty TLAST word on another,
+- two whole messages taken into B's flit buffers while the link retrains,
+  with no message open at the restart,
+- the receive rebase with 198 slots held at B behind a stalled port, a word
+  on offer among them,
+- the truncation of a message whose four received slots are all in the word
+  on offer at a stalled port, and a stalled port released at 31 times from
+  45 core cycles before B's first flit to 17 after it, around the cut,
+- a held slot across a lane reset and retrain and across a degrade from x4
+  to x2, with the empty TLAST word after the link is up,
+- a complete message followed by 4,000 words with no kept slot and no TLAST
+  while the other channels have backlog,
+- messages of 17 to 1,100 slots, larger than the channel buffer and past the
+  1,024-slot wrap of the counters, with the master port ready half the time,
+- the credit field rotation on the wire at NUM_VC 2, 4 and 8.
+
+Every test passes on the RTL except where the table says otherwise. The rows
+below are the places where the specification leaves an outcome unstated or
+states one that the ports cannot show, with the outcome the RTL gives. The
+other cases were found sound: A takes exactly 312 slots after the rebase
+(512 less the 198 held, rounded down to four), the held slot gets its end
+bit after the retrain and the degrade, long messages arrive whole and are
+each counted once, and the credit field steps through the channels on every
+flit. The tests run in the make test entries link_msgpath, link_msgpath_vc2,
+link_msgpath_vc8 and link_msgpath_depth32 (RX_VC_SLOTS 32). They were not run
+at MAX_LANES 2 or 8 or at other seeds, and no case here adds CRC failures or
+replays, which the errors and lost_tail tests cover with mixed traffic.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 33 10 30 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - MP-1
+     - B's channel 0 has a 16-byte-slot message open with 8 kept slots still
+       to come when A's core is reset. After the restart B's port takes them
+       and drops them. The Credits section takes credit for the kept slots
+       of every accepted word, so read as written these 8 slots come off a
+       count that restarted at zero, are never freed by A, and the channel
+       loses them from its credit for good. Dropping a long message this way
+       after each of a few restarts would leave the channel with no credit
+     - documentation, credit lost if built as written
+     - Open. The Restart section should say that the words dropped after a
+       restart take no credit. The RTL takes none: B then places exactly
+       RX_VC_SLOTS new slots while A's port takes nothing
+     - restart_drop_credit
+   * - MP-2
+     - B's channel 0 port is stalled with the four received slots of A's open
+       message on offer as a word without TLAST when A's core is reset. The
+       Restart section gives that slot the end mark, so the word would have
+       to raise TLAST while it is on offer, which AXI4-Stream does not allow,
+       and the empty closing word applies only once all slots have left the
+       port
+     - documentation
+     - Open. The empty closing word should also apply when the newest slot
+       is in the word on offer. The RTL keeps the word unchanged and sends
+       the empty closing word after it, also when the port is released
+       around the cut
+     - truncate_presented, truncate_race
+   * - MP-3
+     - A's channel 0 takes a complete three-slot message and then a word with
+       no kept slot and no TLAST in every cycle, while the other channels
+       have backlog. The Message ports section does not say what such a word
+       does. Read as an accepted word, it keeps the channel's flit out of the
+       round robin (Packing and arbitration), and the message waits for as
+       long as these words come
+     - documentation, unbounded wait if built as written
+     - Open. The Message ports section should say that such a word is
+       accepted and does nothing, and that it counts as no word for
+       eligibility. The RTL delivers the message 309 ns after its TLAST word
+       while the 4,000 null words continue
+     - null_word_wait

@@ -36,6 +36,7 @@ int test_hold_across_retrain(Checks& checks, uint64_t seed, bool trace);
 int test_null_word_wait(Checks& checks, uint64_t seed, bool trace);
 int test_long_message(Checks& checks, uint64_t seed, bool trace);
 int test_truncate_race(Checks& checks, uint64_t seed, bool trace);
+int test_restart_drop_whole(Checks& checks, uint64_t seed, bool trace);
 namespace {
 
 constexpr uint64_t kTrainCycles = 300000;  // core cycles allowed for one training
@@ -938,6 +939,7 @@ const std::vector<TestEntry>& registry() {
       {"null_word_wait", test_null_word_wait},
       {"long_message", test_long_message},
       {"truncate_race", test_truncate_race},
+      {"restart_drop_whole", test_restart_drop_whole},
   };
   return tests;
 }

@@ -294,8 +294,8 @@ int test_restart_rebase_held(Checks& checks, uint64_t seed, bool trace) {
   return 0;
 }
 
-// A message open at A's packer, its last slot held, across a lane reset and retrain of A.
-// Its empty TLAST word comes after the link is up again.
+// A message open at A's packer, its last slot held, across a lane reset and retrain of A,
+// and another across a degrade. Each empty TLAST word comes after the link is up again.
 int test_hold_across_retrain(Checks& checks, uint64_t seed, bool trace) {
   LinkPair pair(checks, options(seed, trace, "hold_across_retrain"));
   if (!bring_up(pair, "training")) return 1;
@@ -332,6 +332,32 @@ int test_hold_across_retrain(Checks& checks, uint64_t seed, bool trace) {
   checks.check(closed && pair.board[0][0].delivered >= 1 && port.message.empty(), "message closed after retrain",
                text_of("empty TLAST word taken %lld, B ch0 messages delivered %lld", closed,
                        (long long)pair.board[0][0].delivered));
+
+  // Again across a degrade: B's receive lane from A's last lane is lost
+  open_message(source, 6);
+  uint64_t beats = source.accepted_beats;
+  taken = pair.run_until([&] { return source.accepted_beats >= beats + 2; }, 20000);
+  pair.run_cycles(2000);
+  uint64_t delivered = pair.board[0][0].delivered;
+  checks.check(taken && !port.message.empty(), "second message open at B ch0", "first four slots delivered");
+  uint64_t trainings = pair.monitor[0].trainings;
+  pair.channel[0].lost[kLanes - 1] = true;
+  bool degraded = pair.run_until(
+      [&] { return pair.monitor[0].trainings > trainings && pair.link_up() && pair.monitor[0].width() < kLanes; },
+      4 * kTrainCycles);
+  checks.check(degraded, "degrade",
+               text_of("width A->B x%lld, B->A x%lld", pair.monitor[0].width(), pair.monitor[1].width()));
+  if (!degraded) return 1;
+  pair.run_cycles(2000);
+  source.config.empty_last_prob = 0.0;
+  source.force_offer = true;
+  closes = source.empty_closes;
+  closed = pair.run_until([&] { return source.empty_closes > closes; }, 20000);
+  pair.run_cycles(2000);
+  checks.check(closed && pair.board[0][0].delivered == delivered + 1 && port.message.empty(),
+               "message closed after degrade",
+               text_of("empty TLAST word taken %lld, B ch0 messages delivered +%lld", closed,
+                       (long long)(pair.board[0][0].delivered - delivered)));
 
   uint32_t empty = 0;
   readable = count_delta(pair, 0, CLL_CNT_TX_EMPTY_MESSAGES, empty_before, &empty) && readable;
@@ -503,6 +529,44 @@ int test_truncate_race(Checks& checks, uint64_t seed, bool trace) {
                "one truncation per reset",
                text_of("B truncated messages +%lld, scoreboard %lld, for %lld resets", truncated,
                        (long long)pair.board[0][0].truncated, (long long)offsets.size()));
+  pair.finish();
+  return 0;
+}
+
+// B's channel 0 takes two whole messages while the link retrains after A's core reset,
+// so at the restart they sit complete in B's flit buffers and no message is open
+int test_restart_drop_whole(Checks& checks, uint64_t seed, bool trace) {
+  LinkPair pair(checks, options(seed, trace, "restart_drop_whole"));
+  if (!bring_up(pair, "training")) return 1;
+  light(pair.source[0][kChannels - 1], 0.05);
+  pair.run_cycles(3000);
+
+  uint32_t dropped_before = 0;
+  bool readable = read_count(pair, 1, CLL_CNT_TX_FRESH_DROPPED, &dropped_before);
+  core_reset(pair, 0);
+  bool training = pair.run_until([&] { return !pair.monitor[1].in_flits(); }, 20000);
+
+  Source& source = pair.source[1][0];
+  source.config = SourceConfig();
+  source.config.enabled = true;
+  source.config.slot_choices = {4};
+  source.config.max_messages = 2;
+  uint64_t link_ups = pair.monitor[1].trainings;
+  bool taken = pair.run_until([&] { return source.accepted_messages >= 2; }, 20000);
+  checks.check(training && taken && pair.monitor[1].trainings == link_ups, "two messages taken in training",
+               taken ? "both TLAST words accepted before B's first flit" : "not accepted");
+  if (!relink(pair, checks)) return 1;
+
+  light(source, 0.3);
+  pair.run_cycles(6000);
+  uint32_t dropped = 0;
+  readable = count_delta(pair, 1, CLL_CNT_TX_FRESH_DROPPED, dropped_before, &dropped) && readable;
+  checks.check(readable && dropped == 1, "restart drop counted",
+               text_of("B messages dropped at restart +%lld, expected +1 for a restart that drops anything", dropped));
+  pair.drain(300000);
+  checks.check(pair.board[1][0].lost == 2, "flit buffers emptied",
+               text_of("%lld of B's ch0 messages not delivered, expected the 2 in its flit buffers",
+                       (long long)pair.board[1][0].lost));
   pair.finish();
   return 0;
 }

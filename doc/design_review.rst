@@ -785,19 +785,25 @@ those rules and run on the RTL at seed 1. These were the cases:
   while the other channels have backlog,
 - messages of 17 to 1,100 slots, larger than the channel buffer and past the
   1,024-slot wrap of the counters, with the master port ready half the time,
+- the first ten flits from A that carry one channel's credit field after
+  A's core reset failing their CRC at B, while that channel of B offers
+  words,
 - the credit field rotation on the wire at NUM_VC 2, 4 and 8.
 
-Every test passes on the RTL except where the table says otherwise. The rows
-below are the places where the specification leaves an outcome unstated or
+Every test passes on the RTL, so no row below is a fault of the design. The
+rows are the places where the specification leaves an outcome unstated or
 states one that the ports cannot show, with the outcome the RTL gives. The
 other cases were found sound: A takes exactly 312 slots after the rebase
 (512 less the 198 held, rounded down to four), the held slot gets its end
 bit after the retrain and the degrade, long messages arrive whole and are
-each counted once, and the credit field steps through the channels on every
-flit. The tests run in the make test entries link_msgpath, link_msgpath_vc2,
+each counted once, B takes no word on the channel until the first good credit
+field after the lost ones has arrived, and the credit field steps through the
+channels on every flit. The tests run in the make test entries link_msgpath, link_msgpath_vc2,
 link_msgpath_vc8 and link_msgpath_depth32 (RX_VC_SLOTS 32). They were not run
-at MAX_LANES 2 or 8 or at other seeds, and no case here adds CRC failures or
-replays, which the errors and lost_tail tests cover with mixed traffic.
+at MAX_LANES 2 or 8 or at other seeds. CRC failures enter only through the
+lost credit fields, and replays, go-back-N and reorder overflow were left to
+the errors, lost_tail, credit_corrupt and reorder_overflow tests, which run
+mixed traffic through them.
 
 .. list-table::
    :header-rows: 1
@@ -809,8 +815,8 @@ replays, which the errors and lost_tail tests cover with mixed traffic.
      - Fix
      - Covered by
    * - MP-1
-     - B's channel 0 has a 16-byte-slot message open with 8 kept slots still
-       to come when A's core is reset. After the restart B's port takes them
+     - B's channel 0 has a 16-slot message open with 8 kept slots still to
+       come when A's core is reset. After the restart B's port takes them
        and drops them. The Credits section takes credit for the kept slots
        of every accepted word, so read as written these 8 slots come off a
        count that restarted at zero, are never freed by A, and the channel
@@ -847,3 +853,14 @@ replays, which the errors and lost_tail tests cover with mixed traffic.
        eligibility. The RTL delivers the message 309 ns after its TLAST word
        while the 4,000 null words continue
      - null_word_wait
+   * - MP-4
+     - B's channel 0 takes two whole messages into its flit buffers while the
+       link retrains after A's core reset, and no message is open at the
+       restart. The Restart section counts a restart that drops anything,
+       while the Errors table, TX_FRESH_DROPPED and log code 6 speak only of
+       the rest of a message
+     - documentation
+     - Open. The Errors table and the register descriptions should say any
+       restart that empties a flit buffer or drops the rest of a message. The
+       RTL counts this restart once
+     - restart_drop_whole

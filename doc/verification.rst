@@ -1055,6 +1055,78 @@ At MAX_LANES 8 the reset tests above run with the same checks, reset_lane_a
 in link_lanes8 and reset_core_a, reset_core_b and reset_lane_b in
 link_lanes8_cases. All four passed there at seed 1.
 
+Message path tests
+------------------
+
+These tests come from the message path review (design review MP-1 to MP-4)
+and check the packer, credit manager and unpacker at a partner restart, a
+retrain and a degrade. They run in link_msgpath, and the ones the table names
+also in link_msgpath_vc2, link_msgpath_vc8 (NUM_VC 2 and 8) and
+link_msgpath_depth32 (RX_VC_SLOTS 32). Each status is from the entries'
+commands run alone at seed 1, not from a full ``make test`` run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 50 30
+
+   * - Test
+     - Stimulus and checks
+     - Status (make test entry)
+   * - restart_drop_credit
+     - B's channel 0 has a 16-slot message open with 4 or 8 kept slots still
+       to come, and channel 1 one with only its empty TLAST word to come, at
+       A's core reset. After the restart B's channel 0 sends one-word
+       messages of four slots while A's port takes nothing. B must take
+       exactly RX_VC_SLOTS new slots, A counts no channel buffer overflow,
+       B counts one restart drop and no empty message
+     - passes (link_msgpath, _vc2, _vc8, _depth32)
+   * - restart_credit_lost
+     - After A's core reset the first ten flits from A that carry channel 0's
+       credit field fail their CRC at B, and B's channel 0 offers words from
+       B's first flit on. B must take no word before the first good field
+       reaches its PHY
+     - passes (link_msgpath, _vc2, _vc8, _depth32), first word 39 ns after
+       that field at x4
+   * - restart_drop_whole
+     - B's channel 0 takes two whole messages after its last flit before the
+       retrain. Both are lost at the restart and nothing else on that
+       channel, and B counts one restart drop
+     - passes (link_msgpath, _depth32)
+   * - restart_rebase_held
+     - B's channel 0 port is stalled, holding A's slots with a word on offer,
+       at A's core reset. After the restart A sends four-slot messages. B
+       counts no overflow, the old and new slots fit RX_VC_SLOTS, and A's
+       new slots are RX_VC_SLOTS less the held ones rounded down to four
+     - passes (link_msgpath, _vc2, _vc8, _depth32)
+   * - truncate_presented
+     - B's stalled channel 0 port offers the four received slots of A's open
+       message without TLAST at A's core reset. The word must not change,
+       the message must end before A's next one and be counted as truncated
+       once
+     - passes (link_msgpath, _vc2, _vc8, _depth32)
+   * - truncate_race
+     - As truncate_presented with 12 or 8 slots received, over 32 resets,
+       with the port released at 31 times from 45 core cycles before B's
+       first flit after the restart to 17 after it. One truncation per reset
+     - passes (link_msgpath, _vc2, _vc8)
+   * - hold_across_retrain
+     - A's channel 0 has a message open with its last slot held, across a
+       lane reset of A and then across a loss of A's last lane (degrade to
+       x2). Each empty TLAST word comes after the link is up, and each
+       message arrives whole with no empty message counted. The credit field
+       on the wire steps through the channels on every flit of a training
+     - passes (link_msgpath, _vc2, _vc8)
+   * - null_word_wait
+     - A's channel 0 takes a three-slot message and then 4,000 words with no
+       kept slot and no TLAST while the other channels have backlog. The
+       message must arrive within 2 us
+     - passes (link_msgpath), 309 ns
+   * - long_message
+     - Ten messages of 17 to 1,100 slots on A's channel 0 with B's port ready
+       half the time. All arrive whole, ten long messages are counted and B
+       counts no overflow
+     - passes (link_msgpath, _depth32)
+
 Builds
 ------
 
@@ -3129,6 +3201,12 @@ rows below are known from the runs above or from reading the code.
        models, and a Verilator build of the whole netlist was estimated at
        13 GB and several hours. Only the default build and clean traffic are
        run (see `Netlist simulation`_)
+   * - Four message path outcomes are not stated in the specification
+     - The credit of words dropped after a partner restart, the truncation
+       of a message whose newest slot is in the word on offer, words with no
+       kept slot and no TLAST, and the scope of the restart drop counter
+       (design review MP-1 to MP-4). The RTL does what the review expected
+       in each, and link_msgpath checks it. The specification text is open
    * - A lane reset shorter than one core clock period is not seen by the
        core
      - Found by a probe in the training bench. The core samples the lane

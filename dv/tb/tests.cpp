@@ -37,6 +37,7 @@ int test_null_word_wait(Checks& checks, uint64_t seed, bool trace);
 int test_long_message(Checks& checks, uint64_t seed, bool trace);
 int test_truncate_race(Checks& checks, uint64_t seed, bool trace);
 int test_restart_drop_whole(Checks& checks, uint64_t seed, bool trace);
+int test_restart_credit_lost(Checks& checks, uint64_t seed, bool trace);
 namespace {
 
 constexpr uint64_t kTrainCycles = 300000;  // core cycles allowed for one training
@@ -940,6 +941,7 @@ const std::vector<TestEntry>& registry() {
       {"long_message", test_long_message},
       {"truncate_race", test_truncate_race},
       {"restart_drop_whole", test_restart_drop_whole},
+      {"restart_credit_lost", test_restart_credit_lost},
   };
   return tests;
 }

@@ -571,4 +571,51 @@ int test_restart_drop_whole(Checks& checks, uint64_t seed, bool trace) {
   return 0;
 }
 
+// After A's core reset the first ten flits from A that carry channel 0's credit field
+// fail their CRC at B. B's channel 0 source offers words from B's first flit on.
+int test_restart_credit_lost(Checks& checks, uint64_t seed, bool trace) {
+  LinkPair pair(checks, options(seed, trace, "restart_credit_lost"));
+  if (!bring_up(pair, "training")) return 1;
+  light(pair.source[0][kChannels - 1], 0.05);
+  pair.run_cycles(2000);
+
+  constexpr int kLost = 10;
+  uint64_t trainings[kSides] = {pair.monitor[0].trainings, pair.monitor[1].trainings};
+  int lost = 0;
+  uint64_t good_arrival = 0;
+  pair.corrupt_hook = [&](const FlitInfo& info) {
+    if (info.side != 0 || info.lcw.credit_vc != 0 || pair.monitor[0].trainings <= trainings[0]) return false;
+    if (lost < kLost) {
+      lost++;
+      return true;
+    }
+    if (!good_arrival) good_arrival = pair.receive_time(0, info);
+    return false;
+  };
+  core_reset(pair, 0);
+
+  Source& source = pair.source[1][0];
+  size_t sent_before = pair.board[1][0].sent.size();
+  bool enabled = pair.run_until(
+      [&] {
+        if (pair.monitor[1].trainings > trainings[1]) light(source, 1.0);
+        return source.config.enabled;
+      },
+      kTrainCycles);
+  bool up = enabled && pair.run_until([&] { return pair.link_up() && good_arrival; }, kTrainCycles);
+  pair.run_cycles(4000);
+  pair.corrupt_hook = nullptr;
+
+  uint64_t first_taken = pair.board[1][0].sent.size() > sent_before ? pair.board[1][0].sent[sent_before].first_time : 0;
+  checks.check(up && lost == kLost, "credit fields lost after the restart",
+               text_of("%lld flits from A with channel 0's credit field failed at B", lost));
+  checks.check(first_taken && first_taken > good_arrival, "no word before a good credit field",
+               text_of("B ch0 took its first word at %lld ns, A's first good ch0 credit field reached B's PHY at "
+                       "%lld ns",
+                       (long long)(first_taken / 1000), (long long)(good_arrival / 1000)));
+  pair.drain(300000);
+  pair.finish();
+  return 0;
+}
+
 }  // namespace tb

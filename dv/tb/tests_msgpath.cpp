@@ -152,7 +152,7 @@ int test_restart_drop_credit(Checks& checks, uint64_t seed, bool trace) {
   // A was reset, so its channel 0 buffer is empty and the whole of it is credit
   checks.check(closed && fresh == uint64_t(kRxVcSlots), "credit after the dropped rest",
                text_of("B ch0 took %lld slots of new messages while A ch0 delivered nothing, expected "
-                       "RX_VC_SLOTS = %lld (the %lld dropped slots took no credit)",
+                       "RX_VC_SLOTS = %lld, with %lld kept slots of the open message dropped",
                        (long long)fresh, kRxVcSlots, remaining));
 
   uint32_t overflows = 0;

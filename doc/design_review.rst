@@ -761,8 +761,8 @@ so only the architecture text changed.
 Review of the message path
 ==========================
 
-The packer, the credit manager and the unpacker were reviewed together,
-across CRC failures, replays, retrains, width changes and resets of one side.
+The packer, the credit manager and the unpacker were reviewed together
+across resets of one side, retrains, a width change and lost credit fields.
 The review was given the requirements, the interface specification with its
 training and register sections, the architecture and the earlier reviews
 above, and it read no RTL. It worked cases step by step through the rules of
@@ -778,7 +778,7 @@ those rules and run on the RTL at seed 1. These were the cases:
   on offer among them,
 - the truncation of a message whose four received slots are all in the word
   on offer at a stalled port, and a stalled port released at 31 times from
-  45 core cycles before B's first flit to 17 after it, around the cut,
+  49 core cycles before B's first flit to 17 after it, around the cut,
 - a held slot across a lane reset and retrain and across a degrade from x4
   to x2, with the empty TLAST word after the link is up,
 - a complete message followed by 4,000 words with no kept slot and no TLAST
@@ -793,16 +793,19 @@ those rules and run on the RTL at seed 1. These were the cases:
 Every test passes on the RTL, so no row below is a fault of the design. The
 rows are the places where the specification leaves an outcome unstated or
 states one that the ports cannot show, with the outcome the RTL gives. The
-other cases were found sound: A takes exactly 312 slots after the rebase
+other cases were found sound. A takes exactly 312 slots after the rebase
 (512 less the 198 held, rounded down to four), the held slot gets its end
-bit after the retrain and the degrade, long messages arrive whole and are
-each counted once, B takes no word on the channel until the first good credit
-field after the lost ones has arrived, and the credit field steps through the
-channels on every flit. The tests run in the make test entries link_msgpath, link_msgpath_vc2,
-link_msgpath_vc8 and link_msgpath_depth32 (RX_VC_SLOTS 32). They were not run
-at MAX_LANES 2 or 8 or at other seeds. CRC failures enter only through the
-lost credit fields, and replays, go-back-N and reorder overflow were left to
-the errors, lost_tail, credit_corrupt and reorder_overflow tests, which run
+bit after the retrain and after the degrade, long messages arrive whole and
+are each counted once, B takes no word on the channel until the first good
+credit field after the lost ones has arrived, and the credit field steps
+through the channels on every flit.
+
+The tests run in the make test entries link_msgpath, link_msgpath_vc2,
+link_msgpath_vc8 and link_msgpath_depth32 (RX_VC_SLOTS 32). They also passed
+outside make test at MAX_LANES 8 and at seeds 2 and 3 of the default build,
+and they were not run at MAX_LANES 2. CRC failures enter only through the
+lost credit fields. Replays, go-back-N and reorder overflow were left to the
+errors, lost_tail, credit_corrupt and reorder_overflow tests, which carry
 mixed traffic through them.
 
 .. list-table::

@@ -1063,7 +1063,9 @@ and check the packer, credit manager and unpacker at a partner restart, a
 retrain and a degrade. They run in link_msgpath, and the ones the table names
 also in link_msgpath_vc2, link_msgpath_vc8 (NUM_VC 2 and 8) and
 link_msgpath_depth32 (RX_VC_SLOTS 32). Each status is from the entries'
-commands run alone at seed 1, not from a full ``make test`` run.
+commands run alone at seed 1, not from a full ``make test`` run. All of them
+also passed at MAX_LANES 8 and at seeds 2 and 3 of the default build, run
+outside ``make test``.
 
 .. list-table::
    :header-rows: 1
@@ -1106,7 +1108,7 @@ commands run alone at seed 1, not from a full ``make test`` run.
      - passes (link_msgpath, _vc2, _vc8, _depth32)
    * - truncate_race
      - As truncate_presented with 12 or 8 slots received, over 32 resets,
-       with the port released at 31 times from 45 core cycles before B's
+       with the port released at 31 times from 49 core cycles before B's
        first flit after the restart to 17 after it. One truncation per reset
      - passes (link_msgpath, _vc2, _vc8)
    * - hold_across_retrain

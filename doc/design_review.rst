@@ -776,6 +776,8 @@ those rules and run on the RTL at seed 1. These were the cases:
   with no message open at the restart,
 - the receive rebase with 198 slots held at B behind a stalled port, a word
   on offer among them,
+- two core resets of A while B's port stays stalled, with an open message
+  at B at each, so that the second rebase counts slots of both sessions,
 - the truncation of a message whose four received slots are all in the word
   on offer at a stalled port, and a stalled port released at 31 times from
   49 core cycles before B's first flit to 17 after it, around the cut,
@@ -794,7 +796,8 @@ Every test passes on the RTL, so no row below is a fault of the design. The
 rows are the places where the specification leaves an outcome unstated or
 states one that the ports cannot show, with the outcome the RTL gives. The
 other cases were found sound. A takes exactly 312 slots after the rebase
-(512 less the 198 held, rounded down to four), the held slot gets its end
+(512 less the 198 held, rounded down to four) and 492 after the second
+of two restarts with 20 slots held from both sessions, the held slot gets its end
 bit after the retrain and after the degrade, long messages arrive whole and
 are each counted once, B takes no word on the channel until the first good
 credit field after the lost ones has arrived, and the credit field steps

@@ -1089,6 +1089,14 @@ outside ``make test``.
        reaches its PHY
      - passes (link_msgpath, _vc2, _vc8, _depth32), first word 39 ns after
        that field at x4
+   * - double_restart
+     - B's channel 0 port stays stalled through two core resets of A. At the
+       first B offers four slots of an open message, and between the two A
+       sends two four-slot messages and opens a nine-slot one with eight
+       slots at B. After the second restart A's new slots must be exactly
+       RX_VC_SLOTS less the 20 held, rounded down to four, with no overflow
+       and two truncations
+     - passes (link_msgpath, _depth32)
    * - restart_drop_whole
      - B's channel 0 takes two whole messages after its last flit before the
        retrain. Both are lost at the restart and nothing else on that

@@ -38,6 +38,7 @@ int test_long_message(Checks& checks, uint64_t seed, bool trace);
 int test_truncate_race(Checks& checks, uint64_t seed, bool trace);
 int test_restart_drop_whole(Checks& checks, uint64_t seed, bool trace);
 int test_restart_credit_lost(Checks& checks, uint64_t seed, bool trace);
+int test_double_restart(Checks& checks, uint64_t seed, bool trace);
 namespace {
 
 constexpr uint64_t kTrainCycles = 300000;  // core cycles allowed for one training
@@ -942,6 +943,7 @@ const std::vector<TestEntry>& registry() {
       {"truncate_race", test_truncate_race},
       {"restart_drop_whole", test_restart_drop_whole},
       {"restart_credit_lost", test_restart_credit_lost},
+      {"double_restart", test_double_restart},
   };
   return tests;
 }

@@ -618,4 +618,72 @@ int test_restart_credit_lost(Checks& checks, uint64_t seed, bool trace) {
   return 0;
 }
 
+// B's channel 0 port stalls through two core resets of A. At the first, B has four slots
+// of an open message on offer. Between them A sends two whole messages and opens one more
+// with eight slots at B. After the second restart A sends four-slot messages.
+int test_double_restart(Checks& checks, uint64_t seed, bool trace) {
+  LinkPair pair(checks, options(seed, trace, "double_restart"));
+  if (!bring_up(pair, "training")) return 1;
+  light(pair.source[1][0], 0.05);
+
+  Sink& port = pair.sink[1][0];
+  port.ready_prob = 0.0;
+  Source& source = pair.source[0][0];
+  uint32_t truncated_before = 0;
+  bool readable = read_count(pair, 1, CLL_CNT_RX_TRUNCATED, &truncated_before);
+  uint64_t delivered_before = pair.delivered_slots[1];
+
+  // First session: four slots on offer and the fifth held at A
+  open_message(source, 5);
+  bool opened = pair.run_until([&] { return source.accepted_beats >= 2; }, 20000);
+  pair.run_cycles(2000);
+  source.config.enabled = false;
+  core_reset(pair, 0);
+  if (!relink(pair, checks)) return 1;
+
+  // Second session: two whole messages, then nine slots with the last one held
+  source.config = SourceConfig();
+  source.config.enabled = true;
+  source.config.slot_choices = {4};
+  source.config.max_messages = source.accepted_messages + 2;
+  uint64_t messages = source.accepted_messages;
+  opened = pair.run_until([&] { return source.accepted_messages >= messages + 2; }, 20000) && opened;
+  open_message(source, 9);
+  uint64_t beats = source.accepted_beats;
+  opened = pair.run_until([&] { return source.accepted_beats >= beats + 3; }, 20000) && opened;
+  pair.run_cycles(2000);
+  checks.check(opened, "open messages at both resets", "5 and 9 slots, the last one held at A each time");
+  source.config.enabled = false;
+  core_reset(pair, 0);
+  if (!relink(pair, checks)) return 1;
+
+  source.config = SourceConfig();
+  source.config.enabled = true;
+  source.config.slot_choices = {4};
+  uint64_t base = source.accepted_slots;
+  pair.run_cycles(15000);
+  uint64_t fresh = source.accepted_slots - base;
+  uint32_t overflows = 0;
+  bool counted = read_count(pair, 1, CLL_CNT_RX_BUFFER_OVERFLOWS, &overflows);
+
+  source.config.enabled = false;
+  port.ready_prob = 1.0;
+  pair.drain(300000);
+  uint64_t total = source.accepted_slots - base;
+  long long held = (long long)(pair.delivered_slots[1] - delivered_before) - (long long)total;
+  long long floor4 = ((kRxVcSlots - held) / 4) * 4;
+  checks.check(counted && overflows == 0, "no channel buffer overflow at B", text_of("%lld overflows", overflows));
+  checks.check(held == 20 && (long long)fresh == floor4, "credit after the second rebase",
+               text_of("%lld old slots held at B (expected 4 + 8 + 8 = 20), %lld new slots taken, expected %lld",
+                       held, (long long)fresh, floor4));
+
+  uint32_t truncated = 0;
+  readable = count_delta(pair, 1, CLL_CNT_RX_TRUNCATED, truncated_before, &truncated) && readable;
+  checks.check(readable && truncated == 2 && pair.board[0][0].truncated == 2, "two truncations",
+               text_of("B truncated messages +%lld, scoreboard %lld, expected 2", truncated,
+                       (long long)pair.board[0][0].truncated));
+  pair.finish();
+  return 0;
+}
+
 }  // namespace tb

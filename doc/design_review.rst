@@ -757,3 +757,116 @@ so only the architecture text changed.
        buffers in RAM, the same as before, and the Latency section says the
        worst phases are not traced
      - link, latency
+
+Review of the message path
+==========================
+
+The packer, the credit manager and the unpacker were reviewed together
+across resets of one side, retrains, a width change and lost credit fields.
+The review was given the requirements, the interface specification with its
+training and register sections, the architecture and the earlier reviews
+above, and it read no RTL. It worked cases step by step through the rules of
+the Message ports, Credits, Packing and arbitration and Restart after a core
+reset sections, and each case was then written as a top-level test from
+those rules and run on the RTL at seed 1. These were the cases:
+
+- a message open at B's packer at A's core reset, with 8 kept slots still to
+  come on one channel and only the empty TLAST word on another,
+- two whole messages taken into B's flit buffers while the link retrains,
+  with no message open at the restart,
+- the receive rebase with 198 slots held at B behind a stalled port, a word
+  on offer among them,
+- two core resets of A while B's port stays stalled, with an open message
+  at B at each, so that the second rebase counts slots of both sessions,
+- the truncation of a message whose four received slots are all in the word
+  on offer at a stalled port, and a stalled port released at 31 times from
+  49 core cycles before B's first flit to 17 after it, around the cut,
+- a held slot across a lane reset and retrain and across a degrade from x4
+  to x2, with the empty TLAST word after the link is up,
+- a complete message followed by 4,000 words with no kept slot and no TLAST
+  while the other channels have backlog,
+- messages of 17 to 1,100 slots, larger than the channel buffer and past the
+  1,024-slot wrap of the counters, with the master port ready half the time,
+- the first ten flits from A that carry one channel's credit field after
+  A's core reset failing their CRC at B, while that channel of B offers
+  words,
+- the credit field rotation on the wire at NUM_VC 2, 4 and 8.
+
+Every test passes on the RTL, so no row below is a fault of the design. The
+rows are the places where the specification leaves an outcome unstated or
+states one that the ports cannot show, with the outcome the RTL gives. The
+other cases were found sound. A takes exactly 312 slots after the rebase
+(512 less the 198 held, rounded down to four) and 492 after the second
+of two restarts with 20 slots held from both sessions, the held slot gets its end
+bit after the retrain and after the degrade, long messages arrive whole and
+are each counted once, B takes no word on the channel until the first good
+credit field after the lost ones has arrived, and the credit field steps
+through the channels on every flit.
+
+The tests run in the make test entries link_msgpath, link_msgpath_vc2,
+link_msgpath_vc8 and link_msgpath_depth32 (RX_VC_SLOTS 32). They also passed
+outside make test at MAX_LANES 8 and at seeds 2 and 3 of the default build,
+and they were not run at MAX_LANES 2. CRC failures enter only through the
+lost credit fields. Replays, go-back-N and reorder overflow were left to the
+errors, lost_tail, credit_corrupt and reorder_overflow tests, which carry
+mixed traffic through them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 33 10 30 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - MP-1
+     - B's channel 0 has a 16-slot message open with 8 kept slots still to
+       come when A's core is reset. After the restart B's port takes them
+       and drops them. The Credits section takes credit for the kept slots
+       of every accepted word, so read as written these 8 slots come off a
+       count that restarted at zero, are never freed by A, and the channel
+       loses them from its credit for good. Dropping a long message this way
+       after each of a few restarts would leave the channel with no credit
+     - documentation, credit lost if built as written
+     - Open. The Restart section should say that the words dropped after a
+       restart take no credit. The RTL takes none: B then places exactly
+       RX_VC_SLOTS new slots while A's port takes nothing
+     - restart_drop_credit
+   * - MP-2
+     - B's channel 0 port is stalled with the four received slots of A's open
+       message on offer as a word without TLAST when A's core is reset. The
+       Restart section gives that slot the end mark, so the word would have
+       to raise TLAST while it is on offer, which AXI4-Stream does not allow,
+       and the empty closing word applies only once all slots have left the
+       port
+     - documentation
+     - Open. The empty closing word should also apply when the newest slot
+       is in the word on offer. The RTL keeps the word unchanged and sends
+       the empty closing word after it, also when the port is released
+       around the cut
+     - truncate_presented, truncate_race
+   * - MP-3
+     - A's channel 0 takes a complete three-slot message and then a word with
+       no kept slot and no TLAST in every cycle, while the other channels
+       have backlog. The Message ports section does not say what such a word
+       does. Read as an accepted word, it keeps the channel's flit out of the
+       round robin (Packing and arbitration), and the message waits for as
+       long as these words come
+     - documentation, unbounded wait if built as written
+     - Open. The Message ports section should say that such a word is
+       accepted and does nothing, and that it counts as no word for
+       eligibility. The RTL delivers the message 309 ns after its TLAST word
+       while the 4,000 null words continue
+     - null_word_wait
+   * - MP-4
+     - B's channel 0 takes two whole messages into its flit buffers while the
+       link retrains after A's core reset, and no message is open at the
+       restart. The Restart section counts a restart that drops anything,
+       while the Errors table, TX_FRESH_DROPPED and log code 6 speak only of
+       the rest of a message
+     - documentation
+     - Open. The Errors table and the register descriptions should say any
+       restart that empties a flit buffer or drops the rest of a message. The
+       RTL counts this restart once
+     - restart_drop_whole

@@ -829,8 +829,8 @@ mixed traffic through them.
        loses them from its credit for good. Dropping a long message this way
        after each of a few restarts would leave the channel with no credit
      - documentation, credit lost if built as written
-     - Open. The Restart section should say that the words dropped after a
-       restart take no credit. The RTL takes none: B then places exactly
+     - The Credits and Restart sections now say that the words dropped after
+       a restart take no credit. The RTL takes none: B then places exactly
        RX_VC_SLOTS new slots while A's port takes nothing
      - restart_drop_credit
    * - MP-2
@@ -841,8 +841,8 @@ mixed traffic through them.
        and the empty closing word applies only once all slots have left the
        port
      - documentation
-     - Open. The empty closing word should also apply when the newest slot
-       is in the word on offer. The RTL keeps the word unchanged and sends
+     - The Restart section now says that a word on offer is never changed and
+       the empty closing word follows it when the newest slot is in it. The RTL keeps the word unchanged and sends
        the empty closing word after it, also when the port is released
        around the cut
      - truncate_presented, truncate_race
@@ -854,9 +854,8 @@ mixed traffic through them.
        round robin (Packing and arbitration), and the message waits for as
        long as these words come
      - documentation, unbounded wait if built as written
-     - Open. The Message ports section should say that such a word is
-       accepted and does nothing, and that it counts as no word for
-       eligibility. The RTL delivers the message 309 ns after its TLAST word
+     - The Message ports and Packing sections now say that such a word is
+       accepted, does nothing and counts as no word for eligibility. The RTL delivers the message 309 ns after its TLAST word
        while the 4,000 null words continue
      - null_word_wait
    * - MP-4
@@ -866,7 +865,7 @@ mixed traffic through them.
        while the Errors table, TX_FRESH_DROPPED and log code 6 speak only of
        the rest of a message
      - documentation
-     - Open. The Errors table and the register descriptions should say any
-       restart that empties a flit buffer or drops the rest of a message. The
+     - The Restart section, the Errors table and the register descriptions now
+       count a restart that drops whole messages or the rest of one. The
        RTL counts this restart once
      - restart_drop_whole

@@ -356,6 +356,9 @@ On the slave ports:
 - A message with no kept slot at all (a word with no kept slot and TLAST set
   while no message is open) is dropped, counted and logged as an empty
   message.
+- A word with no kept slot and TLAST clear is accepted and does nothing. It
+  counts as no word for eligibility (see `Packing and arbitration`_), so a
+  stream of such words does not hold back the channel's open flit.
 - TDATA of null slots is ignored.
 - TREADY of a channel is high when the channel's available credit covers the
   kept slots of the offered word (0 to 4) and its flit buffers have room for
@@ -1043,7 +1046,8 @@ and ``limit``, four times the last credit received for it. The available
 credit is (limit - sent) mod 1024 compared as an unsigned number, and it is
 always between 0 and 512. Credit is taken when a word is accepted at the slave
 port, for all its kept slots (0 to 4), including a slot that is held back as
-described in `Packing and arbitration`_. The available credit is zero after
+described in `Packing and arbitration`_. The words that the port drops after
+a partner restart take no credit. The available credit is zero after
 reset until the first credit field for the channel arrives. RX_VC_SLOTS is at
 least 32, so a fresh link always offers a whole flit.
 
@@ -1069,7 +1073,7 @@ the word).
 
 A flit buffer becomes eligible for arbitration when it is full, or when its
 channel accepts no word in a cycle because the port offers none or the credit
-does not cover it. Waiting for flit buffer room does not make a buffer
+does not cover it. A word with no kept slot and TLAST clear counts as none. Waiting for flit buffer room does not make a buffer
 eligible. The arbiter grants a flit round robin over the channels among the
 eligible flits, searching in increasing channel number from the channel after
 the last one granted (channel 0 first after reset), and when no channel has
@@ -1123,9 +1127,11 @@ The restarting partner does the following:
 - The packer empties all flit buffers and drops the rest of any message
   whose TLAST it has not yet accepted, so no tail of a half-sent message can
   reach the fresh side. The port keeps accepting the words of such a message
-  and drops them up to and including the one with TLAST. In the cycle of the
-  restart TREADY is low and the packer offers no flit. A restart that drops
-  anything is counted once as messages dropped at restart and logged.
+  and drops them up to and including the one with TLAST. These words take no
+  credit. In the cycle of the restart TREADY is low and the packer offers no
+  flit. A restart that drops anything, the rest of a message or whole
+  messages waiting in the flit buffers, is counted once as messages dropped
+  at restart and logged.
 - The credit manager sets ``sent`` to zero for all channels and packs nothing
   for a channel until that channel's first new credit field arrives. A credit
   field that arrives in the cycle of the restart is dropped, and the channel
@@ -1139,9 +1145,10 @@ The restarting partner does the following:
   plus the rest of a flit then in progress, and takes effect at the next flit
   boundary, at least 2 cycles after the restart. The newest received slot of
   each open message gets the end mark, so the message leaves with TLAST on
-  that slot's word. If all its slots have already left the port, the port
-  sends one word with TKEEP all clear and TLAST set. Each truncated message is
-  counted and logged.
+  that slot's word. A word already on offer at the master port is never
+  changed, so if that slot is in the word on offer, or all the message's
+  slots have already left the port, the port sends one word with TKEEP all
+  clear and TLAST set after it. Each truncated message is counted and logged.
 
 Training word
 =============
@@ -1427,7 +1434,7 @@ the counter and log layout.
      - receive fresh discards
      - yes
      - yes
-   * - Partner restart, message rest dropped at the packer
+   * - Partner restart, message rest or waiting flits dropped at the packer
      - packer
      - Dropped
      - messages dropped at restart

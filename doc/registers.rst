@@ -308,7 +308,7 @@ when other entries are waiting.
    * - 5
      - Message over 256 bytes at a slave port
    * - 6
-     - Rest of a message dropped at a partner restart
+     - Messages or the rest of a message dropped at a partner restart
    * - 7
      - Receive protocol error
    * - 8
@@ -396,7 +396,8 @@ after the event sees it. Counters at offset 0x100 + 4 * index:
    * - 13
      - 0x134
      - TX_FRESH_DROPPED
-     - Partner restarts that dropped the rest of a message at the packer
+     - Partner restarts that dropped whole messages or the rest of a message at
+       the packer
    * - 14
      - 0x138
      - RX_FLITS

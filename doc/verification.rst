@@ -3257,12 +3257,6 @@ rows below are known from the runs above or from reading the code.
        models, and a Verilator build of the whole netlist was estimated at
        13 GB and several hours. Only the default build and clean traffic are
        run (see `Netlist simulation`_)
-   * - Four message path outcomes are not stated in the specification
-     - The credit of words dropped after a partner restart, the truncation
-       of a message whose newest slot is in the word on offer, words with no
-       kept slot and no TLAST, and the scope of the restart drop counter
-       (design review MP-1 to MP-4). The RTL does what the review expected
-       in each, and link_msgpath checks it. The specification text is open
    * - A lane reset shorter than one core clock period is not seen by the
        core
      - Found by a probe in the training bench. The core samples the lane

@@ -235,12 +235,6 @@ Not run, or run only in part:
 - With train_timeout at 0, a lane that fails in detect or lock before it has
   ever been left out is waited for until it is set in lane_disable, because
   only a timeout leaves such a lane out (design review LR3-2).
-- The interface specification does not yet state four message path outcomes
-  that the RTL already handles: words dropped after a partner restart take no
-  credit, a truncated message whose newest slot is in the word on offer gets
-  an empty closing word, a word with no kept slot and no TLAST does nothing,
-  and the restart drop counter counts any restart that empties a flit buffer
-  (design review MP-1 to MP-4, checked by link_msgpath).
 - Layout is not closed (`syn/README.md`, Layout). Eight units and the
   transmit adapter's lane FIFO and lane part pass `make pnr`. Three units
   are misses after their attempts. The sequencer (four attempts) meets hold

@@ -1022,6 +1022,13 @@ every replay entry below it and resends go-back-N from it. Otherwise the
 partner's E is ignored and counted as a transmit protocol error. No message is
 lost or repeated across a retrain.
 
+The message ports take no part in a retrain. A slave port keeps accepting
+words within its credit and flit buffer room, and because nothing is sent
+until the link is active again, its TREADY falls once the flit buffers are
+full. A master port keeps delivering the flits that the reorder engine
+releases, and a word on offer stays on offer, unchanged, until TREADY takes
+it.
+
 The causes of retrain, the states and the width change are in `Link
 training`_.
 
@@ -1265,6 +1272,9 @@ No port accepts a transfer while the logic behind it is in reset:
    * - phy_tx_valid_o
      - low
      - low
+   * - phy_rst_req_o
+     - low from the second lane clock edge of the reset
+     - low
    * - phy_rx_data_i
      - discarded
      - discarded
@@ -1477,6 +1487,9 @@ are given in `When requests meet`_.
        the extra copy as a duplicate
    * - Selective NAK arriving while the NAK FIFO is full
      - The NAK is dropped. The receiver's re-NAK repeats it
+   * - Selective NAK arriving in the cycle the full NAK FIFO sends or removes
+       its head
+     - The NAK is taken, because the head leaves first
    * - Ack covering a flit that is queued for replay
      - The entry is freed. A NAK FIFO entry for it is removed without a
        resend, a go-back-N continues from the oldest unacknowledged flit, and
@@ -1488,6 +1501,15 @@ are given in `When requests meet`_.
    * - Ack and NAK in the same received flit
      - The ack is applied first and the NAK is measured against the new
        window
+   * - Ack or NAK received in the cycle of resume
+     - The resume decides. The last acknowledged number and the go-back-N
+       start come from the partner's E, a selective NAK of that cycle is
+       dropped with the rest of the NAK FIFO, and a go-back-N NAK of that
+       cycle is replaced by the go-back-N of the resume. Nothing is lost,
+       because a correct partner's ack never passes the E it advertised.
+       When the partner's E is refused as outside the window, the ack and a
+       go-back-N NAK of that cycle are applied as usual, and a selective NAK
+       is still dropped
    * - Ack arriving in the cycle retrain starts
      - The ack is applied. Feedback of flits still in the receive pipeline is
        lost with them, and the resume from the partner's E frees what it
@@ -1532,7 +1554,9 @@ are given in `When requests meet`_.
        and the reorder RAM and channel buffer banks read a row only after it
        was written. The RAM wrappers assert it
    * - Several retrain causes in one cycle
-     - One retrain, and each cause is counted
+     - One retrain. The retrain counter moves once, and so does the counter
+       of each kind of cause that has one, so lock or signal loss on several
+       lanes in one cycle counts as one lock loss
    * - Flush while a flit is leaving the decode section
      - The decode section finishes the flit and the reorder engine handles
        it as usual, because its first beats may already have reached the

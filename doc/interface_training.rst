@@ -69,6 +69,12 @@ the last detect. With no lane up, detect starts over
 with new reset requests, without counting a failure, because the partner may
 not be there yet.
 
+A lane domain reset does not end detect. The reset holds phy_rst_req_o low,
+the requests stay pending in the core, and they appear at the port again once
+the lane logic is out of reset. If detect moves to lock while the lane domain
+is still in reset, lock goes through retrain at once (see `Lane loss during
+training`_).
+
 Lock
 ----
 
@@ -194,6 +200,16 @@ the partner sees the new mask. With ``train_timeout`` at 0 detect waits for
 such a lane until it is set in ``lane_disable``. A side that writes its first start column in the
 same cycle enters active and retrains there on the same cause.
 
+A ``lane_disable`` bit written in detect takes effect at once. Written in
+lock or configure, it silences or restores the lane's transmit side from the
+next column, but the lanes that detect took into this training keep their
+part in it until the next detect. The lane stays in this side's rx_lane_mask
+and lane maps, so the partner can lose deskew on a newly silenced lane and
+fail its step on the timeout, which lowers its width cap. When a lane reset meets the write, the reset decides
+as above and detect then leaves the disabled lane out. We therefore change
+``lane_disable`` while ``link_enable`` is low or in active, where a newly
+set bit costs one retrain.
+
 Lane numbering and reversal
 ---------------------------
 
@@ -273,6 +289,19 @@ Retrain
    * - A lane of the width more than 20 words ahead of another at the
        aligner (see below)
      - also raises the lock loss event
+
+A ``retrain_req`` write is acted on only in active. In any other state,
+including the cycle in which this side writes its first start column, it is
+dropped and not kept for later, because training is already under way or the
+link is held in reset or down.
+
+Lock and signal detect reach the core through a synchronizer, so a drop
+shorter than a core clock period may be missed or seen for one core cycle,
+and a checker must accept both. Seen on a receive lane of the width in
+active, it retrains with the lock loss event like any longer drop. Missed, it
+has no effect, and a flit it damaged fails its CRC and is replayed. In
+configure a drop seen on a lane of this side's rx_lane_mask ends the step as
+described in `Lane loss during training`_.
 
 Retrain pulses ``flush``, clears ``active`` and raises the retrain event. The
 flush empties the lane FIFOs at both ends, the transmit pipeline after the

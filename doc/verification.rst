@@ -1055,6 +1055,168 @@ At MAX_LANES 8 the reset tests above run with the same checks, reset_lane_a
 in link_lanes8 and reset_core_a, reset_core_b and reset_lane_b in
 link_lanes8_cases. All four passed there at seed 1.
 
+Requests that meet
+------------------
+
+The interface specification gives the outcome wherever two requests or events
+can meet at the ports in one cycle or in overlapping windows. The table lists
+these cases with the section of the interface specification that gives the
+outcome and the test that checks it. A case is "not tested" unless a test
+checks that outcome itself. A test that only happens to run into the case
+without judging it is named in brackets. The rows of the specification's
+Contention table that stay inside the receiver are left out here.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 41 22 30
+
+   * - Id
+     - Case
+     - Section
+     - Test
+   * - SM-1
+     - Word offered at a slave port as a core reset asserts, during it and in
+       the first cycle after it
+     - Clocks and resets. Message ports
+     - reset_core_a, reset_core_b (harness check of TREADY in reset).
+       first_cycle_core_a, first_cycle_core_b
+   * - SM-2
+     - Word offered at a slave port as a lane reset asserts or ends
+     - Clocks and resets
+     - first_cycle_lane_a, first_cycle_lane_b
+   * - SM-3
+     - Word offered at a slave port in the cycle of a partner restart
+     - Restart after a core reset. Contention
+     - not tested
+   * - SM-4
+     - Slave port TREADY during a flush and the retrain after it
+     - Retrain and resume
+     - first_cycle_lane_a, first_cycle_lane_b, whose words are taken while
+       the lane reset's retrain runs
+   * - SM-5
+     - Word held at a master port across a retrain
+     - Retrain and resume
+     - not tested (reset_lane_a, reset_lane_b and lane_loss run random
+       master TREADY through a retrain, and the harness fails a held word
+       that changes or drops, but no test makes sure that a word is held
+       when the retrain starts)
+   * - SM-6
+     - Master port stalled across a partner restart
+     - Restart after a core reset
+     - reset_core_a_blocked
+   * - SM-7
+     - Word on offer at a master port when its own core reset asserts
+     - Clocks and resets
+     - reset_core_a, reset_core_b (harness check of TVALID in reset)
+   * - SM-8
+     - Core and lane reset of one side together
+     - Clocks and resets
+     - not tested (the training bench's reset sweep overlaps both resets
+       but accepts a retrain as well as a restart)
+   * - SM-9
+     - Lane reset or lane loss in the cycle the first start column is
+       written
+     - Lane loss during training
+     - not tested
+   * - SM-10
+     - Lane reset during detect
+     - Detect
+     - not tested
+   * - SM-11
+     - phy_rst_req_o during a core or lane reset
+     - Clocks and resets
+     - not tested
+   * - SM-12
+     - lane_disable written in detect, lock or configure, alone or with a
+       lane reset
+     - Lane loss during training
+     - not tested (the training bench's lane disable case writes it in
+       active only)
+   * - SM-13
+     - retrain_req and a retrain cause of the link itself, or several
+       causes, in one cycle
+     - Contention
+     - not tested (regs_top_lanes loses lanes in one step and accepts
+       one lock loss or one per lane)
+   * - SM-14
+     - retrain_req outside active, including the cycle of the first start
+       column
+     - Retrain
+     - not tested
+   * - SM-15
+     - PHY lock or signal detect dropping and returning within one core
+       cycle
+     - Retrain
+     - not tested
+   * - SM-16
+     - Lane reset shorter than a core clock period
+     - Clocks and resets
+     - not tested
+   * - SM-17
+     - Credit taken and credit field received on one channel in one cycle
+     - Contention
+     - not tested (the packer bench compares the offered credit with its
+       model every cycle but does not aim at the meet)
+   * - SM-18
+     - Credit field in the cycle of a partner restart
+     - Contention
+     - not tested (the packer bench sends no credit field in that cycle)
+   * - SM-19
+     - Ack and NAK in one received flit
+     - Acknowledgement. Contention
+     - not tested
+   * - SM-20
+     - NAK of a flit that an ack has freed, in the same flit or waiting in
+       the NAK FIFO
+     - NAK and replay. Contention
+     - not tested
+   * - SM-21
+     - Selective NAK while a go-back-N pass runs
+     - NAK and replay
+     - not tested
+   * - SM-22
+     - Go-back-N NAK while a go-back-N pass runs
+     - NAK and replay
+     - not tested
+   * - SM-23
+     - Selective NAK and replay timer expiry in one cycle
+     - Contention
+     - not tested
+   * - SM-24
+     - Selective NAK reaching a full NAK FIFO in the cycle its head leaves
+     - Contention
+     - not tested
+   * - SM-25
+     - Ack or NAK received in the cycle of resume
+     - Contention
+     - not tested
+   * - SM-26
+     - Ack received in the cycle retrain starts
+     - Contention
+     - not tested
+   * - SM-27
+     - Lane lost and width degraded while a replay is in flight
+     - Contention
+     - lane_fail_replay
+   * - SM-28
+     - Flush while a flit leaves the decode section
+     - Contention
+     - fec_unit
+   * - SM-29
+     - Flush while a new data flit leaves the sequencer
+     - Retrain and resume
+     - not tested
+   * - SM-30
+     - NAK taken by a flit that a flush drops
+     - Flit issue
+     - not tested
+   * - SM-31
+     - Detect ending, or link_enable going low, while a lane's reset request
+       waits for its acknowledge
+     - Detect. PHY
+     - not tested. The design withdraws the request without the
+       acknowledge (see `Known issues and weaknesses`_)
+
 Builds
 ------
 
@@ -2994,6 +3156,21 @@ rows below are known from the runs above or from reading the code.
 
    * - Issue
      - Reason and status
+   * - phy_rst_req_o can fall before phy_rst_ack_i
+     - Found by reading the link training RTL, not run. The PHY section of
+       the interface specification holds the request until it is
+       acknowledged. Detect clears every request when it moves to lock, so
+       a lane left out at one eighth of train_timeout, whose PHY has not
+       acknowledged, has its request withdrawn, and so does every lane when
+       link_enable goes low in detect. The harness's PHY model counts such a
+       withdrawal as a handshake failure, but it always acknowledges, so no
+       test reaches the case. Open
+   * - lane_disable written in lock or configure
+     - Found by reading the link training RTL, not run. The lane goes quiet
+       but stays in this side's receive mask and lane maps until the next
+       detect, so the partner can fail its step on the timeout and lower its
+       width cap. The interface specification gives this and advises
+       changing the register in active or with link_enable low. Open
    * - The go-back-N cost bound of the errors test is loose
      - Where a receiver is shorter than the flits in flight over one round
        trip, each go-back-N NAK that it sends allows the sender's whole

@@ -294,8 +294,8 @@ reorder_d32_l8 and 1 for the others), and tx_seq runs at seed 1.
      - cll_regs
      - Reset values, PSLVERR cases, PSTRB, configuration outputs, counters
        (increment, write, clear, saturation, all events in one cycle),
-       interrupt status and enable, error log codes, order, merge and
-       overflow, PREADY in reset and the first transfer after it, and the
+       interrupt status and enable, error log codes, order and overflow
+       (the bench has no case for the merge of a repeated event), PREADY in reset and the first transfer after it, and the
        register header against the map. Builds at MAX_LANES and NUM_VC 4,
        8 and 2
      - regs
@@ -418,15 +418,16 @@ REPLAY_DEPTH and REORDER_DEPTH 256. rate_rt400 runs in
 link_rate_rt400, link_lanes2_rate_rt400 and link_lanes8_rate_rt400, and
 latency also in link_lanes8_rate. The tests
 rate, rate_rt400, degrade and the first_cycle tests take the width from the
-build they run in. The entries link_regs and link_regs_renak run the register
-tests (see `Register tests`_), and the other builds run a subset in entries
-of their own (see `Builds`_).
+build they run in. The entries link_regs, link_regs_renak, link_regs_meet
+and link_regs_merge run the register tests (see `Register tests`_), and the
+other builds run a subset in entries of their own (see `Builds`_).
 
 Each status is the result at seed 1 in the last full ``make test`` run, with
 the entry that ran it. lost_flit_run, credit_start, empty_tlast,
 nak_train_lost, configure_race, stale_replay_wrap, ack_behind_resume,
 lane_loss_sweep, lane_loss_remask and the three gbn tests are newer than that
-run, and their status is from their entries' commands run alone at seed 1. Some tests were also run at seeds 2 and 3 outside
+run, and their status is from their entries' commands run alone at seed 1,
+as is the status of regs_top_meet and regs_top_merge. Some tests were also run at seeds 2 and 3 outside
 ``make test`` on earlier versions of the design. Those runs have not been
 repeated on this version and are not given here.
 
@@ -922,6 +923,24 @@ repeated on this version and are not given here.
        credit and B's channel buffer overflows
      - Reorder overflow
      - passes (link_regs)
+   * - regs_top_meet
+     - Register accesses placed on the core cycle of an event at A (see
+       `Register accesses that meet events`_). W1C of IRQ_STATUS.ERROR,
+       IRQ_STATUS.LOG_OVERFLOW and LOG_STATUS.OVERFLOW and a LOG_DATA read of
+       the full log, each swept over seven cycles around the event. Empty and
+       long messages together, counter write, clear and saturation against
+       four increments a cycle, PSTRB on W1P bits, a core reset with irq_o
+       high, a read set up in reset and every register read from the first
+       cycles after it, and truncation logged on every channel
+     - Log full. Event and clear in one cycle
+     - passes at seed 1 (link_regs_meet, run alone, 180 checks), also at
+       seeds 2 to 4 outside ``make test``
+   * - regs_top_merge
+     - Two empty messages taken on consecutive core cycles at A, with the
+       log empty. They must be counted twice and logged once
+     -
+     - fails (link_regs_merge, a known issue). Two entries are written, one
+       cycle apart
 
 Register tests
 --------------
@@ -989,6 +1008,55 @@ TX_CREDIT_STALLS is checked exactly over 3,000 cycles in which channel 0 waits
 for credit with nothing else offered. The log entries are checked for code,
 channel, order and TIME (within 16 cycles of the event, against the TIME
 register), and the interrupt status and irq_o after every phase.
+
+Register accesses that meet events
+----------------------------------
+
+regs_top_meet and regs_top_merge place APB transfers and events at A on
+chosen core edges. The events are empty messages (words with no kept slot and
+TLAST) and 20-slot messages at A's slave ports, and the harness notes the edge
+that takes each word and the edge that completes each transfer. A read
+returns the value of its setup phase and a write takes effect on the edge that
+ends its access phase, so back-to-back transfers give the register contents
+cycle by cycle.
+
+The specification gives the counter lag (two cycles) but not the cycle in
+which an event sets an IRQ_STATUS bit or LOG_STATUS.OVERFLOW. So the test
+first finds, in two passes of back-to-back reads one cycle apart, the first
+cycle in which each flag shows after the word is taken, and it checks that
+both passes agree. A W1C whose access phase ends on that edge meets the
+event. The sweep places the W1C from three cycles before to three cycles
+after it, with the flag already set by an earlier event. The flag must be set
+afterwards for every W1C up to and including the one that meets the event,
+and clear for the later ones, with irq_o following it. For the default build
+at seed 1 all three flags show one to two cycles after the word is taken.
+
+A LOG_DATA read of the full log is swept the same way against a new entry.
+The specification does not say whether the read removes its entry at the end
+of the setup phase or of the access phase. A read set up two or more cycles
+before the entry's edge must keep the new entry, one set up on that edge or
+later must drop it, and one set up one cycle before may do either (it drops
+it in the default build).
+
+TX_CREDIT_STALLS adds NUM_VC in every cycle while every channel waits for
+credit, which the test checks first over 1,000 cycles. A write followed by
+reads on the next cycles must read back the written value and then NUM_VC
+more per cycle, so the increment of the write's last cycle is lost. Values
+written near the top must stop at 0xFFFFFFFF, including a step of four that
+would pass it. CLEAR_COUNTERS must read zero in the next setup phase.
+
+After a core reset of A with irq_o high, irq_o must be low at once and
+throughout the reset. A read set up in the cycle after the first synchronizer
+edge must complete with one wait state and the reset value, and TIME, every
+register and every counter are read from the first cycles after the reset.
+TIME must equal the cycles since the logic left reset.
+
+At a partner restart with a message open on every channel from A, B must
+count and log one truncation per channel, in channel order.
+
+Two empty messages taken on cycles 2 apart are reported in the cycle in which
+the first entry is written. Whether the first is then still waiting is not
+given, so the test only records the entries (two in the default build).
 
 Reset tests
 -----------
@@ -2938,7 +3006,7 @@ a layout, two syntheses and test builds.
 Known issues and weaknesses
 ===========================
 
-``dv/known_failures.list`` is empty, and
+``dv/known_failures.list`` names link_regs_merge, and
 ``dv/mutants/survivors.list`` is empty. The other
 rows below are known from the runs above or from reading the code.
 
@@ -3141,6 +3209,31 @@ rows below are known from the runs above or from reading the code.
        pulse is outside the specification, and a reset synchronizer with
        asynchronous assertion on the core side would remove the hazard. The
        full design has not been run with such a pulse
+   * - An event repeated one cycle later is logged twice (regs_top_merge)
+     - Two empty messages taken on consecutive core cycles give two log
+       entries one cycle apart, where the register map merges an event that
+       occurs again while its earlier occurrence is still waiting to be
+       written. The specification does not say in cycles how long an
+       occurrence waits, so a second event two cycles after the first is
+       recorded and not judged. Open, link_regs_merge is a known failure
+   * - Register meets that the ports cannot place exactly
+     - The specification gives no lag from an event to its IRQ_STATUS bit or
+       to LOG_STATUS.OVERFLOW, so regs_top_meet takes that cycle from reads
+       and sweeps the W1C around it. The cycle in which a LOG_DATA read
+       removes its entry is not given either, so the read set up one cycle
+       before a new entry may keep or drop it. A design that removed the entry
+       at the end of the setup phase and dropped the new entry on a meet
+       would pass
+   * - Register rules without a test
+     - PPROT and PSTRB on reads are always driven low by the APB driver, so
+       "PPROT is ignored" and "reads ignore PSTRB" are not tested. TIME is
+       not run to its wrap at 2^32, the one-cycle lag of STATUS and
+       SEQ_STATUS is not checked at the top level, and log entries of one code
+       on several channels in one cycle are checked only for truncations at a
+       partner restart, where the ports do not show whether they were
+       reported in one cycle. Registers are not read back after a lane reset
+       alone. Merging of a repeated event that waits behind entries of lower
+       codes is not reached, because the harness cannot time such events
 
 CI and sign-off targets
 =======================

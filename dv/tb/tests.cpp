@@ -924,6 +924,8 @@ const std::vector<TestEntry>& registry() {
       {"regs_top_lanes", test_regs_top_lanes},
       {"regs_top_renak", test_regs_top_renak},
       {"regs_top_reorder", test_regs_top_reorder},
+      {"regs_top_meet", test_regs_top_meet},
+      {"regs_top_merge", test_regs_top_merge},
   };
   return tests;
 }

@@ -1,4 +1,4 @@
-// Register tests at the top level, in dv/tb/tests_regs.cpp
+// Register tests at the top level, in dv/tb/tests_regs.cpp and dv/tb/tests_regs_meet.cpp
 
 #pragma once
 
@@ -14,5 +14,7 @@ int test_regs_top_skew(Checks& checks, uint64_t seed, bool trace);
 int test_regs_top_lanes(Checks& checks, uint64_t seed, bool trace);
 int test_regs_top_renak(Checks& checks, uint64_t seed, bool trace);
 int test_regs_top_reorder(Checks& checks, uint64_t seed, bool trace);
+int test_regs_top_meet(Checks& checks, uint64_t seed, bool trace);
+int test_regs_top_merge(Checks& checks, uint64_t seed, bool trace);
 
 }  // namespace tb

@@ -933,7 +933,7 @@ repeated on this version and are not given here.
        high, a read set up in reset and every register read from the first
        cycles after it, and truncation logged on every channel
      - Log full. Event and clear in one cycle
-     - passes at seed 1 (link_regs_meet, run alone, 180 checks), also at
+     - passes at seed 1 (link_regs_meet, run alone, 181 checks), also at
        seeds 2 to 4 outside ``make test``
    * - regs_top_merge
      - Two empty messages taken on consecutive core cycles at A, with the
@@ -1028,7 +1028,9 @@ both passes agree. A W1C whose access phase ends on that edge meets the
 event. The sweep places the W1C from three cycles before to three cycles
 after it, with the flag already set by an earlier event. The flag must be set
 afterwards for every W1C up to and including the one that meets the event,
-and clear for the later ones, with irq_o following it. For the default build
+and clear for the later ones, and irq_o must follow the bit in every cycle
+of the run, including the cycles between an early W1C and the event that
+sets the bit again. For the default build
 at seed 1 all three flags show one to two cycles after the word is taken.
 
 A LOG_DATA read of the full log is swept the same way against a new entry.

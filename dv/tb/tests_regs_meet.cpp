@@ -38,6 +38,7 @@ class Timeline {
   std::map<const ApbOp*, uint64_t> done;  // edge that completed each transfer
   std::vector<uint64_t> accepted[kChannels];  // edges that took an empty message
   std::vector<uint64_t> ended[kChannels];     // edges that took the TLAST word of a message
+  std::map<uint64_t, bool> irq;               // irq_o in the cycle after each edge
 
   ApbOp* read(int step, uint16_t address) {
     ops_.emplace_back();
@@ -87,6 +88,7 @@ class Timeline {
       }
       pair.step_to_core_edge(kA);
       uint64_t edge = pair.core_cycles(kA);
+      irq[edge] = pair.irq(kA);
       for (ApbOp& op : ops_)
         if (op.done && !done.count(&op)) done[&op] = edge;
       for (int vc = 0; vc < kChannels; vc++) {
@@ -161,8 +163,9 @@ class MeetBench {
   // address satisfies seen(). Reads run back to back from 3 cycles before the
   // message, so two passes one cycle apart cover every cycle.
   int first_seen(const std::string& name, uint16_t address, const std::function<void()>& prepare,
-                 const std::function<bool(uint32_t)>& seen) {
+                 const std::function<bool(uint32_t)>& seen, bool irq_follows = false) {
     int first[2] = {INT32_MIN, INT32_MIN};
+    int rise[2] = {INT32_MIN, INT32_MIN};
     bool ordered = true;
     for (int pass = 0; pass < 2; pass++) {
       prepare();
@@ -178,6 +181,8 @@ class MeetBench {
         return INT32_MIN;
       }
       uint64_t taken = line.accepted[0][0];
+      for (const auto& [edge, level] : line.irq)
+        if (level && rise[pass] == INT32_MIN) rise[pass] = int(int64_t(edge) - int64_t(taken));
       for (ApbOp* op : reads) {
         int offset = int(int64_t(line.setup(op)) - int64_t(taken));
         bool hit = seen(op->rdata);
@@ -192,6 +197,12 @@ class MeetBench {
                  "first read that sees it, cycles after the empty message was taken: " + std::to_string(first[0]) +
                      " and " + std::to_string(first[1]) + " in two passes one cycle apart" +
                      (ordered ? "" : ", and a later read lost it again"));
+
+    // irq_o rises in the first cycle in which the enabled bit is set
+    if (irq_follows)
+      checks.check(ok && rise[0] == low && rise[1] == low, "irq_o with " + name,
+                   "irq_o first high " + std::to_string(rise[0]) + " and " + std::to_string(rise[1]) +
+                       " cycles after the empty message was taken, the bit from " + std::to_string(low));
     return ok ? low : INT32_MIN;
   }
 
@@ -230,10 +241,21 @@ class MeetBench {
       checks.check(set == expected, name + " meet",
                    "write ends " + std::to_string(actual) + " cycles from the edge that sets it (" + when +
                        "): read " + hex(after));
+      // irq_o follows the bit in every cycle. The bit is clear from the
+      // write's last edge until the edge that sets it, and set otherwise.
       if (check_irq) {
+        uint64_t cleared = line.done.at(clear), raised = line.accepted[0][0] + uint64_t(delay);
+        std::string wrong;
+        for (const auto& [edge, level] : line.irq) {
+          bool bit = actual <= 0 ? !(edge >= cleared && edge < raised) : edge < cleared;
+          if (level != bit) wrong += " " + std::to_string(int64_t(edge) - int64_t(raised)) + ":" + std::to_string(level);
+        }
         bool level = pair.irq(kA);
-        checks.check(level == set, "irq_o across the clear",
-                     "irq_o " + std::to_string(level) + " with " + name + (set ? " set" : " clear") + " and enabled");
+        checks.check(level == set && wrong.empty(), "irq_o across the clear",
+                     "irq_o " + std::to_string(level) + " at the end with " + name + (set ? " set" : " clear") +
+                         " and enabled" +
+                         (wrong.empty() ? ", and in every cycle of the run as the bit"
+                                        : "; cycles from the setting edge where irq_o differs from the bit:" + wrong));
       }
       pair.run_cycles(kSpacing);
     }
@@ -262,7 +284,7 @@ void phase_flags(MeetBench& bench) {
       [&](uint32_t value) { return value != counter; });
   int error_delay = bench.first_seen(
       "IRQ_STATUS.ERROR", CLL_REG_IRQ_STATUS, [&] { bench.write(CLL_REG_IRQ_STATUS, CLL_IRQ_ERROR); },
-      [](uint32_t value) { return (value & CLL_IRQ_ERROR) != 0; });
+      [](uint32_t value) { return (value & CLL_IRQ_ERROR) != 0; }, true);
   int entry_delay = bench.first_seen(
       "LOG_STATUS.COUNT", CLL_REG_LOG_STATUS, [&] { bench.drain_log(); },
       [](uint32_t value) { return (value & CLL_LOG_STATUS_COUNT_MASK) != 0; });

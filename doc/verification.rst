@@ -421,6 +421,8 @@ rate, rate_rt400, degrade and the first_cycle tests take the width from the
 build they run in. The entries link_regs, link_regs_renak, link_regs_meet
 and link_regs_merge run the register tests (see `Register tests`_), and the
 other builds run a subset in entries of their own (see `Builds`_).
+regs_top_meet also runs in the MAX_LANES 2 and 8 and NUM_VC 8 builds, in
+link_lanes2_regs_meet, link_lanes8_regs_meet and link_vc8_regs_meet.
 
 Each status is the result at seed 1 in the last full ``make test`` run, with
 the entry that ran it. lost_flit_run, credit_start, empty_tlast,
@@ -934,7 +936,9 @@ repeated on this version and are not given here.
        cycles after it, and truncation logged on every channel
      - Log full. Event and clear in one cycle
      - passes at seed 1 (link_regs_meet, run alone, 181 checks), also at
-       seeds 2 to 4 outside ``make test``
+       seeds 2 to 4 outside ``make test``, and at seed 1 in the MAX_LANES 2
+       and 8 and NUM_VC 8 builds (link_lanes2_regs_meet,
+       link_lanes8_regs_meet, link_vc8_regs_meet)
    * - regs_top_merge
      - Two empty messages taken on consecutive core cycles at A, with the
        log empty. They must be counted twice and logged once
@@ -3225,7 +3229,7 @@ rows below are known from the runs above or from reading the code.
        removes its entry is not given either, so the read set up one cycle
        before a new entry may keep or drop it. A design that removed the entry
        at the end of the setup phase and dropped the new entry on a meet
-       would pass
+       would pass. regs_top_merge runs in the default build only
    * - Register rules without a test
      - PPROT and PSTRB on reads are always driven low by the APB driver, so
        "PPROT is ignored" and "reads ignore PSTRB" are not tested. TIME is

@@ -1,6 +1,7 @@
 // Error log. Each serious event sets a pending bit, and the lowest pending bit
 // is written into an eight-entry FIFO each cycle with its code, channel and a
-// timestamp. A pending event that occurs again before it is written is merged.
+// timestamp. An event reported again before its pending entry is written, or
+// in the cycle it is written, is merged with that entry.
 // An entry that finds the FIFO full is dropped and the overflow flag is set.
 
 `include "cll_assert.svh"
@@ -119,6 +120,7 @@ module cll_regs_log
   // Pending selection
   logic [SOURCES-1:0] pending_q;
   logic [SOURCES-1:0] pending_d;
+  logic [SOURCES-1:0] written;
   logic [SOURCE_W-1:0] selected;
   logic selected_valid;
 
@@ -131,11 +133,18 @@ module cll_regs_log
         selected_valid = 1'b1;
       end
     end
-    pending_d = pending_q | raised;
+    written = '0;
     if (selected_valid) begin
-      pending_d[selected] = raised[selected];
+      written[selected] = 1'b1;
     end
   end
+
+  // An entry stands for every report of its event up to its own TIME. A repeat
+  // raised in the write cycle or in the cycle after it was reported no later
+  // than that TIME, so it is merged rather than pended again.
+  logic [SOURCES-1:0] written_q;
+
+  assign pending_d = (pending_q | (raised & ~written_q)) & ~written;
 
   // FIFO
   logic [DEPTH-1:0][31:0] entry_q;
@@ -161,12 +170,14 @@ module cll_regs_log
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pending_q   <= '0;
+      written_q   <= '0;
       write_ptr_q <= '0;
       read_ptr_q  <= '0;
       count_q     <= '0;
       overflow_q  <= 1'b0;
     end else begin
       pending_q <= pending_d;
+      written_q <= written;
       if (push) begin
         write_ptr_q <= write_ptr_q + PTR_W'(1);
       end
@@ -185,6 +196,10 @@ module cll_regs_log
   assign head_o = (count_q != '0) ? entry_q[read_ptr_q] : '0;
   assign count_o = count_q;
   assign overflow_o = overflow_q;
+
+  // One event is written at most once in three cycles
+  `CLL_ASSERT_NEVER(repeat_not_merged_a, |(written & ($past(written) | $past(written, 2))), clk_i,
+                    rst_ni)
 
   `CLL_ASSERT(count_bound_a, count_q <= COUNT_W'(DEPTH), clk_i, rst_ni)
   logic [PTR_W-1:0] pointer_distance;

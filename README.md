@@ -300,13 +300,6 @@ Not run, or run only in part:
   also running a layout and a synthesis, against the half hour it aims at.
   The link and link_reorder_overflow entries took 1,333 s and 1,174 s of it.
   It has not been timed on an otherwise idle machine.
-- regs_top_merge (link_regs_merge) fails. Two empty messages taken on
-  consecutive core cycles give two error log entries, stamped one cycle
-  apart, where the register map (Error log) merges an event that occurs again
-  while its earlier occurrence is still waiting to be written. The
-  specification does not say in cycles how long an occurrence waits, so the
-  RTL or that sentence has to change. The same case two cycles apart gives two
-  entries too, and the specification leaves it open.
 
 The verification plan lists these with the weaknesses of the tests
 themselves, under Known issues and weaknesses.

@@ -590,17 +590,16 @@ module cll_ltssm
 
     // Link disabled
     if (!cfg_i.link_enable && (state_q != LT_RESET)) begin
-      state_d            = LT_RESET;
-      flush_d            = 1'b1;
-      active_d           = 1'b0;
-      start_d            = 1'b0;
-      rx_ready_d         = 1'b0;
-      phy_req_d          = '0;
-      last_up_d          = '1;
-      cap_d              = FULL_WIDTH_LOG2;
-      last_width_d       = FULL_WIDTH_LOG2;
-      events_d           = '0;
-      events_d.link_down = (state_q == LT_ACTIVE);
+      state_d      = LT_RESET;
+      flush_d      = 1'b1;
+      active_d     = 1'b0;
+      start_d      = 1'b0;
+      rx_ready_d   = 1'b0;
+      phy_req_d    = '0;
+      last_up_d    = '1;
+      cap_d        = FULL_WIDTH_LOG2;
+      last_width_d = FULL_WIDTH_LOG2;
+      events_d     = '0;
     end
   end
 

@@ -165,11 +165,14 @@ Fields
    * - CONTROL
      - 0
      - LINK_ENABLE
-     - RW. Clearing it holds link training in its reset state
+     - RW. Clearing it returns link training to its reset state from any
+       state and holds it there. This raises no event, so a link taken down
+       this way does not count as link down
    * - CONTROL
      - 1
      - RETRAIN
-     - W1P. Requests a retrain of an active link
+     - W1P. Requests a retrain of an active link. In any other state the
+       request is ignored and not kept
    * - CONTROL
      - 2
      - CLEAR_COUNTERS
@@ -229,6 +232,14 @@ An event sets its bit in IRQ_STATUS, and the bit stays set until software
 writes 1 to it. The interrupt output is high while any bit is set in both
 IRQ_STATUS and IRQ_ENABLE. IRQ_ENABLE does not stop a bit from being set.
 
+A bit is set two core cycles after the unit reports its event, as a counter
+is, so a read whose setup phase is at least two cycles after the report sees
+it, and the interrupt output rises in that cycle. ERROR follows the report
+of the event and not the log write, so it is also set by a repeat that the
+log merges. LOG_OVERFLOW follows the drop instead and is seen from the same
+cycle as LOG_STATUS.OVERFLOW (see `Error log`_). LINK_UP is set two cycles
+after the training state enters active, one cycle after STATUS shows active.
+
 .. list-table::
    :header-rows: 1
    :widths: 10 22 68
@@ -265,11 +276,11 @@ The error log is a FIFO of eight entries for the serious events. Reading
 LOG_DATA returns the oldest entry and removes it. A read of an empty log
 returns zero and removes nothing. When several serious events occur in one
 cycle, they are written one per cycle in the order of their codes, and lower
-channel numbers first within a code. An event that occurs again while its
-earlier occurrence is still waiting to be written is merged with it (the
-counters still count both). An entry that finds the log full is dropped, sets
-LOG_STATUS.OVERFLOW and raises IRQ_STATUS.LOG_OVERFLOW. The oldest entries are
-kept.
+channel numbers first within a code. An event that occurs again before its
+earlier occurrence has been written is merged with it, as described below,
+and the counters still count both. An entry that finds the log full is
+dropped, sets LOG_STATUS.OVERFLOW and raises IRQ_STATUS.LOG_OVERFLOW. The
+oldest entries are kept.
 
 .. list-table::
    :header-rows: 1
@@ -288,8 +299,21 @@ kept.
      - TIME
      - TIME bits 23:0 in the cycle the entry was written
 
-An entry is written two core cycles after the unit reports the event, or later
-when other entries are waiting.
+Counting the cycle in which the unit reports an event as cycle 0, its entry
+is written in cycle 2, or later when other entries are waiting. The entry
+carries the TIME of its write cycle, which is the value that a read of TIME
+set up in that cycle returns, and a read whose setup phase is in the cycle
+after the write cycle finds it in the log. A dropped entry sets
+LOG_STATUS.OVERFLOW at the end of its write cycle, so the flag is seen from
+the next cycle, cycle 3 when nothing was waiting.
+
+An entry stands for every report of its event, meaning the same code and
+channel, up to its own TIME. A repeat reported in any cycle up to and
+including the write cycle is merged into the entry, and a repeat reported
+later makes a new entry. For example, with nothing else waiting, repeats
+reported in cycles 1 and 2 merge into the entry written in cycle 2, while a
+repeat reported in cycle 3 makes a second entry, written in cycle 5. A
+merged entry that finds the log full is dropped once, not once per report.
 
 .. list-table::
    :header-rows: 1
@@ -505,10 +529,25 @@ When requests meet
      - The read returns the value held in the setup phase
    * - Several events for one counter in one cycle
      - All are added, up to 0xFFFFFFFF
-   * - W1C of an IRQ_STATUS bit in the cycle its event occurs
+   * - W1C of an IRQ_STATUS bit whose access phase ends on the edge that
+       sets the bit (cycle 1 of its event, or the write cycle of the dropped
+       entry for LOG_OVERFLOW)
      - The bit stays set
-   * - W1C of LOG_STATUS.OVERFLOW in the cycle an entry is dropped
+   * - W1C of LOG_STATUS.OVERFLOW whose access phase is the write cycle of a
+       dropped entry
      - The flag stays set
-   * - LOG_DATA read and a new entry in one cycle
-     - Both take effect. The read returns the oldest entry, and a full log
-       keeps the new entry because the read makes room
+   * - LOG_DATA read and a new entry
+     - The read returns the oldest entry of its setup phase and removes it
+       at the end of its access phase. A full log keeps an entry written in
+       the access phase, because the read makes room, and drops one written
+       in the setup phase. A read that finds the log empty in its setup
+       phase returns zero and removes nothing, even when an entry is written
+       during the read
+   * - An event reported again up to the write cycle of its pending entry
+     - Merged into that entry, see `Error log`_
+   * - CONTROL write with LINK_ENABLE 0 and RETRAIN 1
+     - Training goes to its reset state, and the retrain request is ignored
+       with no retrain event
+   * - RETRAIN written while the training state is not active
+     - Ignored. The request acts in the cycle after the write and is not
+       kept for a later entry to active

@@ -943,8 +943,7 @@ repeated on this version and are not given here.
      - Two empty messages taken on consecutive core cycles at A, with the
        log empty. They must be counted twice and logged once
      -
-     - fails (link_regs_merge, a known issue). Two entries are written, one
-       cycle apart
+     - passes at seed 1 (link_regs_merge, run alone, 13 checks)
 
 Register tests
 --------------
@@ -1024,9 +1023,10 @@ returns the value of its setup phase and a write takes effect on the edge that
 ends its access phase, so back-to-back transfers give the register contents
 cycle by cycle.
 
-The specification gives the counter lag (two cycles) but not the cycle in
-which an event sets an IRQ_STATUS bit or LOG_STATUS.OVERFLOW. So the test
-first finds, in two passes of back-to-back reads one cycle apart, the first
+The test was written when the specification gave the counter lag (two
+cycles) but not the cycle in which an event sets an IRQ_STATUS bit or
+LOG_STATUS.OVERFLOW. The register map now gives both (Interrupt and Error
+log), but the test still takes them from reads. It first finds, in two passes of back-to-back reads one cycle apart, the first
 cycle in which each flag shows after the word is taken, and it checks that
 both passes agree. A W1C whose access phase ends on that edge meets the
 event. The sweep places the W1C from three cycles before to three cycles
@@ -1038,11 +1038,11 @@ sets the bit again. For the default build
 at seed 1 all three flags show one to two cycles after the word is taken.
 
 A LOG_DATA read of the full log is swept the same way against a new entry.
-The specification does not say whether the read removes its entry at the end
-of the setup phase or of the access phase. A read set up two or more cycles
-before the entry's edge must keep the new entry, one set up on that edge or
-later must drop it, and one set up one cycle before may do either (it drops
-it in the default build).
+A read set up two or more cycles before the entry's edge must keep the new
+entry, one set up on that edge or later must drop it, and one set up one
+cycle before may do either (it drops it in the default build). The register
+map now says that the read removes its entry at the end of the access phase,
+so that read must drop it, but the test still accepts both.
 
 TX_CREDIT_STALLS adds NUM_VC in every cycle while every channel waits for
 credit, which the test checks first over 1,000 cycles. A write followed by
@@ -1061,8 +1061,9 @@ At a partner restart with a message open on every channel from A, B must
 count and log one truncation per channel, in channel order.
 
 Two empty messages taken on cycles 2 apart are reported in the cycle in which
-the first entry is written. Whether the first is then still waiting is not
-given, so the test only records the entries (two in the default build).
+the first entry is written. The test was written when the specification left
+this case open, so it only records the entries. The register map now merges
+such a repeat into the first entry.
 
 Reset tests
 -----------
@@ -3012,8 +3013,7 @@ a layout, two syntheses and test builds.
 Known issues and weaknesses
 ===========================
 
-``dv/known_failures.list`` names link_regs_merge, and
-``dv/mutants/survivors.list`` is empty. The other
+``dv/known_failures.list`` and ``dv/mutants/survivors.list`` are empty. The
 rows below are known from the runs above or from reading the code.
 
 .. list-table::
@@ -3215,21 +3215,16 @@ rows below are known from the runs above or from reading the code.
        pulse is outside the specification, and a reset synchronizer with
        asynchronous assertion on the core side would remove the hazard. The
        full design has not been run with such a pulse
-   * - An event repeated one cycle later is logged twice (regs_top_merge)
-     - Two empty messages taken on consecutive core cycles give two log
-       entries one cycle apart, where the register map merges an event that
-       occurs again while its earlier occurrence is still waiting to be
-       written. The specification does not say in cycles how long an
-       occurrence waits, so a second event two cycles after the first is
-       recorded and not judged. Open, link_regs_merge is a known failure
    * - Register meets that the ports cannot place exactly
-     - The specification gives no lag from an event to its IRQ_STATUS bit or
-       to LOG_STATUS.OVERFLOW, so regs_top_meet takes that cycle from reads
-       and sweeps the W1C around it. The cycle in which a LOG_DATA read
-       removes its entry is not given either, so the read set up one cycle
-       before a new entry may keep or drop it. A design that removed the entry
-       at the end of the setup phase and dropped the new entry on a meet
-       would pass. regs_top_merge runs in the default build only
+     - regs_top_meet takes the lag from an event to its IRQ_STATUS bit or to
+       LOG_STATUS.OVERFLOW from reads and sweeps the W1C around it, and lets
+       the read set up one cycle before a new entry keep or drop it. The
+       register map now gives these lags and the cycle in which a LOG_DATA
+       read removes its entry, but the tests do not check them, nor the
+       merge of a repeat reported in the write cycle of the first entry. A
+       design that removed the entry at the end of the setup phase and
+       dropped the new entry on a meet would pass. regs_top_merge runs in
+       the default build only
    * - Register rules without a test
      - PPROT and PSTRB on reads are always driven low by the APB driver, so
        "PPROT is ignored" and "reads ignore PSTRB" are not tested. TIME is
@@ -3239,7 +3234,9 @@ rows below are known from the runs above or from reading the code.
        partner restart, where the ports do not show whether they were
        reported in one cycle. Registers are not read back after a lane reset
        alone. Merging of a repeated event that waits behind entries of lower
-       codes is not reached, because the harness cannot time such events
+       codes is not reached, because the harness cannot time such events.
+       No test clears LINK_ENABLE on an active link (which raises no event),
+       writes LINK_ENABLE 0 with RETRAIN 1, or writes RETRAIN outside active
 
 CI and sign-off targets
 =======================

@@ -944,6 +944,8 @@ const std::vector<TestEntry>& registry() {
       {"restart_drop_whole", test_restart_drop_whole},
       {"restart_credit_lost", test_restart_credit_lost},
       {"double_restart", test_double_restart},
+      {"regs_top_meet", test_regs_top_meet},
+      {"regs_top_merge", test_regs_top_merge},
   };
   return tests;
 }

@@ -203,8 +203,9 @@ MAX_LANES = 2). A flit issued against that room is written as it arrives, so
 no flit waits behind another one, and the queue after the flit mux is at most
 6 lane words per lane plus the flit itself (4 flits at x4). `Transmit queue`_
 derives the figure. Every column is written to every lane FIFO with a send
-bit, which is clear on the lanes outside the width and on the lanes set in
-``lane_disable``. A lane disabled in active therefore goes quiet once the words
+bit, which is clear on the lanes outside the width and on the lanes that
+training silences (those set in ``lane_disable``, except one disabled during
+lock or configure, which sends training words until active). A lane disabled in active therefore goes quiet once the words
 ahead of the first clear column have left, and the partner loses deskew on it
 and retrains.
 

@@ -41,7 +41,8 @@ States
      - retrain on any retrain cause
    * - retrain
      - from active, after a training step timed out above x1, or when a
-       lane was lost in lock or configure (see `Lane loss during training`_)
+       lane was lost or disabled in lock or configure (see `Lane loss during
+       training`_)
      - nothing
      - detect after 24 core cycles, once no lane domain is in reset
    * - down
@@ -51,23 +52,38 @@ States
 
 In lock and configure every lane that is not disabled sends a training word in
 each lane clock cycle, whatever the width. A disabled lane sends nothing
-(valid low) in every state.
+(valid low) in every state, except that a lane disabled during lock or
+configure sends training words until the side next enters active (see `Lane
+loss during training`_).
 
 Detect
 ------
 
-Detect asks the PHY to reset every enabled lane. The request of a lane is held
-until its acknowledge is seen, then dropped. A lane is up once its acknowledge
-has dropped again and both lock and signal detect are high. Training moves to
-lock when every enabled lane is up, or when one eighth of ``train_timeout``
-has passed and at least one lane is up. In the second case the lanes that are
-not up are left out of this training. With ``train_timeout`` at 0, training
-also moves to lock once every enabled lane that was up when the last detect
-ended is up again, so a lane that has failed for good is not waited for.
-After a reset, and while ``link_enable`` is low, every lane counts as up in
-the last detect. With no lane up, detect starts over
-with new reset requests, without counting a failure, because the partner may
-not be there yet.
+Detect asks the PHY to reset every enabled lane, once in each detect. A
+request is held until its acknowledge is seen and then dropped, whatever
+training does meanwhile, and a new request is raised only once the
+acknowledge of the last one has dropped. A lane is up once its request has
+been acknowledged, the acknowledge has dropped again and both lock and signal
+detect are high. Training moves to lock when every enabled lane is up, or when
+one eighth of ``train_timeout`` has passed and at least one lane is up. In the
+second case the lanes that are not up are left out of this training. With
+``train_timeout`` at 0, training also moves to lock once every enabled lane
+that was up when the last detect ended is up again, so a lane that has failed
+for good is not waited for. After a reset, and while ``link_enable`` is low,
+every lane counts as up in the last detect. With no lane up, detect starts
+over with new reset requests on the lanes that have none pending, without
+counting a failure, because the partner may not be there yet.
+
+A lane whose PHY has not acknowledged is left out like any lane that is not
+up, and its request stays high in lock, configure and active, and in reset
+state while ``link_enable`` is low, until the acknowledge comes. Only a core
+reset withdraws it. A detect that begins while the request is still pending
+raises no second one on that lane, and takes the lane once it has been
+acknowledged and has come up. For example, with ``train_timeout`` at 8000
+and the PHY of lane 3 silent at MAX_LANES = 4, detect moves to lock after 1000
+cycles on lanes 0 to 2, the link runs at x2, and phy_rst_req_o[3] stays high.
+When the acknowledge comes, the request falls and nothing else happens until
+the next detect, which takes lane 3 back.
 
 A lane domain reset does not end detect. The reset holds phy_rst_req_o low,
 the requests stay pending in the core, and they appear at the port again once
@@ -191,24 +207,36 @@ making progress. If ``train_timeout`` passes otherwise, the step has failed.
 Lane loss during training
 -------------------------
 
-A lane domain reset in lock or configure, or in configure a lane of this
-side's rx_lane_mask whose lock or signal detect falls, ends the step at once.
-The side goes through retrain to detect, as after a retrain cause in active,
-but counts no training failure, keeps its cap and raises no event. Detect then
-leaves a failed lane out once one eighth of ``train_timeout`` has passed, and
-the partner sees the new mask. With ``train_timeout`` at 0 detect waits for
-such a lane until it is set in ``lane_disable``. A side that writes its first start column in the
-same cycle enters active and retrains there on the same cause.
+Three events end a lock or configure step at once: a lane domain reset, a
+``lane_disable`` bit newly set on a lane that was enabled when detect ended,
+and, in configure only, a fall of lock or signal detect on a lane of this
+side's rx_lane_mask. The side goes through retrain to detect, as after a
+retrain cause in active, but counts no training failure, keeps its cap and
+raises no event. Detect leaves a disabled lane out at once and a failed lane
+once one eighth of ``train_timeout`` has passed, and the partner sees the new
+mask. With ``train_timeout`` at 0 detect waits for a failed lane until it is
+set in ``lane_disable``.
 
-A ``lane_disable`` bit written in detect takes effect at once. Written in
-lock or configure, it silences or restores the lane's transmit side from the
-next column, but the lanes that detect took into this training keep their
-part in it until the next detect. The lane stays in this side's rx_lane_mask
-and lane maps, so the partner can lose deskew on a newly silenced lane and
-fail its step on the timeout, which lowers its width cap. When a lane reset meets the write, the reset decides
-as above and detect then leaves the disabled lane out. We therefore change
-``lane_disable`` while ``link_enable`` is low or in active, where a newly
-set bit costs one retrain.
+A lane disabled this way is not silenced until the side next enters active.
+Retrain and detect send nothing on any lane, and the next lock and configure
+send training words on it as on an enabled lane. The partner may be in configure with the lane in its
+aligner, and restarts its aligner on every lane it locked when our TS_LOCK
+comes back, so a quiet lane would hold it there until its step failed. Our
+new rx_lane_mask leaves the lane out of both sides' usable lanes, so the
+words it carries are never used. For example, at MAX_LANES = 4 with lane 1
+disabled while both sides are in configure, we retrain, and the link comes up
+at x2 on lanes 0 and 2 with no training failure and both caps at x4. From
+active on the lane sends nothing.
+
+A side that writes its first start column in the same cycle as any of the
+three events enters active. It retrains there on a lost lane or a lane reset.
+A newly disabled lane then goes quiet as one disabled in active, and the
+partner loses deskew on it and retrains, which retrains this side too.
+
+A ``lane_disable`` bit written in detect takes effect at once. A bit cleared
+in lock or configure restores the lane's transmit side from the next column,
+but the lane joins the training only at the next detect. A bit set in active
+costs one retrain, as above.
 
 Lane numbering and reversal
 ---------------------------

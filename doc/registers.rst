@@ -178,10 +178,12 @@ Fields
      - 15:8
      - LANE_DISABLE
      - RW. One bit per physical lane. A set bit keeps that lane out of
-       training, and the lane sends nothing in any state. Set in active, it
-       goes quiet once its lane FIFO has drained, and the partner then
-       retrains with the lock loss event. Bits at and above MAX_LANES read
-       as zero
+       training, and the lane sends nothing. Set in lock or configure on a
+       lane that the training took in, it sends training through retrain
+       with no failure, and the lane sends training words until the link is
+       next active. Set in active, it goes quiet once its lane FIFO has
+       drained, and the partner then retrains with the lock loss event. Bits
+       at and above MAX_LANES read as zero
    * - STATUS
      - 2:0
      - STATE

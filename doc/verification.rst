@@ -275,7 +275,19 @@ reorder_d32_l8 and 1 for the others), and tx_seq runs at seed 1.
        timeouts at 0, and B must go through retrain without a training
        failure and the link come up at full width. In detect_zero_timeout
        A's receive lane 1 is lost, the timeouts are then set to 0 and a
-       retrain is requested, and detect must not wait for the lost lane.
+       retrain is requested, and detect must not wait for the lost lane. In
+       reset_unacknowledged A's PHY never acknowledges the reset of its last
+       lane with both timeouts at 8000, and the link must come up on the
+       other lanes with that request still high, which must fall only after
+       a late acknowledge and without a retrain. Every lane of A then
+       withholds its acknowledge while link_enable goes low and high twice
+       in detect, and the bench fails any request that falls before its
+       acknowledge or rises while the last acknowledge is high. In
+       disable_in_training A's lane 1 is disabled in the cycle after A
+       enters lock, and in a second run configure. A must retrain within 20
+       cycles, the link must come up one width narrower with no training
+       failure at either end, and after the bit is cleared in active and a
+       retrain is requested, at full width.
        Training words carry the CRC-32 of bytes 0 to 27
        as zlib computes it. An end that hears nothing fails lock at every
        width and ends in down with the link down event, and sends no more
@@ -1212,8 +1224,9 @@ Contention table that stay inside the receiver are left out here.
      - lane_disable written in detect, lock or configure, alone or with a
        lane reset
      - Lane loss during training
-     - not tested (the training bench's lane disable case writes it in
-       active only)
+     - Training bench disable_in_training (training, training_lanes2,
+       training_lanes8) writes it alone in lock and in configure. A write in
+       detect and a write that meets a lane reset are not tested
    * - SM-13
      - retrain_req and a retrain cause of the link itself, or several
        causes, in one cycle
@@ -1296,8 +1309,9 @@ Contention table that stay inside the receiver are left out here.
      - Detect ending, or link_enable going low, while a lane's reset request
        waits for its acknowledge
      - Detect. PHY
-     - not tested. The design withdraws the request without the
-       acknowledge (see `Known issues and weaknesses`_)
+     - Training bench reset_unacknowledged (training, training_lanes2,
+       training_lanes8), and assertion ``phy_req_dropped_early_a`` in every
+       test that holds the training unit
 
 Builds
 ------
@@ -3238,21 +3252,6 @@ rows below are known from the runs above or from reading the code.
 
    * - Issue
      - Reason and status
-   * - phy_rst_req_o can fall before phy_rst_ack_i
-     - Found by reading the link training RTL, not run. The PHY section of
-       the interface specification holds the request until it is
-       acknowledged. Detect clears every request when it moves to lock, so
-       a lane left out at one eighth of train_timeout, whose PHY has not
-       acknowledged, has its request withdrawn, and so does every lane when
-       link_enable goes low in detect. The harness's PHY model counts such a
-       withdrawal as a handshake failure, but it always acknowledges, so no
-       test reaches the case. Open
-   * - lane_disable written in lock or configure
-     - Found by reading the link training RTL, not run. The lane goes quiet
-       but stays in this side's receive mask and lane maps until the next
-       detect, so the partner can fail its step on the timeout and lower its
-       width cap. The interface specification gives this and advises
-       changing the register in active or with link_enable low. Open
    * - The go-back-N cost bound of the errors test is loose
      - Where a receiver is shorter than the flits in flight over one round
        trip, each go-back-N NAK that it sends allows the sender's whole

@@ -114,6 +114,7 @@ module cll_link
   // Shared control
   cll_cfg_t cfg;
   cll_link_ctrl_t link_ctrl;
+  logic [MAX_LANES-1:0] lane_silent;
   cll_status_t status;
 
   cll_pk_events_t pk_events;
@@ -288,7 +289,7 @@ module cll_link
       .lane_clk_i    (lane_clk_i),
       .lane_rst_ni   (lane_rst_n),
       .link_ctrl_i   (link_ctrl),
-      .lane_disable_i(cfg.lane_disable),
+      .lane_disable_i(lane_silent),
       .beat_valid_i  (fill_beat_valid),
       .beat_i        (fill_beat),
       .issue_i       (tx_issue),
@@ -421,6 +422,7 @@ module cll_link
       .train_mode_o    (train_mode),
       .train_word_o    (train_word),
       .train_ready_i   (train_ready),
+      .lane_silent_o   (lane_silent),
       .dec_valid_i     (dec_valid),
       .dec_i           (dec_beat),
       .replay_retrain_i(replay_retrain),

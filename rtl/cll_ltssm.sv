@@ -44,6 +44,7 @@ module cll_ltssm
     output logic                             train_mode_o,
     output logic [MAX_LANES-1:0][LANE_W-1:0] train_word_o,
     input  logic                             train_ready_i,
+    output logic [MAX_LANES-1:0]             lane_silent_o,
 
     // Retrain causes and receive state
     input logic                     dec_valid_i,
@@ -76,6 +77,9 @@ module cll_ltssm
   logic fresh_q, fresh_d;
   logic seen_fresh_q, seen_fresh_d;
   logic [MAX_LANES-1:0] phy_req_q, phy_req_d;
+  logic [MAX_LANES-1:0] reset_asked_q, reset_asked_d;
+  logic [MAX_LANES-1:0] train_enabled_q, train_enabled_d;
+  logic [MAX_LANES-1:0] disable_held_q, disable_held_d;
   logic [MAX_LANES-1:0] last_up_q, last_up_d;
   logic [MAX_LANES-1:0] align_lanes_q, align_lanes_d;
   logic narrowed_q, narrowed_d;
@@ -217,6 +221,7 @@ module cll_ltssm
 
   // Training columns
   logic [MAX_LANES-1:0] locked_lanes;
+  logic [MAX_LANES-1:0] lane_silent;
   logic start_ok;
   logic start_now;
   cll_ts_type_e ts_type;
@@ -266,12 +271,13 @@ module cll_ltssm
       .flags_i       (flags),
       .expected_seq_i(expected_field),
       .width_i       (width_lanes),
-      .silent_i      (cfg_i.lane_disable),
+      .silent_i      (lane_silent),
       .word_o        (train_word_o)
   );
 
   // Step conditions
   logic [MAX_LANES-1:0] enabled;
+  logic [MAX_LANES-1:0] reset_ask;
   logic [MAX_LANES-1:0] lanes_up;
   logic timeout;
   logic detect_timeout;
@@ -283,11 +289,21 @@ module cll_ltssm
   logic partner_withdrawn;
   logic marker_lost;
   logic deskew_lost;
+  logic in_step;
   logic trained_lane_loss;
+  logic trained_lane_disabled;
+  logic step_lane_drop;
   logic retrain_cause;
 
   assign enabled = ~cfg_i.lane_disable;
-  assign lanes_up = enabled & ~phy_req_q & ~phy_rst_ack_i & phy_lock_i & phy_sig_det_i;
+  assign in_step = (state_q == LT_LOCK) || (state_q == LT_CONFIGURE);
+  // Each detect asks once per lane, and only after the lane's last handshake
+  // has ended, because a PHY request must stay up until its acknowledge even
+  // when detect, or link_enable, moves on without the lane
+  assign reset_ask = ((state_q == LT_DETECT) && cfg_i.link_enable) ?
+      (enabled & ~reset_asked_q & ~phy_req_q & ~phy_rst_ack_i) : '0;
+  assign lanes_up = enabled & reset_asked_q & ~phy_req_q & ~phy_rst_ack_i & phy_lock_i &
+      phy_sig_det_i;
   assign locked_lanes = align_lanes_q & lane_locked_i;
   assign timeout = (cfg_i.train_timeout != '0) && (timer_q >= cfg_i.train_timeout);
   // Lanes that are slow to come up are left behind early, so the partner's
@@ -323,6 +339,14 @@ module cll_ltssm
   // or configure, ends the step without a failure so that detect can leave
   // the lane out
   assign trained_lane_loss = (final_mask_q & ~(phy_lock_i & phy_sig_det_i)) != '0;
+  // A lane that was enabled when detect ended and is now disabled goes the
+  // same way, in lock too, so that detect leaves it out on both sides
+  assign trained_lane_disabled = (train_enabled_q & cfg_i.lane_disable) != '0;
+  assign step_lane_drop = trained_lane_disabled || ((state_q == LT_CONFIGURE) && trained_lane_loss);
+  // Such a lane keeps sending training words until we next enter active. A
+  // partner in configure restarts its aligner on every lane it locked when
+  // our TS_LOCK comes back, and would wait there for a lane gone quiet.
+  assign lane_silent = cfg_i.lane_disable & ~disable_held_q & ~(in_step ? train_enabled_q : '0);
 
   // Next state
   always_comb begin
@@ -332,7 +356,10 @@ module cll_ltssm
     last_width_d    = last_width_q;
     fresh_d         = fresh_q;
     seen_fresh_d    = seen_fresh_q;
-    phy_req_d       = phy_req_q;
+    phy_req_d       = (phy_req_q & ~phy_rst_ack_i) | reset_ask;
+    reset_asked_d   = reset_asked_q | reset_ask;
+    train_enabled_d = train_enabled_q;
+    disable_held_d  = disable_held_q;
     last_up_d       = last_up_q;
     align_lanes_d   = align_lanes_q;
     narrowed_d      = narrowed_q;
@@ -375,7 +402,7 @@ module cll_ltssm
     end
 
     // Partner lane numbers and parameters
-    if ((state_q == LT_LOCK) || (state_q == LT_CONFIGURE)) begin
+    if (in_step) begin
       for (int p = 0; p < MAX_LANES; p++) begin
         if (ts_valid_i[p]) begin
           field_d[p]    = ts_i[p].lane[2:0];
@@ -390,6 +417,10 @@ module cll_ltssm
       p_flags_d     = partner_word.flags;
       p_expected_d  = partner_word.expected_seq[SEQ_W-1:0];
       p_num_vc_ok_d = (partner_word.num_vc == 8'(NUM_VC));
+    end
+
+    if (in_step) begin
+      disable_held_d = disable_held_q | (train_enabled_q & cfg_i.lane_disable);
     end
 
     // Column written
@@ -422,26 +453,25 @@ module cll_ltssm
     unique case (state_q)
       LT_RESET: begin
         if (cfg_i.link_enable) begin
-          state_d   = LT_DETECT;
-          timer_d   = '0;
-          phy_req_d = enabled;
+          state_d       = LT_DETECT;
+          timer_d       = '0;
+          reset_asked_d = phy_req_q;
         end
       end
 
       LT_DETECT: begin
-        phy_req_d = phy_req_q & ~phy_rst_ack_i;
         if (detect_done) begin
-          state_d       = LT_LOCK;
-          timer_d       = '0;
-          phy_req_d     = '0;
-          last_up_d     = lanes_up;
-          restart_d     = 1'b1;
-          align_lanes_d = lanes_up;
-          narrowed_d    = 1'b0;
-          field_ok_d    = '0;
+          state_d         = LT_LOCK;
+          timer_d         = '0;
+          last_up_d       = lanes_up;
+          train_enabled_d = enabled;
+          restart_d       = 1'b1;
+          align_lanes_d   = lanes_up;
+          narrowed_d      = 1'b0;
+          field_ok_d      = '0;
         end else if (detect_timeout) begin
-          timer_d   = '0;
-          phy_req_d = enabled;
+          timer_d       = '0;
+          reset_asked_d = phy_req_d;
         end
       end
 
@@ -450,7 +480,7 @@ module cll_ltssm
           restart_d = 1'b1;
         end
 
-        if (lane_in_reset_i) begin
+        if (lane_in_reset_i || step_lane_drop) begin
           state_d = LT_RETRAIN;
           timer_d = '0;
           flush_d = 1'b1;
@@ -540,7 +570,8 @@ module cll_ltssm
           missing_d              = '0;
           timer_d                = '0;
           framed_d               = 1'b0;
-        end else if (lane_in_reset_i || trained_lane_loss) begin
+          disable_held_d         = '0;
+        end else if (lane_in_reset_i || step_lane_drop) begin
           state_d    = LT_RETRAIN;
           timer_d    = '0;
           flush_d    = 1'b1;
@@ -577,9 +608,9 @@ module cll_ltssm
 
       LT_RETRAIN: begin
         if ((timer_q >= TIMER_W'(RETRAIN_WAIT)) && !lane_in_reset_i) begin
-          state_d   = LT_DETECT;
-          timer_d   = '0;
-          phy_req_d = enabled;
+          state_d       = LT_DETECT;
+          timer_d       = '0;
+          reset_asked_d = phy_req_q;
         end
       end
 
@@ -595,7 +626,7 @@ module cll_ltssm
       active_d           = 1'b0;
       start_d            = 1'b0;
       rx_ready_d         = 1'b0;
-      phy_req_d          = '0;
+      disable_held_d     = '0;
       last_up_d          = '1;
       cap_d              = FULL_WIDTH_LOG2;
       last_width_d       = FULL_WIDTH_LOG2;
@@ -613,6 +644,9 @@ module cll_ltssm
       fresh_q         <= 1'b1;
       seen_fresh_q    <= 1'b0;
       phy_req_q       <= '0;
+      reset_asked_q   <= '0;
+      train_enabled_q <= '0;
+      disable_held_q  <= '0;
       last_up_q       <= '1;
       align_lanes_q   <= '0;
       narrowed_q      <= 1'b0;
@@ -653,6 +687,9 @@ module cll_ltssm
       fresh_q         <= fresh_d;
       seen_fresh_q    <= seen_fresh_d;
       phy_req_q       <= phy_req_d;
+      reset_asked_q   <= reset_asked_d;
+      train_enabled_q <= train_enabled_d;
+      disable_held_q  <= disable_held_d;
       last_up_q       <= last_up_d;
       align_lanes_q   <= align_lanes_d;
       narrowed_q      <= narrowed_d;
@@ -688,6 +725,7 @@ module cll_ltssm
 
   // Outputs
   assign phy_rst_req_o   = phy_req_q;
+  assign lane_silent_o   = lane_silent;
   assign align_restart_o = restart_q;
   assign align_lanes_o   = align_lanes_q;
   // A partner marker is ours only once we have shown rx_ready, so one that
@@ -743,8 +781,15 @@ module cll_ltssm
   `CLL_ASSERT(resume_enters_active_a, !resume_q || (active_q && !$past(active_q)), clk_i, rst_ni)
   `CLL_ASSERT(partner_fresh_with_resume_a, !partner_fresh_q || resume_q, clk_i, rst_ni)
   `CLL_ASSERT(active_only_in_active_a, !active_q || (state_q == LT_ACTIVE), clk_i, rst_ni)
-  `CLL_ASSERT_NEVER(phy_req_outside_detect_a, (phy_req_q != '0) && (state_q != LT_DETECT), clk_i,
+  `CLL_ASSERT_NEVER(phy_req_dropped_early_a, (phy_req_q & ~phy_req_d & ~phy_rst_ack_i) != '0,
+                    clk_i, rst_ni)
+  `CLL_ASSERT_NEVER(phy_req_raised_early_a, (~phy_req_q & phy_req_d & phy_rst_ack_i) != '0, clk_i,
                     rst_ni)
+  `CLL_ASSERT_NEVER(phy_req_raised_outside_detect_a,
+                    ((~phy_req_q & phy_req_d) != '0) && (state_q != LT_DETECT), clk_i, rst_ni)
+  `CLL_ASSERT_NEVER(pending_lane_trained_a,
+                    (in_step || (state_q == LT_ACTIVE)) && ((align_lanes_q & phy_req_q) != '0),
+                    clk_i, rst_ni)
   `CLL_ASSERT(width_in_range_a, (1 << width_log2_q) <= MAX_LANES, clk_i, rst_ni)
   `CLL_ASSERT_NEVER(start_before_handshake_a, train_mode_o && (ts_type == TS_START) && fresh_q,
                     clk_i, rst_ni)
@@ -768,9 +813,14 @@ module cll_ltssm
   `CLL_ASSERT(lost_deskew_retrains_a, $past(deskew_lost && cfg_i.link_enable)
                                       |-> (state_q == LT_RETRAIN) && events_q.lock_loss, clk_i,
               rst_ni)
-  `CLL_ASSERT(step_lane_loss_keeps_cap_a,
-              $past(trained_lane_loss && (state_q == LT_CONFIGURE) && cfg_i.link_enable)
-              |-> (cap_q == $past(cap_q)) && !events_q.train_fail, clk_i, rst_ni)
+  `CLL_ASSERT(step_lane_drop_keeps_cap_a, $past(step_lane_drop && in_step && cfg_i.link_enable)
+                                          |-> (cap_q == $past(cap_q)) && !events_q.train_fail,
+              clk_i, rst_ni)
+  `CLL_ASSERT(step_lane_drop_retrains_a,
+              $past(step_lane_drop && in_step && cfg_i.link_enable && !(start_now && train_ready_i))
+              |-> state_q == LT_RETRAIN, clk_i, rst_ni)
+  `CLL_ASSERT_NEVER(held_lane_in_active_a, (disable_held_q != '0) && (state_q == LT_ACTIVE), clk_i,
+                    rst_ni)
   `CLL_ASSERT_KNOWN(link_ctrl_known_a, link_ctrl_o, clk_i, rst_ni)
   `CLL_ASSERT_KNOWN(state_known_a, state_q, clk_i, rst_ni)
 

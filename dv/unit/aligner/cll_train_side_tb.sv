@@ -110,6 +110,7 @@ module cll_train_side_tb
   logic train_ready;
   logic [MAX_LANES-1:0][LANE_W-1:0] train_word;
   logic lane_room;
+  logic [MAX_LANES-1:0] lane_silent;
 
   // Flit source: word 0 of a flit is its number, word j is a hash of both
   logic [31:0] flit_q;
@@ -169,7 +170,7 @@ module cll_train_side_tb
       .lane_clk_i    (lane_clk_i),
       .lane_rst_ni   (lane_rst_n),
       .link_ctrl_i   (link_ctrl),
-      .lane_disable_i(lane_disable_i),
+      .lane_disable_i(lane_silent),
       .beat_valid_i  (pipe_valid_q[SOURCE_DELAY-1]),
       .beat_i        (pipe_beat_q[SOURCE_DELAY-1]),
       .issue_i       (issue && !sending_q),
@@ -286,6 +287,7 @@ module cll_train_side_tb
       .train_mode_o    (train_mode),
       .train_word_o    (train_word),
       .train_ready_i   (train_ready),
+      .lane_silent_o   (lane_silent),
       .dec_valid_i     (dec_valid),
       .dec_i           (dec),
       .replay_retrain_i(1'b0),

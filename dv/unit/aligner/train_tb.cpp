@@ -71,6 +71,9 @@ struct Phy {
   std::array<bool, kLanes> ack{};
   std::array<bool, kLanes> lock{};
   std::array<bool, kLanes> lost{};
+  // Acknowledge withheld while set, and the request seen at the last edge
+  std::array<bool, kLanes> hold_ack{};
+  std::array<bool, kLanes> last_req{};
 };
 
 // Receive check of one end: flit numbers increase, data matches the pattern
@@ -189,6 +192,9 @@ class Bench {
   void lose_lane(int s, int lane) { phy_[1 - s].lost[cross_[lane]] = true; }
   void restore_lane(int s, int lane) { phy_[1 - s].lost[cross_[lane]] = false; }
 
+  // End s's PHY lane withholds its reset acknowledge while on is set
+  void hold_ack(int s, int lane, bool on) { phy_[s].hold_ack[lane] = on; }
+
   // Words towards end s are lost on every lane while lock and signal stay up
   void mute(int s, bool on) { mute_[s] = on; }
 
@@ -250,6 +256,11 @@ class Bench {
   std::array<int64_t, 2> lane_cycles{};
   std::array<int64_t, 2> lane0_valid{};
   std::array<int, 2> ts_words{};
+  // Reset requests at the PHY port that fall before their acknowledge, or
+  // rise while the acknowledge of the last one is still high. Edges during
+  // a reset of the end and for 8 lane cycles after it are not judged.
+  std::array<int, 2> req_withdrawn{};
+  std::array<int, 2> req_early{};
   std::array<int, 2> ts_bad_check{};
   std::array<bool, 2> down{};
   // Words sent in the first lane cycles after a training step ends in
@@ -334,11 +345,21 @@ class Bench {
     uint32_t ack = 0;
     uint32_t lock = 0;
     uint32_t sig = 0;
+    if (core_rst_[s] || lane_rst_[s]) {
+      reset_quiet_[s] = 8;
+    } else if (reset_quiet_[s] > 0) {
+      reset_quiet_[s]--;
+    }
     for (int j = 0; j < kLanes; j++) {
       bool r = (req >> j) & 1;
+      if (reset_quiet_[s] == 0) {
+        if (phy.last_req[j] && !r && !phy.ack[j]) req_withdrawn[s]++;
+        if (!phy.last_req[j] && r && phy.ack[j]) req_early[s]++;
+      }
+      phy.last_req[j] = r;
       if (r && !phy.ack[j]) {
         phy.lock[j] = false;
-        if (++phy.count[j] >= 5) {
+        if (!phy.hold_ack[j] && ++phy.count[j] >= 5) {
           phy.ack[j] = true;
           phy.count[j] = 0;
         }
@@ -425,6 +446,7 @@ class Bench {
   std::array<Phy, 2> phy_{};
   std::array<bool, 2> mute_{};
   std::array<bool, 2> spoil_start_{};
+  std::array<int, 2> reset_quiet_{};
   std::array<std::array<int, kLanes>, 2> stall_left_{};
   std::array<std::array<bool, kLanes>, 2> stall_drop_{};
   std::array<std::array<std::deque<LaneWord>, kLanes>, 2> channel_{};
@@ -1133,6 +1155,152 @@ void lane_stall(uint32_t seed, Checks& checks) {
   }
 }
 
+// End A's PHY never acknowledges the reset request of its last lane. Detect
+// leaves the lane out at one eighth of the timeout and the link comes up on
+// the other lanes, but the request must stay high until the acknowledge,
+// which comes late and disturbs nothing. The next detect takes the lane back.
+// Then every lane of A withholds its acknowledge while link_enable goes low
+// and high again during detect, and no request may fall before its
+// acknowledge there either.
+void reset_unacknowledged(uint32_t seed, Checks& checks) {
+  const std::string tag = "reset not acknowledged:";
+  const int lane = kLanes - 1;
+  const uint32_t lane_bit = 1u << lane;
+  const uint32_t all_lanes = (1u << kLanes) - 1;
+  Bench b(seed);
+  b.init();
+  for (int s = 0; s < 2; s++) b.end(s).train_timeout_i = 8000;
+  b.hold_ack(0, lane, true);
+  b.run(20);
+  b.release(0);
+  b.release(1);
+  b.run(20);
+  b.end(0).link_enable_i = 1;
+  b.end(1).link_enable_i = 1;
+
+  bool trained = b.run_until(40000, [&] { return both_active(b); });
+  checks.check(trained, tag + " both ends reach active without A's lane " + std::to_string(lane));
+  if (!trained) return;
+  checks.check((1 << b.end(0).width_log2_o) == kLanes / 2 && b.end(0).width_log2_o == b.end(1).width_log2_o,
+               tag + " both ends at x" + std::to_string(kLanes / 2), "x" + std::to_string(1 << b.end(0).width_log2_o));
+  b.run(500);
+  checks.check((b.end(0).phy_rst_req_o & lane_bit) != 0,
+               tag + " request of the unacknowledged lane still high in active");
+
+  // Late acknowledge
+  const int retrains = b.events[0][event_bit(kEvRetrain)];
+  b.hold_ack(0, lane, false);
+  b.run(200);
+  checks.check((b.end(0).phy_rst_req_o & lane_bit) == 0, tag + " request falls after the late acknowledge");
+  checks.check(b.end(0).state_o == kActive && b.events[0][event_bit(kEvRetrain)] == retrains,
+               tag + " late acknowledge causes no retrain");
+  b.end(0).retrain_req_i = 1;
+  b.run(1);
+  b.end(0).retrain_req_i = 0;
+  bool back = b.run_until(40000, [&] { return both_active(b) && b.events[0][event_bit(kEvRetrain)] > retrains; });
+  checks.check(back && (1 << b.end(0).width_log2_o) == kLanes && b.end(0).width_log2_o == b.end(1).width_log2_o,
+               tag + " next detect takes the lane back, full width",
+               "x" + std::to_string(1 << b.end(0).width_log2_o));
+  if (!back) return;
+  b.run(500);
+
+  // link_enable low and high again in detect, no acknowledge meanwhile
+  for (int j = 0; j < kLanes; j++) b.hold_ack(0, j, true);
+  b.end(0).link_enable_i = 0;
+  b.run(50);
+  b.end(0).link_enable_i = 1;
+  b.run(300);
+  checks.check(b.end(0).state_o == kDetect && b.end(0).phy_rst_req_o == all_lanes,
+               tag + " every request high in detect while no lane acknowledges",
+               "state " + std::to_string(b.end(0).state_o));
+  b.end(0).link_enable_i = 0;
+  b.run(50);
+  checks.check(b.end(0).phy_rst_req_o == all_lanes, tag + " every request still high with link_enable low");
+  b.end(0).link_enable_i = 1;
+  b.run(300);
+  for (int j = 0; j < kLanes; j++) b.hold_ack(0, j, false);
+  const int before[2] = {b.rx[0].flits, b.rx[1].flits};
+  bool flowing = b.run_until(60000, [&] {
+    return both_active(b) && b.rx[0].flits > before[0] + 20 && b.rx[1].flits > before[1] + 20;
+  });
+  checks.check(flowing && (1 << b.end(0).width_log2_o) == kLanes && b.end(0).width_log2_o == b.end(1).width_log2_o,
+               tag + " link back at full width once the acknowledges come",
+               "states " + std::to_string(b.end(0).state_o) + " " + std::to_string(b.end(1).state_o) + ", x" +
+                   std::to_string(1 << b.end(0).width_log2_o));
+  checks.check(b.events[0][event_bit(kEvTrainFail)] == 0 && b.events[1][event_bit(kEvTrainFail)] == 0,
+               tag + " no training failure");
+  for (int s = 0; s < 2; s++) {
+    const std::string end_name(1, char('A' + s));
+    checks.check(b.req_withdrawn[s] == 0 && b.req_early[s] == 0,
+                 tag + " end " + end_name + " never drops a request before its acknowledge or raises one early",
+                 std::to_string(b.req_withdrawn[s]) + " withdrawn, " + std::to_string(b.req_early[s]) + " early");
+    auto& r = b.rx[s];
+    checks.check(r.bad_data == 0 && r.bad_order == 0, tag + " flits intact and in order at end " + end_name,
+                 std::to_string(r.flits) + " flits");
+  }
+}
+
+// A lane_disable bit written at end A in the cycle after A enters lock, or
+// configure. A must leave the step through retrain at once, detect must
+// leave the lane out, and the link must come up one width narrower with no
+// training failure at either end. Both caps are kept: with the bit cleared in
+// active and a retrain requested, the link comes back at full width.
+void disable_in_training(uint32_t seed, bool configure, Checks& checks) {
+  const std::string tag = std::string("lane disable in ") + (configure ? "configure" : "lock") + ":";
+  const int lane = 1;
+  const int step = configure ? kConfigure : kLock;
+  Bench b(seed);
+  b.set_random_skew();
+  b.init();
+  b.run(20);
+  b.release(0);
+  b.release(1);
+  b.run(20);
+  b.end(0).link_enable_i = 1;
+  b.end(1).link_enable_i = 1;
+
+  bool reached = b.run_until(40000, [&] { return b.end(0).state_o == step; });
+  checks.check(reached, tag + " end A reaches the step");
+  if (!reached) return;
+  b.end(0).lane_disable_i = 1u << lane;
+  bool left = b.run_until(20, [&] { return b.end(0).state_o != step; });
+  checks.check(left && b.end(0).state_o == kRetrain, tag + " end A retrains within 20 cycles of the write",
+               "state " + std::to_string(b.end(0).state_o));
+
+  bool flowing = b.run_until(200000, [&] { return both_active(b) && b.rx[0].flits > 20 && b.rx[1].flits > 20; });
+  checks.check(flowing, tag + " flits pass both ways",
+               "states " + std::to_string(b.end(0).state_o) + " " + std::to_string(b.end(1).state_o));
+  checks.check(b.events[0][event_bit(kEvTrainFail)] == 0 && b.events[1][event_bit(kEvTrainFail)] == 0,
+               tag + " no training failure",
+               std::to_string(b.events[0][event_bit(kEvTrainFail)]) + " and " +
+                   std::to_string(b.events[1][event_bit(kEvTrainFail)]));
+  if (!flowing) return;
+  checks.check((1 << b.end(0).width_log2_o) == kLanes / 2 && b.end(0).width_log2_o == b.end(1).width_log2_o,
+               tag + " both ends at x" + std::to_string(kLanes / 2), "x" + std::to_string(1 << b.end(0).width_log2_o));
+
+  // Lane back in active, then a retrain at full width
+  b.end(0).lane_disable_i = 0;
+  b.run(100);
+  const int retrains = b.events[0][event_bit(kEvRetrain)];
+  b.end(0).retrain_req_i = 1;
+  b.run(1);
+  b.end(0).retrain_req_i = 0;
+  const int before[2] = {b.rx[0].flits, b.rx[1].flits};
+  bool back = b.run_until(80000, [&] {
+    return both_active(b) && b.events[0][event_bit(kEvRetrain)] > retrains && b.rx[0].flits > before[0] + 20 &&
+           b.rx[1].flits > before[1] + 20;
+  });
+  checks.check(back && (1 << b.end(0).width_log2_o) == kLanes && b.end(0).width_log2_o == b.end(1).width_log2_o,
+               tag + " full width after the lane returns, caps kept",
+               "x" + std::to_string(1 << b.end(0).width_log2_o) + " and x" + std::to_string(1 << b.end(1).width_log2_o));
+  for (int s = 0; s < 2; s++) {
+    auto& r = b.rx[s];
+    checks.check(r.bad_data == 0 && r.bad_order == 0,
+                 tag + " flits intact and in order at end " + std::string(1, char('A' + s)),
+                 std::to_string(r.flits) + " flits");
+  }
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -1156,6 +1324,9 @@ int main(int argc, char** argv) {
   reset_sweep(seed + 6, checks);
   lane_disable(seed + 7, checks);
   lane_stall(seed + 12, checks);
+  reset_unacknowledged(seed + 13, checks);
+  disable_in_training(seed + 14, false, checks);
+  disable_in_training(seed + 15, true, checks);
   std::printf("%d passed, %d failed\n", checks.passed, checks.failed);
   return checks.failed == 0 ? 0 : 1;
 }

@@ -235,16 +235,6 @@ Not run, or run only in part:
 - With train_timeout at 0, a lane that fails in detect or lock before it has
   ever been left out is waited for until it is set in lane_disable, because
   only a timeout leaves such a lane out (design review LR3-2).
-- phy_rst_req_o can fall before phy_rst_ack_i, against the PHY port rule of
-  the interface specification. Detect clears every request when it moves to
-  lock, so a lane it leaves out unacknowledged loses its request, and so does
-  every lane when link_enable goes low in detect. Found by reading the RTL
-  and not reached by any test, because the harness's PHY always acknowledges.
-- A lane_disable bit written in lock or configure silences the lane but keeps
-  it in the training under way, so the partner can fail its step and lower
-  its width cap (found by reading the RTL, not run). The interface
-  specification gives this outcome and advises changing the register in
-  active or with link_enable low.
 - Layout is not closed (`syn/README.md`, Layout). Eight units and the
   transmit adapter's lane FIFO and lane part pass `make pnr`. Three units
   are misses after their attempts. The sequencer (four attempts) meets hold

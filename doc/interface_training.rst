@@ -219,24 +219,24 @@ set in ``lane_disable``.
 
 A lane disabled this way is not silenced until the side next enters active.
 Retrain and detect send nothing on any lane, and the next lock and configure
-send training words on it as on an enabled lane. The partner may be in configure with the lane in its
-aligner, and restarts its aligner on every lane it locked when our TS_LOCK
-comes back, so a quiet lane would hold it there until its step failed. Our
-new rx_lane_mask leaves the lane out of both sides' usable lanes, so the
-words it carries are never used. For example, at MAX_LANES = 4 with lane 1
-disabled while both sides are in configure, we retrain, and the link comes up
-at x2 on lanes 0 and 2 with no training failure and both caps at x4. From
-active on the lane sends nothing.
+send training words on it as on an enabled lane. The partner may be in
+configure with the lane in its aligner, and restarts its aligner on every lane
+it locked when our TS_LOCK comes back, so a quiet lane would hold it there
+until its step failed. Our new rx_lane_mask leaves the lane out of both sides'
+usable lanes, so the words it carries are never used. For example, at
+MAX_LANES = 4 with lane 1 disabled while both sides are in configure, we
+retrain, and the link comes up at x2 on lanes 0 and 2 with no training failure
+and both caps at x4. From active on the lane sends nothing.
 
 A side that writes its first start column in the same cycle as any of the
 three events enters active. It retrains there on a lost lane or a lane reset.
-A newly disabled lane then goes quiet as one disabled in active, and the
-partner loses deskew on it and retrains, which retrains this side too.
+A newly disabled lane then goes quiet as one disabled in active would.
 
 A ``lane_disable`` bit written in detect takes effect at once. A bit cleared
 in lock or configure restores the lane's transmit side from the next column,
 but the lane joins the training only at the next detect. A bit set in active
-costs one retrain, as above.
+silences the lane once its lane FIFO has drained, and the partner loses deskew
+on it and retrains, which retrains this side too.
 
 Lane numbering and reversal
 ---------------------------

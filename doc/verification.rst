@@ -280,9 +280,9 @@ reorder_d32_l8 and 1 for the others), and tx_seq runs at seed 1.
        lane with both timeouts at 8000, and the link must come up on the
        other lanes with that request still high, which must fall only after
        a late acknowledge and without a retrain. Every lane of A then
-       withholds its acknowledge while link_enable goes low and high twice
-       in detect, and the bench fails any request that falls before its
-       acknowledge or rises while the last acknowledge is high. In
+       withholds its acknowledge while A's link_enable goes low in active
+       and again in detect, and the bench fails any request that falls
+       before its acknowledge or rises while the last acknowledge is high. In
        disable_in_training A's lane 1 is disabled in the cycle after A
        enters lock, and in a second run configure. A must retrain within 20
        cycles, the link must come up one width narrower with no training

@@ -180,12 +180,10 @@ when the channel model put any error into it or lost a lane while it was sent,
 so corrected flits count too and the check errs on the side of accepting. A
 good idle counts for this check 500 ns after it reaches the receive port,
 since the receiver applies it only after its pipeline and a NAK already on its
-way out may still name a number beyond it. The harness also fails a test when
-TREADY, master TVALID or PREADY is high while its core is in reset, or when a
-lane word is sent in a lane reset or more than four lane cycles into a core
-reset. A watchdog fails a test that stops transferring messages while traffic
-is pending. An APB driver reads and writes registers, using ``sw/cll_regs.h``
-for the offsets.
+way out may still name a number beyond it. The checks of `Port checks`_ run on
+both instances in every test. A watchdog fails a test that stops transferring
+messages while traffic is pending. An APB driver reads and writes registers,
+using ``sw/cll_regs.h`` for the offsets.
 
 Some tests also count the NAKs that each number gets on a receiver's wire
 and hold them to the bounds in the specification (Protocol, Re-NAK and replay
@@ -209,6 +207,210 @@ The harness has these limits today:
 - Goodput and latency are measured in both directions only by duplex_goodput
   and duplex_latency. The goodput and latency tests measure from A to B and
   at B.
+
+Port checks
+-----------
+
+The harness checks the port rules of the interface specification at every
+clock edge of both instances, from the ports alone. A check in
+``dv/tb/port_rules.cpp`` stops the test at once with the time, the side, its
+core cycle and the port. The reset checks are counted and fail the test at
+its end as "no transfer in reset", the master port checks fail the
+scoreboard, and the wire checks fail the wire line of their direction.
+Logic is taken to be in reset while its reset input is low and for the two
+following edges of its clock, because the synchronizer releases it two edges
+after the input rises (interface specification, Clocks and resets).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 22 32
+
+   * - Rule
+     - Specification
+     - Checked in
+   * - TREADY, master TVALID, PREADY and irq_o low while the core is in
+       reset
+     - Clocks and resets
+     - ``sample_core``
+   * - A word with kept slots is accepted only within the credit offered by
+       the partner's credit fields, and after a core reset only once a field
+       for its channel has come
+     - Credits, Clocks and resets
+     - ``credit_taken``
+   * - The credit field of a channel never moves back on the wire
+     - Credits
+     - ``credit_field``
+   * - A master word waits for TREADY unchanged
+     - Message ports
+     - ``Sink::sample``
+   * - Master TKEEP marks whole slots from slot 0, and every word without
+       TLAST carries four slots
+     - Message ports
+     - ``Sink::sample``
+   * - A master word with no kept slot only closes an open message after a
+       core reset of the partner
+     - Message ports, Restart after a core reset
+     - ``Sink::sample``
+   * - Messages arrive once, in order and intact, with TLAST on their last
+       word
+     - Guarantees
+     - scoreboard
+   * - An APB transfer has no wait state, except one after a reset that
+       held its setup phase
+     - Registers, APB transfers
+     - ``core_port_rules``
+   * - PSLVERR is set exactly for an unmapped or unaligned address and a
+       write to a read-only register, and such a read returns zero
+     - Registers, APB transfers
+     - ``apb_transfer_rules``
+   * - Read data has no bits outside the register's fields, ID, PARAM and
+       DEPTH hold the build's values, and STATE, the log count and the log
+       entry code are in range
+     - Registers
+     - ``apb_transfer_rules``
+   * - irq_o stays low for more than two cycles only while IRQ_ENABLE, as
+       last written, has a bit set
+     - Registers, Interrupt
+     - ``core_port_rules``
+   * - No lane word is sent in a lane reset, nor more than four lane
+       cycles into a core reset or while the core leaves it
+     - Clocks and resets
+     - ``sample_lane``
+   * - The PHY reset request is held until acknowledged and dropped within
+       16 lane cycles of the acknowledge
+     - Link training, Detect
+     - ``PhyLane::step``, ``lane_port_rules``
+   * - A lane set in LANE_DISABLE sends nothing and requests no PHY reset,
+       64 lane cycles after the write
+     - Link training, States
+     - ``lane_port_rules``
+   * - While flits run, every lane of the width sends a word in every lane
+       cycle. Outside a flit stream a lane sends training words or nothing
+     - Lane striping, Link training
+     - ``WireMonitor``
+   * - Training words carry their type, lane, sizes, flags and reserved
+       bytes as specified, a width of 1, 2, 4 or 8 in TS_CONFIG and TS_START,
+       and an index one higher than the word before on the same lane
+     - Training word
+     - ``WireMonitor::training_word``
+   * - Flits have a good CRC and parity, and their LCW and NAK fields follow
+       the protocol
+     - Flit format, Protocol
+     - ``WireMonitor``, ``cll_ref::WireChecker``
+
+The 16 and 64 lane cycles and the two cycles of irq_o are our allowances
+for the clock crossings and the lane FIFO, not figures of the
+specification, which gives none. The credit check counts a field from the
+earliest time its flit can reach the partner, over the shortest lane, and
+also counts fields of flits that the channel damaged, so it can only allow
+more than the design has. Where a test rewrites the link control of a flit in
+flight, as regs_top_reorder raises B's credit fields to overflow a channel
+buffer, the check takes the field as delivered, and the rule that fields never
+move back is checked on the fields as sent. After a core reset it counts the fields of the
+partner's next training only, and the partner's slots again from the first
+flit after its restart. The words of a message that a restart cut are not
+counted, because the port takes them without credit.
+
+Some rules are not checked at the ports:
+
+- TREADY is computed from TKEEP and TLAST and never from TVALID. Checking
+  this needs a second evaluation of each model in every cycle.
+- TREADY is low in the cycle of a partner restart, and high while the rest of
+  a cut message is discarded. The restart cycle is not visible at the ports.
+- TREADY rises whenever credit and flit buffer room allow, and a master word
+  waits only until its four slots or the message end have arrived. Both
+  depend on internal state. The fill, rate and latency tests measure them.
+- Received lane words are discarded in reset. Only the scoreboard sees this.
+- In lock and configure every enabled lane sends a training word in every
+  lane cycle. The training state is not visible at the ports, so a missing
+  word on a lane of the latest width is not caught.
+- A slave slot with only some keep bits set is reported by an assertion. The
+  sources never drive one.
+
+No test sets a lane in LANE_DISABLE below MAX_LANES, so that check has only
+failed in the broken copy below.
+
+Each check was shown to fail once on a copy of the harness, in the build
+folder, with one value or stimulus changed. These are deliberate test bugs,
+and the copy and its switch are not part of the repository. Every run used
+seed 1.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 16 44
+
+   * - Change to the copy
+     - Test
+     - Result
+   * - The first credit field of each channel is not taken in
+     - clean_x4
+     - Stops at 1.309 us, A s_axis ch0: word with 4 kept slots accepted before
+       any credit field
+   * - The credit limit is lowered by one slot at every field
+     - clean_x4
+     - Stops at 7.557 us, A s_axis ch1: accepted beyond credit, 2,591 slots
+       against 2,587
+   * - The 200th credit field sent is taken as one below the one before it
+     - clean_x4
+     - Stops at 1.888 us: B's credit field of ch0 moved back from 155 to 154
+   * - PSLVERR is inverted
+     - clean_x4
+     - Stops at 84.535 us: read of ID ended with PSLVERR
+   * - Bit 31 is set in a REPLAY_TIMEOUT read
+     - clean_x4
+     - Stops at 84.560 us: read returned 0x80000400, bits set outside its
+       fields
+   * - Bit 0 of an ID read is flipped
+     - clean_x4
+     - Stops at 84.535 us: ID read 0x434c4c00, expected 0x434c4c01
+   * - PREADY is taken as low in the first access cycle of the third transfer
+     - clean_x4
+     - Stops at 84.552 us: pready_o low in access cycle 1
+   * - Writes to IRQ_ENABLE are not followed
+     - regs_top
+     - Stops at 2.101 us: irq_o high with IRQ_ENABLE zero
+   * - irq_o is taken as high in every cycle
+     - clean_x4
+     - 21 reset violations, the first at 8 ns (A irq_o high in core reset)
+   * - The core reset checks run four edges past the input, not two
+     - first_cycle_core_a
+     - 9 reset violations, TREADY at 40 and 42 ns and PREADY at 25,002 ns. The
+       design uses its ports from the third edge, as the specification allows
+   * - A lane word is taken as sent at the first lane edge after the lane
+       reset input rises
+     - clean_x4
+     - 2 reset violations (phy_tx_valid_o high in lane reset)
+   * - Lane 1 of A is taken as set in LANE_DISABLE from the start
+     - clean_x4
+     - Stops at 0.257 us: phy_tx_valid_o[1] high on a lane set in LANE_DISABLE
+   * - phy_rst_ack_i of B lane 2 is held low while the PHY model acknowledges
+     - clean_x4
+     - Stops at 0.136 us: phy_rst_req_o[2] still high 17 lane cycles after the
+       acknowledge
+   * - Slot 3 is cleared in the 500th master word without TLAST
+     - clean_x4
+     - Scoreboard fails at 2.513 us: 3 slots in a word without TLAST
+   * - TKEEP is cleared in the 500th closing master word of a message
+     - clean_x4
+     - Scoreboard fails at 3.446 us: word with no kept slot and no partner
+       restart to cut the message
+   * - Byte 0 of lane 0 is flipped in the 100th training column
+     - clean_x4
+     - Wire fails at 0.384 us: lanes 0x1 sent words that are neither training
+       words nor flit data
+   * - A reserved byte is set in the 100th training word on lane 0, with its
+       check recomputed
+     - clean_x4
+     - Wire fails at 0.384 us: training word on lane 0, reserved byte 21
+   * - The 50th training index on lane 1 is taken as one higher
+     - clean_x4
+     - Wire fails at 0.284 us: index out of step on lane 1
+   * - An empty column is taken in before the 201st flit
+     - clean_x4
+     - Wire fails in both directions: the lanes of the width sent nothing for
+       a lane cycle between flits
+
+The unchanged copy passes clean_x4.
 
 Unit testbenches
 ================
@@ -3141,6 +3343,28 @@ rows below are known from the runs above or from reading the code.
        pulse is outside the specification, and a reset synchronizer with
        asynchronous assertion on the core side would remove the hazard. The
        full design has not been run with such a pulse
+   * - phy_tx_valid_o in the first lane cycle of a core reset
+     - The interface specification (Clocks and resets) requires
+       phy_tx_valid_o low while the core is in reset, and the harness allows
+       four lane cycles from the fall of rst_ni. A probe on a copy of the
+       harness with no allowance saw phy_tx_valid_o high at the first lane
+       edge after the core reset input fell, once in reset_core_a (A) and
+       once in reset_core_b (B) at seed 1. The lane side stops through the
+       core reset as it reaches the lane domain, so either the specification
+       gives an allowance of a lane cycle or two, or the lane side drops
+       valid asynchronously with the core reset. Open
+   * - The LANE_DISABLE port check is not exercised
+     - No test sets a lane in LANE_DISABLE below MAX_LANES, so the check that
+       such a lane sends nothing and asks for no PHY reset has failed only in
+       the broken copy of `Port checks`_. Open
+   * - The credit check allows a little more than the design
+     - The check counts each credit field from the earliest time its flit can
+       reach the partner and also counts fields of damaged flits, so a port
+       that took a few slots beyond its own limit within the receive latency
+       would pass. The least credit left at an accepted word reached zero in
+       errors, credit_corrupt, rate, degrade, credit_start, lane_loss_sweep,
+       reset_core_a_blocked and regs_top at seed 1, so the bound is reached
+       in those tests
 
 CI and sign-off targets
 =======================

@@ -345,11 +345,17 @@ bool Sink::sample(bool valid, const uint8_t* data, const uint8_t* keep_bytes, bo
     return true;
   }
 
-  // A word with no kept slot may only close a message that has started
-  if (slots == 0 && (!last || message.empty())) {
-    if (error->empty()) *error = where + ": word with no kept slot" + (last ? " closing no message" : "");
+  // A word with no kept slot may only close a message cut at a partner restart
+  if (slots == 0 && (!last || message.empty() || !truncation_allowed)) {
+    if (error->empty())
+      *error = where + ": word with no kept slot" +
+               (!last ? "" : message.empty() ? " closing no message" : " and no partner restart to cut the message");
     return true;
   }
+
+  // Every word but the last of a message carries four slots
+  if (!last && slots != kAxisSlots && error->empty())
+    *error = where + ": " + std::to_string(slots) + " slots in a word without TLAST";
   words++;
   last_slots = slots;
   message.insert(message.end(), data, data + slots * kSlotBytes);

@@ -195,6 +195,7 @@ class Source {
   void abort_message();  // reset of the sending side
   bool force_offer = false;  // offer a beat at the next drive whatever the gaps
   bool busy() const { return presenting_ || in_message_; }
+  bool mid_message() const { return in_message_ && !first_beat_; }  // some words of it accepted
   bool valid() const { return presenting_; }
   const uint8_t* data() const { return data_.data(); }
   uint8_t keep_slots() const { return keep_; }
@@ -246,6 +247,7 @@ class Sink {
   uint64_t words = 0;
   int last_slots = 0;  // kept slots of the latest word taken
   int max_message_slots = kMaxMessageSlots;
+  bool truncation_allowed = false;  // the partner restarted, so a message may close with an empty word
 
  private:
   int side_ = 0;
@@ -371,6 +373,7 @@ class WireMonitor {
   WireMonitor();
   void setup(int side, int replay_depth, int num_vc);
   void column(const LaneWord words[kLanes], unsigned valid_mask, uint64_t column_id, uint64_t now);
+  void quiet_column();  // a lane cycle without a word, outside a flit stream
 
   std::function<void(const FlitInfo&)> on_flit;
   std::function<void(int side, const std::string&)> on_error;
@@ -378,6 +381,7 @@ class WireMonitor {
   cll_ref::WireChecker wire{128};
   std::unique_ptr<cll_ref::PackChecker> pack;
   bool pack_enabled = true;
+  int replay_log2 = 0, reorder_log2 = 0;  // the sender's sizes, as its training words give them
   bool restart_pending = false;
   bool debug = false;
 
@@ -402,6 +406,7 @@ class WireMonitor {
   bool try_order(const std::vector<int>& order);
   bool find_order();
   void training_column(const LaneWord words[kLanes], unsigned valid_mask);
+  void training_word(int lane, const uint8_t* word, const cll_ref::TsWord& ts);
   void finish_flit();
   void error(const std::string& text);
   void trace(const std::string& text, unsigned mask);
@@ -420,6 +425,10 @@ class WireMonitor {
   uint64_t first_time_ = 0, last_time_ = 0;
   bool first_flit_pending_ = false;
   bool cut_pending_ = false;
+  bool dry_pending_ = false;     // an empty column while sending flits
+  unsigned remnant_mask_ = 0;    // lanes of the flit stream just left, until an empty or training column
+  bool index_known_[kLanes] = {};  // a training word in the column before, on that lane
+  uint16_t index_[kLanes] = {};
   uint8_t flit_[256];
 };
 

@@ -99,6 +99,8 @@ LinkPair::LinkPair(Checks& checks_in, const PairOptions& options_in)
     channel[side].setup(base, options.skew[side], options.reversed[side], &rng);
     monitor[side].setup(side, side ? options.replay_depth_b : options.replay_depth, kChannels);
     monitor[side].debug = std::getenv("TB_DEBUG") != nullptr;
+    monitor[side].replay_log2 = __builtin_ctz(unsigned(kReplayDepth[side]));
+    monitor[side].reorder_log2 = __builtin_ctz(unsigned(kReorderDepth[side]));
     monitor[side].on_flit = [this](const FlitInfo& info) { on_flit(info); };
     monitor[side].on_error = [this](int sender, const std::string& text) {
       if (monitor[sender].errors <= 10)
@@ -270,17 +272,26 @@ void LinkPair::sample_core(int side) {
   // are therefore checked from the third edge on.
   bool settled = domains_[side * 2].rising >= 2;
 
+  // The logic stays in reset for two edges of the synchronizer after the input rises
+  if (core_reset_[side])
+    core_since_release_[side] = 0;
+  else
+    core_since_release_[side]++;
+  bool logic_reset = core_logic_in_reset(side);
+  core_port_rules(side);
+
   for (int vc = 0; vc < kChannels; vc++) {
     bool ready = get_bit(model->s_axis_tready_o, vc) && settled;
     bool valid_out = get_bit(model->m_axis_tvalid_o, vc) && settled;
-    if (in_reset && ready)
+    if (logic_reset && ready)
       violation(std::string(name) + " s_axis_tready_o[" + std::to_string(vc) + "] high in core reset");
-    if (in_reset && valid_out)
+    if (logic_reset && valid_out)
       violation(std::string(name) + " m_axis_tvalid_o[" + std::to_string(vc) + "] high in core reset");
     if (in_reset) continue;
 
     Source& src = source[side][vc];
     if (src.valid() && ready) {
+      credit_taken(side, vc, __builtin_popcount(src.keep_slots()));
       size_t before = board[side][vc].sent.size();
       uint64_t closes = src.empty_closes, slots = src.accepted_slots;
       src.accept(now_);
@@ -297,6 +308,7 @@ void LinkPair::sample_core(int side) {
     bool last = get_bit(model->m_axis_tlast_o, vc);
     Sink& snk = sink[side][vc];
     bool first_word = snk.message.empty();
+    snk.truncation_allowed = board[1 - side][vc].truncations_allowed > 0;
     std::string text;
     bool done = false;
     bool moved = snk.sample(valid_out, data, keep, last, &text, &done);
@@ -334,8 +346,8 @@ void LinkPair::sample_core(int side) {
     }
   }
 
-  if (model->psel_i && model->penable_i && in_reset && model->pready_o && settled)
-    violation(std::string(name) + " pready_o high in core reset");
+  if (logic_reset && model->pready_o && settled) violation(std::string(name) + " pready_o high in core reset");
+  if (logic_reset && model->irq_o && settled) violation(std::string(name) + " irq_o high in core reset");
   if (!in_reset) apb[side].sample(model);
 }
 
@@ -392,13 +404,22 @@ void LinkPair::sample_lane(int side) {
     get_bytes(model->phy_tx_data_o, size_t(lane) * kWordBytes, words[lane].data(), kWordBytes);
   }
   bool settled = domains_[side * 2 + 1].rising >= 2;
-  if (lane_reset_[side] && valid_mask && settled)
+  if (lane_reset_[side])
+    lane_since_release_[side] = 0;
+  else
+    lane_since_release_[side]++;
+  if (lane_logic_in_reset(side) && valid_mask && settled)
     violation(std::string(name) + " phy_tx_valid_o high in lane reset");
   if (core_reset_[side] && ++core_reset_lane_cycles_[side] > 4 && valid_mask)
     violation(std::string(name) + " phy_tx_valid_o high in core reset");
+  if (!core_reset_[side] && core_logic_in_reset(side) && valid_mask && settled)
+    violation(std::string(name) + " phy_tx_valid_o high while the core leaves reset");
+  lane_port_rules(side, valid_mask);
   if (valid_mask || monitor[side].in_flits()) {
     uint64_t column = channel[side].push(words, valid_mask, now_);
     monitor[side].column(words, valid_mask, column, now_);
+  } else {
+    monitor[side].quiet_column();
   }
 
   // Receive words taken at this edge
@@ -484,6 +505,7 @@ void LinkPair::on_flit(const FlitInfo& info) {
   if (corrupt && channel[sender].corrupt_columns(info.first_column, info.last_column)) corrupted[sender]++;
   cover_flit(info, corrupt);
   if (flit_observer) flit_observer(info, corrupt, receive_time(sender, info));
+  credit_field(info);
   if (corrupt || channel[sender].damaged(info.first_column, info.last_column))
     failed_flits_[sender]++;
   else if (!info.lcw.is_data)
@@ -618,6 +640,7 @@ void LinkPair::set_core_reset(int side, bool asserted) {
   model_[side]->rst_ni = !asserted;
   int partner = 1 - side;
   if (asserted) {
+    port_rules_reset(side);
     core_reset_lane_cycles_[side] = 0;
     for (int vc = 0; vc < kChannels; vc++) {
       source[side][vc].abort_message();
@@ -818,6 +841,9 @@ void LinkPair::finish() {
   checks.check(overruns == 0, "channel delivery", std::to_string(overruns) + " overruns");
   checks.check(context_->errorCount() == 0, "RTL assertions",
                std::to_string(context_->errorCount()) + " errors");
+  checks.note("port rules: " + std::to_string(credit_words_checked_) + " words checked against credit, least left " +
+              (credit_words_checked_ ? std::to_string(least_credit_left_) : std::string("none")) + " slots, " +
+              std::to_string(apb_transfers_checked_) + " APB transfers checked");
   if (rtt_samples)
     checks.note("round trip A->B->A at the PHY ports: " + std::to_string(double(rtt_min) / 1000) + " to " +
                 std::to_string(double(rtt_max) / 1000) + " ns over " + std::to_string(rtt_samples) + " flits");

@@ -74,6 +74,8 @@ class LinkPair {
   uint64_t receive_time(int sender, const FlitInfo& info) const;
   uint64_t corrupted[kSides] = {};
   uint64_t sent_flits[kSides] = {};
+  // A hook that rewrites a flit's link control in flight names what the partner will get
+  void lcw_forged(const FlitInfo& info, const cll_ref::Lcw& lcw);
 
   // Receive latency at latency_side (B unless a test picks A), core cycles from
   // the last lane word to the first message word
@@ -130,6 +132,17 @@ class LinkPair {
   void on_flit(const FlitInfo& info);
   void cover_flit(const FlitInfo& info, bool corrupt);
   void violation(const std::string& text);
+
+  // Port rules of the interface specification at every edge (port_rules.cpp)
+  void port_error(int side, const std::string& text);
+  bool core_logic_in_reset(int side) const { return core_reset_[side] || core_since_release_[side] <= 2; }
+  bool lane_logic_in_reset(int side) const { return lane_reset_[side] || lane_since_release_[side] <= 2; }
+  void core_port_rules(int side);
+  void lane_port_rules(int side, unsigned valid_mask);
+  void apb_transfer_rules(int side);
+  void credit_field(const FlitInfo& info);
+  void credit_taken(int side, int vc, int slots);
+  void port_rules_reset(int side);
   void record_capture(int sender, uint64_t column, uint64_t time);
   uint64_t capture_time(int sender, uint64_t column) const;
   uint64_t core_edges_until(int side, uint64_t time) const;
@@ -168,6 +181,46 @@ class LinkPair {
   uint16_t rtt_last_ack_ = 1023;
 
   uint64_t relink_trainings_[kSides] = {};
+
+  // Port rule state, by side
+  uint64_t core_since_release_[kSides] = {};  // core edges since the reset input rose
+  uint64_t lane_since_release_[kSides] = {};
+  bool apb_setup_in_reset_[kSides] = {true, true};
+  int apb_waits_[kSides] = {};
+  uint32_t irq_enable_[kSides] = {};    // IRQ_ENABLE as written
+  unsigned lane_disable_[kSides] = {};  // CONTROL.LANE_DISABLE as written
+  uint64_t disabled_at_[kSides][kLanes] = {};
+  int irq_stray_[kSides] = {};
+  int request_after_ack_[kSides][kLanes] = {};
+
+  // Credit at each slave port as the partner's wire has offered it, in slots and
+  // unwrapped. Fields count from the partner's first training after a core reset,
+  // and a partner that restarts counts its slots again from its first flit.
+  struct CreditView {
+    bool known = false;
+    uint8_t field = 0;
+    bool wire_known = false;  // the field as sent, before any forgery
+    uint8_t wire_field = 0;
+    int64_t limit = 0;
+    int64_t sent = 0;
+    bool exempt = false;  // rest of a message dropped at a partner restart
+  };
+  struct CreditField {
+    uint64_t arrival;
+    int vc;
+    uint8_t credit;
+  };
+  CreditView credit_[kSides][kChannels];
+  std::deque<CreditField> credit_pending_[kSides];  // by receiving side
+  uint64_t credit_fields_after_[kSides] = {};       // partner trainings before the fields that count
+  bool credit_suspended_[kSides] = {};
+  bool forged_ = false;
+  int forged_side_ = 0;
+  uint64_t forged_column_ = 0;
+  cll_ref::Lcw forged_lcw_{};
+  uint64_t credit_words_checked_ = 0, apb_transfers_checked_ = 0;
+  int64_t least_credit_left_ = INT64_MAX;
+  uint64_t credit_restart_after_[kSides] = {};
 
   // Cover point state, by sender
   bool spanned_[kSides][kChannels] = {};

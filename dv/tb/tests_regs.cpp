@@ -370,7 +370,9 @@ class RegsBench {
     cll_ref::lcw_put(flit, lcw);
     cll_ref::crc64_fill(flit);
     cll_ref::rs_encode(flit);
-    return rewrite(info, flit);
+    if (!rewrite(info, flit)) return false;
+    pair.lcw_forged(info, lcw);
+    return true;
   }
 
   // Phases

@@ -28,6 +28,8 @@ void WireMonitor::error(const std::string& text) {
 
 void WireMonitor::column(const LaneWord words[kLanes], unsigned valid_mask, uint64_t column_id,
                          uint64_t now) {
+  if (mode_ == Mode::kFlits)
+    for (bool& known : index_known_) known = false;
   if (mode_ == Mode::kTraining) {
     bool was_started = start_seen_;
     training_column(words, valid_mask);
@@ -37,6 +39,7 @@ void WireMonitor::column(const LaneWord words[kLanes], unsigned valid_mask, uint
   // A gap inside a flit only comes from a flush or a reset, which drops the flit
   if (valid_mask == 0) {
     gaps++;
+    dry_pending_ = true;
     if (!columns_.empty()) {
       cut_flits++;
       cut_pending_ = true;
@@ -52,6 +55,8 @@ void WireMonitor::column(const LaneWord words[kLanes], unsigned valid_mask, uint
     trace("lanes changed while sending flits", valid_mask);
     if (!columns_.empty()) cut_flits++;
     cut_pending_ = false;
+    dry_pending_ = false;
+    remnant_mask_ = flit_mask;
     columns_.clear();
     column_masks_.clear();
     mode_ = Mode::kTraining;
@@ -73,19 +78,35 @@ void WireMonitor::column(const LaneWord words[kLanes], unsigned valid_mask, uint
   if (int(columns_.size()) * width_ == cll_ref::kSegments) finish_flit();
 }
 
+void WireMonitor::quiet_column() {
+  remnant_mask_ = 0;
+  for (bool& known : index_known_) known = false;
+}
+
 void WireMonitor::training_column(const LaneWord words[kLanes], unsigned valid_mask) {
-  if (valid_mask == 0) return;
+  if (valid_mask == 0) {
+    remnant_mask_ = 0;
+    for (bool& known : index_known_) known = false;
+    return;
+  }
   std::vector<int> starts;
   bool other_training = false, not_training = false;
+  unsigned other_words = 0;
   uint8_t flags = 0;
   int start_width = 0;
   for (int lane = 0; lane < kLanes; lane++) {
-    if (!((valid_mask >> lane) & 1)) continue;
+    if (!((valid_mask >> lane) & 1)) {
+      index_known_[lane] = false;
+      continue;
+    }
     cll_ref::TsWord ts;
     if (!cll_ref::ts_parse(words[lane].data(), &ts)) {
       not_training = true;
+      other_words |= 1u << lane;
+      index_known_[lane] = false;
       continue;
     }
+    training_word(lane, words[lane].data(), ts);
     flags |= ts.flags;
     if (ts.type == cll_ref::kTsStart) {
       starts.push_back(lane);
@@ -102,7 +123,18 @@ void WireMonitor::training_column(const LaneWord words[kLanes], unsigned valid_m
     start_width_ = start_width;
     return;
   }
-  if (!start_seen_) return;
+  if (!start_seen_) {
+    // Outside a flit a lane sends training words or nothing. The lanes of a flit
+    // stream may still carry its words as it ends, until the lanes fall quiet.
+    if (other_words & ~remnant_mask_) {
+      char text[120];
+      std::snprintf(text, sizeof(text), "lanes 0x%x sent words that are neither training words nor flit data",
+                    other_words & ~remnant_mask_);
+      error(text);
+    }
+    if (!not_training) remnant_mask_ = 0;
+    return;
+  }
   if (other_training && !not_training) {
     trace("training words after a start marker", valid_mask);
     start_seen_ = false;
@@ -125,6 +157,8 @@ void WireMonitor::training_column(const LaneWord words[kLanes], unsigned valid_m
   trace("first flit at x" + std::to_string(width_), valid_mask);
   mode_ = Mode::kFlits;
   cut_pending_ = false;
+  dry_pending_ = false;
+  remnant_mask_ = 0;
   trainings++;
   session_flits = 0;
   first_flit_pending_ = true;
@@ -136,6 +170,27 @@ void WireMonitor::training_column(const LaneWord words[kLanes], unsigned valid_m
     restart_pending = false;
     fresh_restarts++;
   }
+}
+
+// Fields of a training word that do not depend on the training state
+void WireMonitor::training_word(int lane, const uint8_t* word, const cll_ref::TsWord& ts) {
+  std::string bad;
+  if (ts.type < cll_ref::kTsLock || ts.type > cll_ref::kTsStart) bad += " type " + std::to_string(ts.type);
+  if (ts.lane != lane) bad += " lane " + std::to_string(ts.lane);
+  if (ts.rx_lane_mask >> kLanes) bad += " rx_lane_mask " + std::to_string(ts.rx_lane_mask);
+  if (ts.max_lanes != kLanes || ts.num_vc != num_vc_) bad += " sizes";
+  if (ts.replay_log2 != replay_log2 || ts.reorder_log2 != reorder_log2) bad += " depths";
+  if (ts.flags >> 3) bad += " flags " + std::to_string(ts.flags);
+  if (ts.expected_seq >> 10) bad += " expected_seq " + std::to_string(ts.expected_seq);
+  if (ts.type != cll_ref::kTsLock && (ts.width == 0 || ts.width > kLanes || (ts.width & (ts.width - 1))))
+    bad += " width " + std::to_string(ts.width);
+  for (int b = 21; b < 28; b++)
+    if (word[b]) bad += " reserved byte " + std::to_string(b);
+  if (index_known_[lane] && ts.index != uint16_t(index_[lane] + 1))
+    bad += " index " + std::to_string(ts.index) + " after " + std::to_string(index_[lane]);
+  index_known_[lane] = true;
+  index_[lane] = ts.index;
+  if (!bad.empty()) error("training word on lane " + std::to_string(lane) + ":" + bad);
 }
 
 bool WireMonitor::try_order(const std::vector<int>& order) {
@@ -201,8 +256,12 @@ void WireMonitor::finish_flit() {
   }
   columns_.clear();
   column_masks_.clear();
-  if (cut_pending_) error("a flit stopped part way and the next flit followed without training");
+  if (cut_pending_)
+    error("a flit stopped part way and the next flit followed without training");
+  else if (dry_pending_)
+    error("the lanes of the width sent nothing for a lane cycle between flits and no training followed");
   cut_pending_ = false;
+  dry_pending_ = false;
 
   cll_ref::Lcw lcw = cll_ref::lcw_get(flit_);
   uint64_t new_before = wire.new_flits(), resent_before = wire.resent_flits();

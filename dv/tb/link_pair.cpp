@@ -417,7 +417,11 @@ void LinkPair::sample_lane(int side) {
   lane_port_rules(side, valid_mask);
   if (valid_mask || monitor[side].in_flits()) {
     uint64_t column = channel[side].push(words, valid_mask, now_);
-    monitor[side].column(words, valid_mask, column, now_);
+    // Words from the random initial state, before the reset has taken hold, are not judged
+    if (settled)
+      monitor[side].column(words, valid_mask, column, now_);
+    else
+      monitor[side].quiet_column();
   } else {
     monitor[side].quiet_column();
   }

@@ -219,7 +219,9 @@ its end as "no transfer in reset", the master port checks fail the
 scoreboard, and the wire checks fail the wire line of their direction.
 Logic is taken to be in reset while its reset input is low and for the two
 following edges of its clock, because the synchronizer releases it two edges
-after the input rises (interface specification, Clocks and resets).
+after the input rises (interface specification, Clocks and resets). The first
+two edges of each clock are not judged, because Verilator's random initial
+state only gives way to the reset at the first edge.
 
 .. list-table::
    :header-rows: 1

@@ -226,8 +226,9 @@ Not run, or run only in part:
   1). Either the specification gives a lane cycle of allowance or the lane
   side drops valid with the core reset (verification plan, Known issues and
   weaknesses).
-- No test sets a lane in LANE_DISABLE, so the port check that a disabled lane
-  sends nothing has failed only in a broken copy of the harness.
+- No test disables a lane below MAX_LANES in LANE_DISABLE, so the port check
+  that a disabled lane sends nothing has failed only in a broken copy of the
+  harness.
 - A lane reset shorter than one core clock period can be missed by the core,
   which then never retrains while the lane FIFOs are emptied (found by a probe
   in the training bench). The interface specification requires every reset

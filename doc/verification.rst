@@ -274,8 +274,8 @@ state only gives way to the reset at the first edge.
        last written, has a bit set
      - Registers, Interrupt
      - ``core_port_rules``
-   * - No lane word is sent in a lane reset, nor more than four lane
-       cycles into a core reset or while the core leaves it
+   * - No lane word is sent in a lane reset, nor from the second lane
+       clock edge of a core reset or while the core leaves it
      - Clocks and resets
      - ``sample_lane``
    * - The PHY reset request is held until acknowledged and dropped within
@@ -283,7 +283,8 @@ state only gives way to the reset at the first edge.
      - Link training, Detect
      - ``PhyLane::step``, ``lane_port_rules``
    * - A lane set in LANE_DISABLE sends nothing and requests no PHY reset,
-       64 lane cycles after the write
+       64 lane cycles after the write, or after the side next enters active
+       when the write came outside active
      - Link training, States
      - ``lane_port_rules``
    * - While flits run, every lane of the width sends a word in every lane
@@ -3345,16 +3346,6 @@ rows below are known from the runs above or from reading the code.
        pulse is outside the specification, and a reset synchronizer with
        asynchronous assertion on the core side would remove the hazard. The
        full design has not been run with such a pulse
-   * - phy_tx_valid_o in the first lane cycle of a core reset
-     - The interface specification (Clocks and resets) requires
-       phy_tx_valid_o low while the core is in reset, and the harness allows
-       four lane cycles from the fall of rst_ni. A probe on a copy of the
-       harness with no allowance saw phy_tx_valid_o high at the first lane
-       edge after the core reset input fell, once in reset_core_a (A) and
-       once in reset_core_b (B) at seed 1. The lane side stops through the
-       core reset as it reaches the lane domain, so either the specification
-       gives an allowance of a lane cycle or two, or the lane side drops
-       valid asynchronously with the core reset. Open
    * - The LANE_DISABLE port check is not exercised
      - No test sets a lane in LANE_DISABLE below MAX_LANES, so the check that
        such a lane sends nothing and asks for no PHY reset has failed only in

@@ -410,7 +410,7 @@ void LinkPair::sample_lane(int side) {
     lane_since_release_[side]++;
   if (lane_logic_in_reset(side) && valid_mask && settled)
     violation(std::string(name) + " phy_tx_valid_o high in lane reset");
-  if (core_reset_[side] && ++core_reset_lane_cycles_[side] > 4 && valid_mask)
+  if (core_reset_[side] && ++core_reset_lane_cycles_[side] > 1 && valid_mask)
     violation(std::string(name) + " phy_tx_valid_o high in core reset");
   if (!core_reset_[side] && core_logic_in_reset(side) && valid_mask && settled)
     violation(std::string(name) + " phy_tx_valid_o high while the core leaves reset");

@@ -190,6 +190,7 @@ class LinkPair {
   uint32_t irq_enable_[kSides] = {};    // IRQ_ENABLE as written
   unsigned lane_disable_[kSides] = {};  // CONTROL.LANE_DISABLE as written
   uint64_t disabled_at_[kSides][kLanes] = {};
+  unsigned disable_waits_active_[kSides] = {};  // set outside active, checked from the next active
   int irq_stray_[kSides] = {};
   int request_after_ack_[kSides][kLanes] = {};
 

@@ -20,7 +20,7 @@ namespace {
 constexpr int kRxVcSlots[kSides] = {TB_RX_VC_SLOTS, TB_B_RX_VC_SLOTS};
 constexpr unsigned kLaneMask = (1u << kLanes) - 1;
 
-// A lane set in LANE_DISABLE in active goes quiet once its lane FIFO has drained.
+// A lane set in LANE_DISABLE goes quiet once its lane FIFO has drained.
 // The FIFO holds a few flits of words, so we allow 64 lane cycles.
 constexpr uint64_t kDisableDrain = 64 * kLanePeriod;
 
@@ -136,6 +136,7 @@ void LinkPair::port_rules_reset(int side) {
   // Registers return to their reset values
   irq_enable_[side] = 0;
   lane_disable_[side] = 0;
+  disable_waits_active_[side] = 0;
   irq_stray_[side] = 0;
   apb_setup_in_reset_[side] = true;
 
@@ -226,6 +227,8 @@ void LinkPair::apb_transfer_rules(int side) {
       lanes &= kLaneMask;
       for (int lane = 0; lane < kLanes; lane++)
         if (((lanes & ~lane_disable_[side]) >> lane) & 1) disabled_at_[side][lane] = now_;
+      if (!monitor[side].in_flits()) disable_waits_active_[side] |= lanes & ~lane_disable_[side];
+      disable_waits_active_[side] &= lanes;
       lane_disable_[side] = lanes;
     }
     return;
@@ -283,7 +286,16 @@ void LinkPair::lane_port_rules(int side, unsigned valid_mask) {
   bool quiet_reset = lane_logic_in_reset(side) || core_logic_in_reset(side);
   for (int lane = 0; lane < kLanes; lane++) {
     bool request = (model->phy_rst_req_o >> lane) & 1;
-    if (((lane_disable_[side] >> lane) & 1) && now_ - disabled_at_[side][lane] > kDisableDrain) {
+
+    // A lane disabled during training may keep sending training words until
+    // the side next enters active, so its drain time counts from there.
+    bool waits = (disable_waits_active_[side] >> lane) & 1;
+    if (waits && monitor[side].in_flits()) {
+      disable_waits_active_[side] &= ~(1u << lane);
+      disabled_at_[side][lane] = now_;
+      waits = false;
+    }
+    if (((lane_disable_[side] >> lane) & 1) && !waits && now_ - disabled_at_[side][lane] > kDisableDrain) {
       if ((valid_mask >> lane) & 1)
         port_error(side, "phy_tx_valid_o[" + std::to_string(lane) + "] high on a lane set in LANE_DISABLE");
       if (request) port_error(side, "phy_rst_req_o[" + std::to_string(lane) + "] high on a lane set in LANE_DISABLE");

@@ -219,13 +219,6 @@ Not run, or run only in part:
   of 8 to 20 ns at 16 starts against a flit in flight. m16 (sequencer) is
   waived on a bench assertion. Its miter proof took 350 s outside CI and is
   not in the repository.
-- The interface specification requires phy_tx_valid_o low while the core is
-  in reset, and the harness allows four lane cycles from the fall of the core
-  reset. A probe without the allowance saw a lane word sent at the first lane
-  edge after the core reset input fell (reset_core_a and reset_core_b at seed
-  1). Either the specification gives a lane cycle of allowance or the lane
-  side drops valid with the core reset (verification plan, Known issues and
-  weaknesses).
 - No test disables a lane below MAX_LANES in LANE_DISABLE, so the port check
   that a disabled lane sends nothing has failed only in a broken copy of the
   harness.

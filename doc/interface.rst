@@ -1277,7 +1277,7 @@ No port accepts a transfer while the logic behind it is in reset:
      - low
      - normal operation
    * - phy_tx_valid_o
-     - low
+     - low from the second lane clock edge of the reset
      - low
    * - phy_rst_req_o
      - low from the second lane clock edge of the reset

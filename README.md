@@ -224,6 +224,9 @@ Not run, or run only in part:
   full outside a clear, which the link tests check but no proof does. No
   stimulus within the specification tells m32 apart, including lane resets
   of 8 to 20 ns at 16 starts against a flit in flight.
+- No test disables a lane below MAX_LANES in LANE_DISABLE, so the port check
+  that a disabled lane sends nothing has failed only in a broken copy of the
+  harness.
 - A lane reset shorter than one core clock period can be missed by the core,
   which then never retrains while the lane FIFOs are emptied (found by a probe
   in the training bench). The interface specification requires every reset

@@ -67,11 +67,17 @@ declare -A UNIT_DENSITY=(
 )
 # The reorder engine's 36 macros and the unpacker's 32 have a pin on every
 # track of their long edge. The sequencer's four replay macros get 4 um to
-# leave the router more room at their pins.
+# leave the router more room at their pins. The aligner's deskew macros
+# get 4 um because at 2 um the gaps between them held no placement row (the
+# platform removes rows within 2 um of a macro). Their clock leaves then sat
+# outside the macro blocks and reached some clock pins over long wires, and
+# after global routing lane 2's write data had -71.3 ps of hold that the
+# repair could not fix.
 declare -A UNIT_HALO=(
   [cll_rx_reorder]="6 6"
   [cll_rx_unpacker]="6 6"
   [cll_tx_seq]="4 4"
+  [cll_rx_aligner]="4 4"
 )
 
 fail() {

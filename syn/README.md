@@ -408,9 +408,10 @@ A unit timed alone also carries the port delays of the SDC on both sides of
 every feed-through path, which the whole design does not.
 
 Where a unit did not route at the configuration's 40% cap, 0.55 placement
-density and 2 um macro halo, `run.sh` gives it a lower cap, a lower density
-or a wider halo (`UNIT_UTILIZATION`, `UNIT_DENSITY` and `UNIT_HALO`), each
-entry with the trouble that the earlier run had. The CRC-64 units and the
+density and 2 um macro halo, or its hold could not be repaired, `run.sh`
+gives it a lower cap, a lower density or a wider halo (`UNIT_UTILIZATION`,
+`UNIT_DENSITY` and `UNIT_HALO`), each entry with the trouble that the
+earlier run had. The CRC-64 units and the
 FEC decoder are XOR matrices that fill every track around them. The macros
 of the reorder engine and the unpacker have a pin on every track of their
 long edge. Note that a lower utilization makes the die larger, and the
@@ -522,11 +523,50 @@ repair that follows global routing, which those two runs never reached.
 The aligner's first attempt shows the same kind of hold failure at the RAM
 macros' write data, but here the repair could not close it, because one
 leaf of the clock tree feeds four macro clock pins with a slew of 628 ps.
-Its next attempt needs the macros' clock pins spread over more leaf buffers
-(or a larger halo, so that fewer macros share a leaf). The flow repairs
-no hold after global routing, so unless detail routing changes the figure,
-the sign-off of this attempt will fail hold, and it then counts as the
-aligner's first miss.
+The flow repairs no hold after global routing, so unless detail routing
+changes the figure, the sign-off of this attempt will fail hold, and it then
+counts as the aligner's first miss.
+
+The cause was the macro placement. At 2 um the deskew macros were placed in
+rows with gaps of about 4 um, and the platform removes placement rows within
+2 um of a macro, so no cell could sit between two macros. Some clock pins
+faced such a gap, so their leaf buffers had to sit outside the macro block,
+with long wires to the pins. The aligner now has a 4 um halo in `run.sh`,
+which leaves rows beside every macro. We took the aligner alone through the
+flow up to global routing only (the `cts` and `grt` targets of the flow's
+Makefile, called as `run.sh` calls it, with `NUM_CORES=2`, 40% and 0.55),
+four times, and read the clock and the hold at the 24 macros with
+`syn/macro_clock.tcl` through the flow's `make run` (`CLL_STAGE=4_cts` or
+`CLL_STAGE=5_1_grt`). It uses placement parasitics after CTS and global
+route parasitics after global routing. Arrivals are the least over the
+corners (BC), and slews the worst. The clustering runs give the clock tree
+`-macro_clustering_size 2 -macro_clustering_max_diameter 10` through
+`CTS_ARGS`, one leaf per macro in place of the tool's four clock pins within
+50 um.
+
+| Halo | Macro clustering | Macro clock after CTS | Flop clock after CTS | Macro clock after global routing | Flop clock after global routing | Hold repair after global routing |
+|---|---|---|---|---|---|---|
+| 2 um | default, 12 leaves | 214 to 299 ps, slew up to 262 ps | 207 to 232 ps | 168 to 414 ps, slew up to 660 ps | 166 to 187 ps | 186 failing endpoints (worst -156.7 ps), stopped with RSZ-0066 after 83 buffers at -71.3 ps (total -1,266.9 ps) |
+| 2 um | one macro per leaf, 23 leaves | 174 to 287 ps, slew up to 312 ps | 212 to 238 ps | 145 to 331 ps, slew up to 497 ps | 168 to 189 ps | 228 failing endpoints (worst -111.9 ps, lane 1), stopped with RSZ-0066 after 36 buffers at -35.8 ps (total -746.4 ps) |
+| 4 um | one macro per leaf | 171 to 286 ps, slew up to 301 ps | 211 to 231 ps | 134 to 214 ps, slew up to 240 ps | 169 to 184 ps | no hold violation |
+| 4 um (committed) | default, 13 leaves | 209 to 249 ps, slew up to 93 ps | 205 to 225 ps | 158 to 190 ps, slew up to 93 ps | 167 to 181 ps | no hold violation |
+
+The first row repeats the first attempt's repairs exactly (43 endpoints
+fixed with 61 buffers at CTS, then the figures above). One leaf per macro
+alone halved the hold deficit but left the macros in the gaps late. In both
+runs with one leaf per macro, one macro's clock pins hung directly on a
+branch buffer of the tree, on a net of 15 or 16 pins. With the 4 um halo the
+default clustering did better than one leaf per macro, so we kept the
+default. In the committed setting the SDC's reference flop is reached at
+175.6 ps, the hold repair at CTS fixed 28 endpoints with 35 buffers, and
+after global routing, which left no overflow (26.5% of the routing resources
+used), setup was +453.6 ps at WC and +1,336.6 ps at BC and hold +54.4 ps at
+WC and +15.9 ps at BC, with +23.7 ps at the macros' write data. Floorplan
+and placement took 11 minutes and the global routing step 15 minutes, 11 of
+them in pin access. These are global route figures only. The full layout with the 4 um
+halo has not run, and only its sign-off can say whether the aligner passes,
+because detail routing changes the parasitics and no hold repair follows it.
+The full attempt is `NUM_CORES=4 bash syn/run.sh pnr DIR cll_rx_aligner`.
 
 The first layout of the link training unit, before
 its training word CRC became a balanced tree, missed setup at WC by 726.9 ps

@@ -404,7 +404,8 @@ Top-level tests
 
 Top-level tests run in the two-instance harness at x4 with the default build
 unless the table says otherwise. ``make test`` runs every written test at
-seed 1, and goodput also at seeds 2 to 5. The first tests of the table run in
+seed 1, goodput also at seeds 2 to 5, and the failing seeds of the
+`Seed soak`_ in link_soak entries of their own. The first tests of the table run in
 the entries link, link_resets, link_reorder_overflow and link_goodput to
 link_goodput_s5. The later ones run in link_cases and link_fresh_retry in the
 default build, and in link_lanes8_cases, link_lanes8_rate and
@@ -486,7 +487,9 @@ repeated on this version and are not given here.
        is measured at the PHY ports (see `Recovery loop`_)
      - Re-NAK. Window full
      - passes at seeds 1 to 5 (link_goodput, link_goodput_s2 to
-       link_goodput_s5)
+       link_goodput_s5). Fails at seeds 22 and 24 of the seed soak
+       (link_soak_goodput_s22 and link_soak_goodput_s24, known failures, see
+       `Seed soak`_)
    * - duplex_goodput
      - The goodput stimulus and error model, judged in both directions. Each
        run's channel delays are searched as in goodput, but each step after
@@ -499,14 +502,18 @@ repeated on this version and are not given here.
        in both directions
      - None
      - passes at seeds 1 to 3 (link_duplex, link_duplex_s2,
-       link_duplex_s3, run apart from the rest of make test)
+       link_duplex_s3, run apart from the rest of make test). Fails at
+       seeds 6, 16, 20, 22 and 24 of the seed soak (link_soak_duplex_goodput
+       entries, known failures, see `Seed soak`_)
    * - duplex_latency
      - Latency as in latency, measured at A with light traffic both ways,
        and then at A and at B with every channel backlogged both ways. Each
        of the three figures is held to 12 cycles at MAX_LANES 4
      - None
      - passes at seeds 1 to 3 (link_duplex, link_duplex_s2,
-       link_duplex_s3, run apart from the rest of make test)
+       link_duplex_s3, run apart from the rest of make test). Fails at
+       seed 4 of the seed soak (link_soak_duplex_latency_s4, a known
+       failure, see `Seed soak`_)
    * - lost_tail
      - Light traffic with gaps of up to 400 cycles, and one in ten new data
        flits from A lost, so that many losses are followed only by idle
@@ -1611,6 +1618,110 @@ parentheses:
 The mean loop from a loss to its freeing ack is 117.2 to 127.6 flit times
 over the five seeds, just inside the 128-flit window. Each mean is taken over
 204 to 212 losses.
+
+Seed soak
+---------
+
+The random top-level tests of the default build were also run at seeds that
+``make test`` does not use, each as ``bash dv/tb/run.sh <test> <seed>`` with
+the channel, error and skew models of the test unchanged. Two runs went at a
+time, and the wall times below are those of one run with the harness already
+built, except the first reorder_overflow run, which took 145 s because it
+built the REORDER_DEPTH 32 harness.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 18 26 30
+
+   * - Test
+     - Seeds
+     - Failing seeds
+     - Wall time of one run (s)
+   * - errors
+     - 2 to 40
+     - none
+     - 15 to 40
+   * - goodput
+     - 6 to 40
+     - 22, 24
+     - 23 to 97
+   * - duplex_goodput
+     - 4 to 26
+     - 6, 16, 20, 22, 24
+     - 42 to 81
+   * - duplex_latency
+     - 4 to 26
+     - 4
+     - 14 to 40
+   * - latency
+     - 2 to 30
+     - none
+     - 8 to 15
+   * - reorder_overflow
+     - 2 to 40
+     - none
+     - 1 to 4
+   * - lane_loss, lane_fail_replay
+     - 2 to 40
+     - none
+     - 6 to 17
+   * - reset_core_a, reset_lane_a, reset_core_a_blocked
+     - 2 to 40
+     - none
+     - 4 to 16
+   * - lane_loss_sweep
+     - 2 to 22
+     - none
+     - 77 to 167
+   * - degrade, retrain_stored
+     - 2 to 40
+     - none
+     - 5 to 38
+   * - credit_corrupt, wrap_replay, replay_timer
+     - 2 to 40
+     - none
+     - 2 to 26
+
+Every failing seed was run again and failed with the same figures. Each has
+an entry of its own in ``make test`` (link_soak_goodput_s22 and so on) and is
+listed in ``dv/known_failures.list``. No run lost, repeated or corrupted a
+message, and every scoreboard, wire, reset and assertion check passed in all
+of them. The failures are the goodput and latency targets.
+
+Goodput over the soak ranged from 96.44% to 99.19% in goodput and from 96.44%
+to 99.22% in duplex_goodput. The seven misses have one cause, which we traced
+on the wire in goodput at seeds 22 and 24 and duplex_goodput at seeds 6, 16
+and 20. Take goodput at seed 22. A's flits 627 to 633 are lost in one burst,
+and B NAKs them on seven flits in a row, but the last three of those fall in
+an eight-flit burst of corrupted B flits. The resends of 627 to 630 each
+arrive as B's E, so they renew no NAK, and 631 to 633 wait for the re-NAK
+counter. It NAKs them again 2.55 us after their first NAK, within the one to
+two intervals of 512 cycles that the interface specification allows
+(Protocol, Re-NAK and replay timer). A's 128-flit window is full about 1 us
+after the loss, so A sends idle flits for the rest of the wait, and one such
+wait in the 60,000-cycle window costs about 1.5% of goodput. At seed 24 the
+first NAK of 74 is lost alone, and its renewal at the resend of 75 is lost in
+a burst, so 74 waits for the counter as well. In the duplex runs at seeds 6,
+16 and 20 the waits were 2.46 us, 2.73 us and 2.68 us. At seeds 16 and 20
+the direction that missed was A to B, whose least round trip (437.7 ns and
+420.8 ns) is the longer loop of its run. duplex_goodput at seeds 22 and 24
+settled on the same channel delays as goodput at those seeds and repeats the
+same runs from A to B. Every re-NAK we traced came within two intervals of
+the last NAK sent, so the design follows the specification in these runs,
+and the misses come from the re-NAK wait at the default RENAK_INTERVAL
+against a window that covers about 1 us.
+
+duplex_latency at seed 4 measured 13 core cycles at A under light traffic on
+one flit of 2,511 (2,492 took 9 and 18 took 11). That flit, B's 831, was the
+third flit of channel 3 within 24 ns, after 828 and 830, and the first word
+of its message waited behind seven words of two earlier messages of that
+channel at the master port. Every flit above 9 cycles in that run showed its
+first word one cycle after the previous message of its channel left the
+port, so the extra cycles are queuing at the port, which takes at most four
+slots a cycle. The wait is two cycles longer than the seven port cycles
+alone would give, which fits the unpacker's RAM path of 4 cycles against 2
+for pass-through (unpacker bench), but we have not traced it. The latency
+test itself gave at most 12 cycles at seeds 2 to 30.
 
 Coverage
 ========
@@ -2938,8 +3049,8 @@ a layout, two syntheses and test builds.
 Known issues and weaknesses
 ===========================
 
-``dv/known_failures.list`` is empty, and
-``dv/mutants/survivors.list`` is empty. The other
+``dv/known_failures.list`` holds the eight link_soak entries of the
+`Seed soak`_, and ``dv/mutants/survivors.list`` is empty. The other
 rows below are known from the runs above or from reading the code.
 
 .. list-table::
@@ -2948,6 +3059,17 @@ rows below are known from the runs above or from reading the code.
 
    * - Issue
      - Reason and status
+   * - The goodput target is missed at some seeds
+     - goodput misses 97% at seeds 22 and 24 (96.63% and 96.44%) and
+       duplex_goodput at seeds 6, 16, 20, 22 and 24 (96.44% to 96.91%). In
+       each traced case the first NAKs of lost flits were lost in a burst of
+       corrupted flits going the other way, and the flits waited 2.1 to
+       2.7 us for the re-NAK counter while the 128-flit window stood full
+       (see `Seed soak`_). Known failures, open
+   * - The receive latency reaches 13 cycles at x4 behind port queuing
+     - duplex_latency at seed 4 measured 13 core cycles on one flit whose
+       message waited behind seven words of two earlier messages of its
+       channel at the master port (see `Seed soak`_). Known failure, open
    * - The go-back-N cost bound of the errors test is loose
      - Where a receiver is shorter than the flits in flight over one round
        trip, each go-back-N NAK that it sends allows the sender's whole

@@ -503,7 +503,7 @@ repeated on this version and are not given here.
      - None
      - passes at seeds 1 to 3 (link_duplex, link_duplex_s2,
        link_duplex_s3, run apart from the rest of make test). Fails at
-       seeds 6, 16, 20, 22 and 24 of the seed soak (link_soak_duplex_goodput
+       seeds 6, 16, 20, 22, 24 and 28 of the seed soak (link_soak_duplex_goodput
        entries, known failures, see `Seed soak`_)
    * - duplex_latency
      - Latency as in latency, measured at A with light traffic both ways,
@@ -1646,11 +1646,11 @@ built the REORDER_DEPTH 32 harness.
      - 22, 24
      - 23 to 97
    * - duplex_goodput
-     - 4 to 26
-     - 6, 16, 20, 22, 24
+     - 4 to 34
+     - 6, 16, 20, 22, 24, 28
      - 42 to 81
    * - duplex_latency
-     - 4 to 26
+     - 4 to 34
      - 4
      - 14 to 40
    * - latency
@@ -1670,7 +1670,7 @@ built the REORDER_DEPTH 32 harness.
      - none
      - 4 to 16
    * - lane_loss_sweep
-     - 2 to 22
+     - 2 to 26
      - none
      - 77 to 167
    * - degrade, retrain_stored
@@ -1688,10 +1688,10 @@ listed in ``dv/known_failures.list``. No run lost, repeated or corrupted a
 message, and every scoreboard, wire, reset and assertion check passed in all
 of them. The failures are the goodput and latency targets.
 
-Goodput over the soak ranged from 96.44% to 99.19% in goodput and from 96.44%
-to 99.22% in duplex_goodput. The seven misses have one cause, which we traced
-on the wire in goodput at seeds 22 and 24 and duplex_goodput at seeds 6, 16
-and 20. Take goodput at seed 22. A's flits 627 to 633 are lost in one burst,
+Goodput over the soak ranged from 96.44% to 99.19% in goodput and from 95.29%
+to 99.22% in duplex_goodput. The eight misses have one cause, which we traced
+on the wire in goodput at seeds 22 and 24 and duplex_goodput at seeds 6, 16,
+20 and 28. Take goodput at seed 22. A's flits 627 to 633 are lost in one burst,
 and B NAKs them on seven flits in a row, but the last three of those fall in
 an eight-flit burst of corrupted B flits. The resends of 627 to 630 each
 arrive as B's E, so they renew no NAK, and 631 to 633 wait for the re-NAK
@@ -1702,9 +1702,10 @@ after the loss, so A sends idle flits for the rest of the wait, and one such
 wait in the 60,000-cycle window costs about 1.5% of goodput. At seed 24 the
 first NAK of 74 is lost alone, and its renewal at the resend of 75 is lost in
 a burst, so 74 waits for the counter as well. In the duplex runs at seeds 6,
-16 and 20 the waits were 2.46 us, 2.73 us and 2.68 us. At seeds 16 and 20
-the direction that missed was A to B, whose least round trip (437.7 ns and
-420.8 ns) is the longer loop of its run. duplex_goodput at seeds 22 and 24
+16, 20 and 28 the waits were 2.46 us, 2.73 us, 2.68 us and 2.42 us. At seeds
+16, 20 and 28 the direction that missed (A to B, A to B and B to A) has the
+longer loop of its run, with a least round trip of 437.7 ns, 420.8 ns and
+422.4 ns. duplex_goodput at seeds 22 and 24
 settled on the same channel delays as goodput at those seeds and repeats the
 same runs from A to B. Every re-NAK we traced came within two intervals of
 the last NAK sent, so the design follows the specification in these runs,
@@ -3049,7 +3050,7 @@ a layout, two syntheses and test builds.
 Known issues and weaknesses
 ===========================
 
-``dv/known_failures.list`` holds the eight link_soak entries of the
+``dv/known_failures.list`` holds the nine link_soak entries of the
 `Seed soak`_, and ``dv/mutants/survivors.list`` is empty. The other
 rows below are known from the runs above or from reading the code.
 
@@ -3061,7 +3062,7 @@ rows below are known from the runs above or from reading the code.
      - Reason and status
    * - The goodput target is missed at some seeds
      - goodput misses 97% at seeds 22 and 24 (96.63% and 96.44%) and
-       duplex_goodput at seeds 6, 16, 20, 22 and 24 (96.44% to 96.91%). In
+       duplex_goodput at seeds 6, 16, 20, 22, 24 and 28 (95.29% to 96.91%). In
        each traced case the first NAKs of lost flits were lost in a burst of
        corrupted flits going the other way, and the flits waited 2.1 to
        2.7 us for the re-NAK counter while the 128-flit window stood full

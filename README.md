@@ -157,7 +157,7 @@ PHY receive port, is 400 to 408 ns.
 | The same at the 400 ns round trip | x2 99.98% and 100.01%, x4 100.00% and 100.01%, x8 100.00% and 100.00% | `make test` (link_lanes2_rate_rt400, link_rate_rt400, link_lanes8_rate_rt400, rate_rt400) |
 | Setup slack at MAX_LANES 8 of every unit whose width grows with MAX_LANES, synthesized alone, before placement | every one meets the core and lane clocks, the least margins +380.3 ps (decode section) and +452.5 ps (sequencer) | `bash syn/run.sh synth DIR UNIT` with `CLL_DEFINES="-D CLL_MAX_LANES=8"`, the flow of `make synth` (`syn/README.md`, Units) |
 | Receive latency at MAX_LANES 8 (the target is stated at x4) | at most 13 core cycles, mean 9.02, over 2,571 flits | `make test` (link_lanes8_rate, latency) |
-| Both directions loaded at once: goodput with 1% of flits uncorrectable in bursts (A to B / B to A, the shorter of the two round trips at 400 to 408 ns), slot fill, receive latency | goodput 98.61%/98.50%, 97.95%/98.62% and 98.59%/98.75% at seeds 1 to 3, fill 100.00% both ways, latency at most 12 cycles at A under light traffic and at most 9 at A and B under backlog. Goodput missed in one direction at seeds 6, 16, 20, 22 and 24 (96.44% to 96.91%) and latency 13 cycles at A at seed 4, known failures | `make test` (link_duplex and link_duplex_s2 to s3, the link_soak_duplex entries, duplex_goodput, duplex_latency) |
+| Both directions loaded at once: goodput with 1% of flits uncorrectable in bursts (A to B / B to A, the shorter of the two round trips at 400 to 408 ns), slot fill, receive latency | goodput 98.61%/98.50%, 97.95%/98.62% and 98.59%/98.75% at seeds 1 to 3, fill 100.00% both ways, latency at most 12 cycles at A under light traffic and at most 9 at A and B under backlog. Goodput missed in one direction at seeds 6, 16, 20, 22, 24 and 28 (95.29% to 96.91%) and latency 13 cycles at A at seed 4, known failures | `make test` (link_duplex and link_duplex_s2 to s3, the link_soak_duplex entries, duplex_goodput, duplex_latency) |
 | Mean time from a loss to the ack that frees its replay entry, against the 128-flit window | 117.2 to 127.6 flit times over seeds 1 to 5, both directions | `make test` (link_goodput to link_goodput_s5) |
 | Selective NAKs of one missing flit while a go-back-N passes a REORDER_DEPTH 32 receiver, against the specification's bound of 2 + floor(T / renak_interval) | 2 (bound 2) with its resend lost, 3 over 2,976 ns (bound 4) with a NAK lost as well, and at most 2 for any number in the errors test | `make test` (link_gbn, link_unequal) |
 | RTL line and branch coverage, test plan cover points | 98.31% of lines and branches (1,163 of 1,183, 26 excluded, in the default and REORDER_DEPTH 32 builds), 43 of 43 cover points over 143 passing test runs of every link entry | `make test COVERAGE=1`, then `make coverage` |
@@ -210,7 +210,7 @@ Not run, or run only in part:
 - A seed soak of the random top-level tests at the default build (seeds 2 to
   40, the verification plan's Seed soak) lost, repeated or corrupted no
   message, but missed two targets. Goodput fell below 97% at goodput seeds
-  22 and 24 and duplex_goodput seeds 6, 16, 20, 22 and 24 (96.44% to
+  22 and 24 and duplex_goodput seeds 6, 16, 20, 22, 24 and 28 (95.29% to
   96.91%). In each traced case the first NAKs of lost flits were lost in a
   burst of corrupted flits going the other way, and the flits waited 2.1 to
   2.7 us for the re-NAK counter at the default RENAK_INTERVAL while the

@@ -1138,6 +1138,42 @@ on the loaded machine).
      - passes (window_wrap, lost_flit_run, retrain_stored), see below
      - 194 s in a ``make test`` run of this entry alone, most of it
        rebuilding the harness
+   * - link_vc2_replay
+     - NUM_VC 2
+     - passes (wrap_replay, replay_timer, credit_corrupt, lost_flit_run,
+       nak_train_lost, stale_replay_wrap, lane_fail_replay, lane_loss,
+       degrade, retrain_stored, reset_core_a, reset_core_a_blocked,
+       credit_start, empty_tlast)
+     - 57 s of CPU time for its tests
+   * - link_vc8_replay
+     - NUM_VC 8
+     - passes (the tests of link_vc2_replay and window_wrap)
+     - 151 s of CPU time
+   * - link_depth32_replay
+     - REPLAY_DEPTH, REORDER_DEPTH and RX_VC_SLOTS 32
+     - passes (wrap_replay, replay_timer, credit_corrupt, nak_train_lost,
+       lane_fail_replay, lane_loss, degrade, reset_core_a,
+       reset_core_a_blocked, empty_tlast)
+     - 26 s of CPU time
+   * - link_depth256_replay
+     - REPLAY_DEPTH and REORDER_DEPTH 256
+     - passes (the tests of link_vc2_replay)
+     - 83 s of CPU time
+   * - link_lanes2_cases
+     - MAX_LANES 2, trained at x2
+     - passes (reset_core_a, reset_core_b, reset_lane_b,
+       reset_core_a_blocked, the four first_cycle tests, credit_start,
+       empty_tlast, configure_race, fill)
+     - 48 s of CPU time
+   * - link_lanes8_plan
+     - MAX_LANES 8, trained at x8
+     - passes (reset_core_a_blocked, credit_start, empty_tlast,
+       configure_race)
+     - 26 s of CPU time
+   * - link_vc2_regs, link_vc8_regs, link_depth256_regs
+     - NUM_VC 2, NUM_VC 8, REPLAY_DEPTH and REORDER_DEPTH 256
+     - passes (regs_top), after the harness fixes below
+     - 35 s, 96 s and 56 s of CPU time
 
 The wall times are those of the last full ``make test`` run, which runs
 several entries at once. Each includes building the entry's harness or
@@ -1155,6 +1191,117 @@ reorder_overflow passed at seeds 1 and 2 in the pair of link_gbn as well (B
 alone at REPLAY_DEPTH 32 and REORDER_DEPTH 32). That pair needs two model
 builds, and its entry took 851 s at MAX_LANES 8, so the entries use one
 build with REORDER_DEPTH 32 at both ends instead.
+
+The nine entries from link_vc2_replay on are newer again. They reuse the
+harness builds of link_vc2, link_vc8, link_depth32, link_depth256,
+link_lanes2 and link_lanes8, so they add no build. Their tests were run one
+at a time with ``dv/tb/run.sh`` at seed 1 on a machine loaded 15 to 19 on 8
+cores, where wall times meant little, so the table gives the CPU time of
+each entry's tests instead (the most of any seed where a test ran at more
+than one). In the four replay entries of the NUM_VC and depth builds every
+test also passed at seeds 2, 3 and 4, and every test but window_wrap at
+seed 5. The regs entries ran at seed 1 only. At seed 1
+reorder_overflow, gbn_resend_lost, gbn_nak_lost, gbn_nak_lost_timer, errors
+and regs_top_reorder also passed at NUM_VC 2 and 8 with REORDER_DEPTH 32 at
+both ends, and at REPLAY_DEPTH 256 against REORDER_DEPTH 32 (regs_top_reorder
+there after the fix below). Those take a harness build each and are not in
+``make test``. lost_tail, reset_core_b, reset_lane_b, lane_corrupt,
+lane_corrupt_stall, first_cycle_core_a, first_cycle_lane_b, reversal,
+training_payload, latency and rate passed at seed 1 in the NUM_VC 2 and 8
+and REPLAY_DEPTH 256 builds too, and fill and goodput at NUM_VC 8 and
+REPLAY_DEPTH 256 (98.93% and 99.02% of error-free).
+
+Running the tests in these builds showed six faults of the harness, now
+fixed. In each the design did what the specification asks:
+
+- fill judged the flit rate against 8 ns flit times at every width, so at x2
+  it read 50% where every flit time carried a new data flit. It now takes the
+  flit time of the trained width.
+- The register tests expected the reset value of DEPTH with REPLAY_DEPTH 128
+  and RX_VC_SLOTS 512, so at REPLAY_DEPTH 256 they expected 0x20008080 where
+  the register read 0x20008100. The value now comes from the build.
+- regs_top sent its three 320-byte messages on channel 2, which does not
+  exist at NUM_VC 2, so the harness wrote past its channel arrays and B's
+  channel 0 carried them. They now go on the last channel there.
+- regs_top expected B's error log to hold every truncation of a partner
+  restart. At NUM_VC 8 eight messages were cut, so the log filled and
+  flagged its overflow, as the register map specifies. The check now allows
+  that when the entries can pass eight.
+- The errors that the register tests write into flits in flight were not
+  counted as failed flits by the wire monitor's NAK check. At REPLAY_DEPTH
+  256, in the replay limit phase, B NAKed A's next number after the harness
+  had damaged copies of A's oldest flit, and the check flagged it as a NAK
+  with no failed flit behind it. They now count like the channel model's
+  errors.
+- regs_top bounded B's transmit fresh discards by A's last ack on the wire
+  when A's core reset began. A flit already in A's lane FIFOs can still
+  leave in the first lane cycles of the reset, and at NUM_VC 2 one did, 2 ns
+  in, with an ack one higher, so B discarded 36 flits against a bound of 37.
+  The bound now takes the ack of such a flit.
+
+Some tests need more than a build can give, and fail there for that reason
+alone. They stay out of the entries:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 12 30 40
+
+   * - Test
+     - Build
+     - Seen at seeds 1 and 2
+     - Why
+   * - window_wrap
+     - vc2, depth32, depth256
+     - A's window never fills: at most 74, 18 and 148 flits outstanding
+     - While flit 960 is missing B releases nothing, so A can place at most
+       NUM_VC times RX_VC_SLOTS slots past it. That is 73, 9 and 146 full
+       flits, fewer than REPLAY_DEPTH
+   * - lost_flit_run, stale_replay_wrap, retrain_stored
+     - depth32
+     - A sends 10 and 12 flits after 100 against N = 31. A's new flits stop
+       12 and 13 numbers short of the wrap. B holds 18 to 21 flits against
+       the 40 that retrain_stored waits for, and A reaches its replay limit
+       and retrains while it waits
+     - The same credit bound of 9 full flits
+   * - fill, rate, goodput
+     - depth32
+     - 58% slot fill and new data in 18% of flit times with every channel
+       backlogged, goodput 94.28% and 95.01%
+     - 32 slots a channel cover a small part of a round trip, so credit
+       paces the link
+   * - fill
+     - vc2
+     - 70% slot fill in the three phases after the first
+     - Packing is per channel. A channel of 16-byte messages places one
+       slot a cycle, and the other channel cannot fill a flit every 2.88
+       cycles alone. The target is stated over four channels
+   * - goodput
+     - vc2
+     - 86.17% and 87.89% of error-free
+     - Two channels of 512 slots hold 73 full flits, and a loss takes 124
+       flit times on average to be acked, so A waits for credit after every
+       loss
+   * - goodput
+     - lanes8
+     - 73.37% and 74.10% of error-free
+     - A loss takes about 990 ns to be acked, 247 flit times at x8, against
+       the 128-flit window. The target is stated at x4
+   * - fill
+     - lanes8
+     - 89% to 90% slot fill with a 16-byte channel, 74% to 75% with words
+       every other cycle, and new data flits in 93% of flit times in every
+       phase
+     - Over the default channel the 128-flit window binds at x8, as rate
+       shows. Sources offering a word every other cycle give at most 8 slots
+       a core cycle against the 9.7 that x8 takes. The phases with a 16-byte
+       channel were not analysed further. The target is stated at x4
+
+A run of retrain_stored at REPLAY_DEPTH 32 with extra logging, which the
+harness does not keep, showed that the early retrain comes from the replay
+limit. A resent flit 251 seven times on the wire. Its replay timer then
+expired as a NAK of 251 arrived, so the eighth and ninth counted resends
+fell together, and neither reached the wire before the retrain flush. A's
+replay limit counter read 1.
 
 A flit takes 16 ns at x2 and 4 ns at x8, against 8 ns at x4, so a round trip
 of the same time holds half or twice as many flits. window_wrap, lost_flit_run
@@ -2956,9 +3103,12 @@ rows below are known from the runs above or from reading the code.
        it can resend the whole window, so no tighter figure holds for every
        NAK. The bound therefore checks that the sender resends no more than
        it was asked for, and says little about how often the receiver asks.
-       The NAK bound of the same test covers the asking. In the other builds
-       the NAK counts are logged and not judged, and those builds have not
-       been run with the count. In the default build at seed 1 no number was
+       The NAK bound of the same test covers the asking. In the builds where
+       no receiver is shorter than its partner's window the NAK counts are
+       logged and not judged. In 21 runs of the errors test in the NUM_VC 2
+       and 8 and REPLAY_DEPTH 32 and 256 builds (seeds 1 to 5) and at
+       MAX_LANES 8 (seed 1) no number was NAKed more than twice, and none
+       went over the bound. In the default build at seed 1 no number was
        NAKed more than once. Open
    * - lane_loss_sweep covers one retrain at one seed
      - The moments are those of one retrain requested at B, at seed 1 with

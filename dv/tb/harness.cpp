@@ -525,6 +525,10 @@ bool Channel::replace_word(uint64_t first, uint64_t last, const LaneWord& from, 
   return false;
 }
 
+void Channel::mark_damaged(uint64_t first, uint64_t last) {
+  for (uint64_t column = first; column <= last; column++) damaged_[column % damaged_.size()] = true;
+}
+
 bool Channel::damaged(uint64_t first, uint64_t last) const {
   for (uint64_t column = first; column <= last; column++)
     if (damaged_[column % damaged_.size()]) return true;

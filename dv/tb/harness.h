@@ -315,6 +315,8 @@ class Channel {
   bool replace_word(uint64_t first, uint64_t last, const LaneWord& from, const LaneWord& to);
   // Any error put into columns first..last, or a lane lost while they were sent
   bool damaged(uint64_t first, uint64_t last) const;
+  // Count columns first..last as damaged, for errors a test writes in itself
+  void mark_damaged(uint64_t first, uint64_t last);
   void clear();
 
   // PHY gap on a receiver lane: valid low until the given time (ps), with lock and

@@ -157,9 +157,11 @@ void fill_phase(LinkPair& pair, Checks& checks, const std::string& name, uint64_
   pair.monitor[1].start_window();
   uint64_t start = pair.now();
   pair.run_cycles(window);
-  double flit_times = double(pair.now() - start) / 8000.0;
+  const uint64_t elapsed = pair.now() - start;
   for (int side = 0; side < kSides; side++) {
     const WireMonitor& monitor = pair.monitor[side];
+    const uint64_t flit = cases::flit_time_ps(monitor.width());
+    double flit_times = double(elapsed) / double(flit);
     double fill = monitor.window_new_data
                       ? 100.0 * double(monitor.window_slots) / (14.0 * double(monitor.window_new_data))
                       : 0.0;
@@ -170,8 +172,8 @@ void fill_phase(LinkPair& pair, Checks& checks, const std::string& name, uint64_
     checks.check(monitor.window_new_data > 1000 && fill >= 97.0, "fill " + name + direction, text);
 
     // Under backlog a new data flit should leave in every flit time
-    std::snprintf(text, sizeof(text), "%llu new data flits in %.0f flit times of 8 ns",
-                  (unsigned long long)monitor.window_new_data, flit_times);
+    std::snprintf(text, sizeof(text), "%llu new data flits in %.0f flit times of %g ns at x%d",
+                  (unsigned long long)monitor.window_new_data, flit_times, double(flit) / 1000, monitor.width());
     checks.check(double(monitor.window_new_data) >= 0.99 * flit_times, "flit rate " + name + direction, text);
   }
 }

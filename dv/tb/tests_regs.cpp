@@ -342,6 +342,9 @@ class RegsBench {
     }
     if (!rewrite(info, flit)) return false;
 
+    // The wire NAK check allows a NAK beyond the sender's next number only after failed flits
+    pair.channel[info.side].mark_damaged(info.first_column, info.last_column);
+
     uint8_t decoded[256];
     std::memcpy(decoded, flit, sizeof(decoded));
     cll_ref::RsResult result = cll_ref::rs_decode(decoded);
@@ -535,12 +538,16 @@ void check_access(RegsBench& bench, int side) {
   Checks& checks = bench.checks;
   const std::string who = side_name(side);
   uint32_t param = uint32_t(kLanes) | uint32_t(kChannels) << CLL_PARAM_NUM_VC_SHIFT;
-#ifdef TB_REORDER_DEPTH
-  uint32_t reorder = TB_REORDER_DEPTH;
+#ifdef TB_RX_VC_SLOTS
+  uint32_t slots = TB_RX_VC_SLOTS;
 #else
-  uint32_t reorder = 128;
+  uint32_t slots = 512;
 #endif
-  uint32_t depth = 128u | reorder << CLL_DEPTH_REORDER_SHIFT | 512u << CLL_DEPTH_RX_VC_SLOTS_SHIFT;
+#ifdef TB_B_RX_VC_SLOTS
+  if (side == 1) slots = TB_B_RX_VC_SLOTS;
+#endif
+  uint32_t depth = uint32_t(kReplayDepth[side]) << CLL_DEPTH_REPLAY_SHIFT |
+                   uint32_t(kReorderDepth[side]) << CLL_DEPTH_REORDER_SHIFT | slots << CLL_DEPTH_RX_VC_SLOTS_SHIFT;
   struct Known {
     uint16_t address;
     uint32_t value;
@@ -1040,19 +1047,20 @@ void phase_messages(RegsBench& bench) {
                    "three more empty messages");
   bench.write(0, CLL_REG_IRQ_STATUS, CLL_IRQ_ALL);
 
-  // Three 320-byte messages on channel 2, carried whole
-  Source& long_source = pair.source[0][2];
+  // Three 320-byte messages on channel 2 (the last channel at NUM_VC 2), carried whole
+  const int long_channel = std::min(2, kChannels - 1);
+  Source& long_source = pair.source[0][long_channel];
   long_source.config = SourceConfig();
   long_source.config.enabled = true;
   long_source.config.min_slots = 20;
   long_source.config.max_slots = 20;
   long_source.config.max_messages = long_source.accepted_messages + 3;
-  pair.sink[1][2].max_message_slots = 20;
+  pair.sink[1][long_channel].max_message_slots = 20;
   uint64_t long_before = long_source.accepted_messages;
   pair.run_until([&] { return long_source.accepted_messages >= long_before + 3; }, 20000);
   bench.quiesce();
   uint64_t long_sent = long_source.accepted_messages - long_before;
-  pair.sink[1][2].max_message_slots = kMaxMessageSlots;
+  pair.sink[1][long_channel].max_message_slots = kMaxMessageSlots;
   bench.counters(0, values);
   bench.expect(0, values, CLL_CNT_TX_LONG_MESSAGES, long_sent, "320-byte messages taken");
   bench.expect_log(0, std::vector<std::pair<unsigned, unsigned>>(long_sent, {CLL_LOG_LONG_MESSAGE, 0}), false,
@@ -1229,11 +1237,18 @@ void phase_partner_fresh(RegsBench& bench) {
   // last new flit before the restart, not covered by A's last ack
   uint64_t fresh_before = pair.monitor[1].fresh_restarts;
   uint16_t b_next = bench.tally[1].next_seq;
+  uint16_t a_ack = bench.tally[0].last_ack;
+  uint64_t reset_time = 0;
   bench.phase_hook = [&](const FlitInfo& info) {
     if (info.side == 1 && pair.monitor[1].fresh_restarts == fresh_before) b_next = bench.tally[1].next_seq;
+
+    // A flit already in A's lane FIFOs can still leave in the first lane
+    // cycles of the reset, and B takes its ack
+    if (info.side == 0 && reset_time && info.time < reset_time + 16 * kLanePeriod) a_ack = info.lcw.ack;
   };
+  reset_time = pair.now();
   pair.set_core_reset(0, true);
-  uint16_t a_ack = bench.tally[0].last_ack;
+  a_ack = bench.tally[0].last_ack;
   pair.run_cycles(40);
   pair.step_to_core_edge(0);
   pair.set_core_reset(0, false);
@@ -1268,7 +1283,6 @@ void phase_partner_fresh(RegsBench& bench) {
                                    CLL_CNT_TX_FRESH_DROPPED, CLL_CNT_RX_TRUNCATED, CLL_CNT_RX_FRESH_DISCARDS});
   uint32_t a_irq = CLL_IRQ_LINK_UP | (pair.monitor[0].width() < kLanes ? CLL_IRQ_DEGRADE : 0);
   bench.expect_irq(0, a_irq, "after A's core reset");
-  bench.expect_irq(1, CLL_IRQ_ERROR | CLL_IRQ_RETRAIN | CLL_IRQ_PARTNER_FRESH | CLL_IRQ_LINK_UP, "partner restart");
   bench.expect_log(0, {}, false, "after A's core reset");
 
   // B's log: the packer drop once, one truncation per message cut, and the
@@ -1287,13 +1301,21 @@ void phase_partner_fresh(RegsBench& bench) {
   }
   for (int vc = 0; vc < kChannels; vc++)
     if (pair.board[0][vc].truncated > before.truncated[1]) expected_channels.insert(unsigned(vc));
+  // With more than five channels the truncations can pass the eight entries
+  // the log holds, and then the later entries are dropped and flagged
+  const uint64_t most = 3 + truncated;
+  bool kept = overflow ? entries.size() == CLL_LOG_DEPTH && most > CLL_LOG_DEPTH &&
+                             uint64_t(codes[CLL_LOG_TRUNCATED]) <= truncated
+                       : uint64_t(codes[CLL_LOG_TRUNCATED]) == truncated;
   bool ok = codes[CLL_LOG_FRESH_DROPPED] == 1 && codes[CLL_LOG_TX_FRESH_DISCARD] <= 1 &&
-            codes[CLL_LOG_RX_FRESH_DISCARD] <= 1 && uint64_t(codes[CLL_LOG_TRUNCATED]) == truncated &&
+            codes[CLL_LOG_RX_FRESH_DISCARD] <= 1 && kept &&
             int(entries.size()) == codes[CLL_LOG_FRESH_DROPPED] + codes[CLL_LOG_TX_FRESH_DISCARD] +
-                                       codes[CLL_LOG_RX_FRESH_DISCARD] + codes[CLL_LOG_TRUNCATED] &&
-            !overflow;
+                                       codes[CLL_LOG_RX_FRESH_DISCARD] + codes[CLL_LOG_TRUNCATED];
   checks.check(ok, "error log", "B partner restart: code/channel" + seen + ", " + std::to_string(truncated) +
-                                    " messages truncated");
+                                    " messages truncated" + (overflow ? ", overflow" : ""));
+  bench.expect_irq(1, CLL_IRQ_ERROR | CLL_IRQ_RETRAIN | CLL_IRQ_PARTNER_FRESH | CLL_IRQ_LINK_UP |
+                          (overflow ? CLL_IRQ_LOG_OVERFLOW : 0u),
+                   "partner restart");
   if (truncated <= 1)
     checks.check(truncated_channels.size() <= 1 && (truncated == 0 || truncated_channels == expected_channels),
                  "truncation channel", "B log names the channel of the cut message");

@@ -193,12 +193,17 @@ Not run, or run only in part:
   each other, not a netlist against the RTL, because Icarus cannot read the
   RTL and Verilator cannot read the PDK's flop models. Only the default
   build and clean traffic are simulated.
-- The NUM_VC and depth builds run three or four top-level tests each at seed
-  1. MAX_LANES 2 and 8 also run the replay, lane loss, go-back-N and rate
-  tests, and MAX_LANES 8 the degrade, reset and first-cycle tests, at seed 1
-  (the lanes2 and lanes8 entries of `make test`). One test runs at MAX_LANES 2
-  with 256-flit buffers. Goodput and latency are measured in both directions only at the
-  default build (link_duplex).
+- The NUM_VC and depth builds run the replay, lane loss, degrade, reset,
+  retrain and credit tests at seed 1 (their entries of `make test`), and
+  those tests also passed at seeds 2 to 5 outside `make test`. regs_top runs
+  at NUM_VC 2 and 8 and REPLAY_DEPTH 256 at seed 1. Reorder overflow and
+  go-back-N at NUM_VC 2 and 8, and at REPLAY_DEPTH 256 against REORDER_DEPTH
+  32, passed at seed 1 outside `make test`, because each needs a harness
+  build of its own. MAX_LANES 2 and 8 also run the replay, lane loss,
+  go-back-N, reset, first-cycle and rate tests at seed 1 (the lanes2 and
+  lanes8 entries). One test runs at MAX_LANES 2 with 256-flit buffers.
+  Goodput and latency are measured in both directions only at the default
+  build (link_duplex).
 - The protocol model has no training and no lane widths, so the configure
   re-choice and the width change are not model-checked. Its timers and
   count interval are free choices, so it cannot show that the interval
@@ -278,6 +283,19 @@ Not run, or run only in part:
   window_wrap, lost_flit_run and retrain_stored are derived per width, and
   retrain_stored now checks only that A sends a flit every flit time over
   its span and that B holds the new ones.
+- Outside the default build the credit of the receive buffers can bind
+  before the window does. At NUM_VC 2 the two 512-slot buffers hold 73 full
+  flits, fewer than the 124 flit times a loss takes on average to be acked,
+  so goodput with 1% of flits uncorrectable in bursts is 86.17% and 87.89% of
+  error-free at seeds 1 and 2. With REPLAY_DEPTH 256 at NUM_VC 4 no more than
+  146 full flits can be outstanding, so the window never fills. With
+  RX_VC_SLOTS 32 credit holds a backlogged link to new data in about one
+  flit time in five. At MAX_LANES 8 the same goodput run gives 73.37% and
+  74.10%, because a loss takes about 990 ns (247 flit times) to be acked
+  against the 128-flit window. The goodput target is stated at x4 with four
+  channels, so these figures are measured and not judged. They come from
+  `dv/tb/run.sh goodput` with CLL_BUILD set to vc2 and lanes8, outside `make
+  test` (verification plan, section Builds).
 - The receive latency reaches 12 core cycles at x4, the target, with no
   cycle to spare. At MAX_LANES 8 it reaches 13 cycles on 2 of 2,571 flits
   (`make test`, link_lanes8_rate, latency), which is measured and not judged

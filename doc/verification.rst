@@ -1200,7 +1200,10 @@ cores, where wall times meant little, so the table gives the CPU time of
 each entry's tests instead (the most of any seed where a test ran at more
 than one). In the four replay entries of the NUM_VC and depth builds every
 test also passed at seeds 2, 3 and 4, and every test but window_wrap at
-seed 5. The regs entries ran at seed 1 only. At seed 1
+seed 5. The regs entries ran at seed 1 only. regs_top also passed at seed 1
+at REPLAY_DEPTH 32 and at MAX_LANES 2 and 8, outside ``make test``, and after
+the last fix below in the default build, with fill, regs_top_reorder and
+regs_top_down. At seed 1
 reorder_overflow, gbn_resend_lost, gbn_nak_lost, gbn_nak_lost_timer, errors
 and regs_top_reorder also passed at NUM_VC 2 and 8 with REORDER_DEPTH 32 at
 both ends, and at REPLAY_DEPTH 256 against REORDER_DEPTH 32 (regs_top_reorder
@@ -1211,7 +1214,7 @@ training_payload, latency and rate passed at seed 1 in the NUM_VC 2 and 8
 and REPLAY_DEPTH 256 builds too, and fill and goodput at NUM_VC 8 and
 REPLAY_DEPTH 256 (98.93% and 99.02% of error-free).
 
-Running the tests in these builds showed six faults of the harness, now
+Running the tests in these builds showed seven faults of the harness, now
 fixed. In each the design did what the specification asks:
 
 - fill judged the flit rate against 8 ns flit times at every width, so at x2
@@ -1238,6 +1241,11 @@ fixed. In each the design did what the specification asks:
   leave in the first lane cycles of the reset, and at NUM_VC 2 one did, 2 ns
   in, with an ack one higher, so B discarded 36 flits against a bound of 37.
   The bound now takes the ack of such a flit.
+- The replay timer phase of regs_top counted every data flit with the lost
+  flit's number as a copy of it. At x8 the numbers wrap within the phase,
+  so a new flit 31 counted as a third copy, and the phase expected two
+  replay timeouts where A had resent the flit once and counted one. New
+  flits of the number no longer count.
 
 Some tests need more than a build can give, and fail there for that reason
 alone. They stay out of the entries:

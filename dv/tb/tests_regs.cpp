@@ -793,6 +793,9 @@ void phase_renak_timer(RegsBench& bench, bool timer, size_t count = 1) {
       if (lost.size() < count && info.is_new && !lost.count(info.lcw.seq)) lost[info.lcw.seq] = Lost();
       auto entry = lost.find(info.lcw.seq);
       if (entry == lost.end()) return;
+
+      // At x8 the numbers wrap within the phase, and a new flit of the same number is another flit
+      if (info.is_new && entry->second.copies > 0) return;
       if (++entry->second.copies == 1) bench.damage(info, Damage::kUncorrectable, 1);
       return;
     }

@@ -442,6 +442,7 @@ sign-off report.
 | CRC-64 generator (`cll_crc64_gen`) | default | reference flop | 20,745 | 25% | 0.40 | 0 | 0 | +1,020.8 ps | +85.8 ps | +1,594.1 ps | +38.8 ps | 107.5 ps | 2 h 31 min | `NUM_CORES=4 bash syn/run.sh pnr DIR cll_crc64_gen` |
 | Transmit adapter lane FIFO (`cll_async_fifo`, WIDTH 257, DEPTH 16, write clock core) | default | reference flop | 19,986 | 40% | 0.55 | 0 | 0 | +1,331.4 ps | +60.7 ps | +1,812.5 ps | +25.3 ps | core 102.1 ps, lane 34.6 ps | 1 h 31 min | `NUM_CORES=4 bash syn/run.sh pnr DIR cll_async_fifo` |
 | Transmit adapter lane part (`cll_lane_tx_phy`) | default | reference flop, every port on the lane clock | 3,315 | 19.3% | 0.55 | 0 | 0 | +2,084.1 ps | +104.4 ps | +2,242.8 ps | +51.7 ps | lane 79.3 ps | 21 min | `NUM_CORES=4 bash syn/run.sh pnr DIR cll_lane_tx_phy` |
+| FEC decoder (`cll_fec_dec`, the decode section's split part) | TAG_W 67 | reference flop | 30,122 | 25% | 0.40 | 0 | 0 | +1,441.3 ps | +81.5 ps | +1,832.1 ps | +37.9 ps | 110.3 ps | 2 h 21 min | `NUM_CORES=6 bash syn/run.sh pnr DIR cll_fec_dec` |
 
 Every unit but the receive lane adapter ran on the release RTL and the
 current SDC. The link training ran again after it gained the retrain on
@@ -465,6 +466,16 @@ them down to 877, 504, 6 and 0 in four more passes. Detail routing took
 2 h 3 min and 11.0 GB at its peak, on a die 1.6 times as large (the run at
 40% had reached 8.6 GB when it was stopped). Its worst setup path at WC ends at `beat_o[858]`, and its worst input
 hold path at BC runs from `beat_i[446]` to `beat_o[446]` with +77.8 ps.
+
+The FEC decoder passed on its second attempt, the first with its entry in
+the placement table (25% and 0.40, like the CRC-64 units). Its first attempt
+had been stopped in detail routing after 30 minutes, at 8.0 GB and half of
+the router's first pass with 1,206 violations, to keep two layouts under 16
+GB, with setup WC +1,403.7 ps and hold BC +24.6 ps after global routing.
+This time neither CTS nor the repair after global routing found a hold or
+setup violation, and the router went from 5,230 violations after its first
+pass to 554, 300, 17 and 0. Detail routing took 1 h 41 min and 12.8 GB at its
+peak, on a machine shared with several test builds.
 
 The transmit adapter's lane FIFO and lane part passed on their first
 attempts. The FIFO's detailed router left 3,614 violations after its first
@@ -490,7 +501,6 @@ the repair that follows global routing, so its figures are those after CTS.
 | Sequencer (`cll_tx_seq`) | default | second attempt, release RTL with the allowance, stopped at CTS | 15,557 cells. The hold repair reached the buffer limit after 4,101 buffers on 2,251 failing endpoints, with the worst hold at WC moved from -317.8 ps to -275.2 ps, again on `flit_q` |
 | Sequencer (`cll_tx_seq`) | default | third attempt, reference flop, hold met at CTS, stopped in detail routing after 27 min 8 s, to free memory for a netlist simulation and because it could not finish in the time left | 15,557 cells. The hold repair at CTS fixed all 287 failing endpoints (worst -30.4 ps, at RAM macro write data) with 543 buffers, and the one after global routing added 1,407. Global routing left no overflow. The detailed router had reached 40% of its first iteration with 986 violations, at 8.3 GB. After global routing: setup WC +111.9 ps, hold WC +53.4 ps, setup BC +1,057.1 ps, hold BC +6.2 ps. The worst input hold path (`flit_i[1262]` to `flit_q[1262]`) had +54.6 ps at BC, with the reference flop's clock at 312.1 ps. Least clock latency 273.1 ps at BC (371.1 ps at WC) |
 | Sequencer (`cll_tx_seq`) | default | fourth attempt, current RTL and SDC, 30%, 0.45 and 4 um halos, `NUM_CORES=4`, stopped in detail routing in its second pass, with the session that ran it | 15,557 cells. The hold repair at CTS fixed its one failing endpoint with one buffer, and the one after global routing fixed 321 with 458 buffers. Global routing left no overflow. The detailed router ended its first pass with 4,427 violations after about 21 minutes and had started the second, at 12.6 GB. After global routing: setup WC +169.0 ps (at `gbn_q`), hold WC +67.2 ps, setup BC +1,107.0 ps, hold BC +22.1 ps (at replay macro write data), no negative slack. Least clock latency 239.8 ps at BC (343.7 ps at WC) |
-| FEC decoder (`cll_fec_dec`) | TAG_W 67 | first attempt, reference flop, stopped in detail routing after 29 min 52 s to keep the two layouts under 16 GB | 30,122 cells. No hold violation at CTS, and global routing left no overflow. The detailed router had reached 8.0 GB and 50% of its first iteration, with 1,206 violations. After global routing: setup WC +1,403.7 ps, hold WC +73.6 ps, setup BC +1,789.1 ps, hold BC +24.6 ps. The worst input hold path (`beat_i[1024]` to `u_syndrome.done_o`) had +64.9 ps at BC. Least clock latency 142.6 ps at BC (222.4 ps at WC) |
 | Packer channel lane (`cll_tx_pack_lane`), CRC-64 checker (`cll_crc64_chk`) | default | not run | |
 | Transmit lane adapter (`cll_lane_adapter_tx`) | core part | not run | 28,936 cells after synthesis (see above). The lane FIFO and the lane part pass (table above) |
 | Aligner (`cll_rx_aligner`) | default | first attempt, release RTL and current SDC, 40%, 0.55, 2 um halos, `NUM_CORES=4`, still in detail routing at the release, with 6,010 violations after the router's first pass and 982 after its second | 20,561 cells and 24 macros. The hold repair at CTS fixed 43 failing endpoints with 61 buffers. Global routing left no overflow (27% of the routing resources used). The hold repair after global routing found 186 failing endpoints and stopped with 83 buffers and "unable to repair all hold violations" (RSZ-0066), leaving -71.3 ps and a total of -1,266.9 ps, all at the write data of lane 2's deskew macros. The global route report then gives hold BC -61.7 ps, from `word_i[695]` through seven buffers to a macro's `wdata_in`: the macro's clock pin is reached at 414.7 ps through a leaf buffer that drives four macro clock pins with a 628 ps slew and 264 ps of wire. No setup violation at either repair |
@@ -508,14 +518,14 @@ both a 20% cap, a density of 0.45 and 6 um macro halos, and both have new RTL
 since (the reorder engine's once-only NAK renewal and mark decode). Neither
 has been laid out with them.
 
-The sequencer and the FEC decoder passed global routing and have not
-finished detail routing, where each router takes 8 to 12 GB, so we can run
-only one of them at a time beside other work. The sequencer's fourth attempt
+The sequencer passed global routing and has not finished detail routing,
+where its router takes 8 to 13 GB, so it can run only alone beside other
+work. Its fourth attempt
 was stopped in the router's second pass, so after four attempts the
 sequencer is listed as a miss, with the figures of that attempt as its
-best. Like the CRC-64 generator, whose router went from 4,788 violations to
-0 in four more passes at 25%, it may well route if left to finish, which
-takes about two hours. None of the runs with the reference flop shows a setup failure,
+best. Like the CRC-64 generator and the FEC decoder, whose routers went
+from 4,788 and 5,230 violations to 0 in four more passes at 25%, it may well
+route if left to finish, which takes about two hours. None of the runs with the reference flop shows a setup failure,
 so we have no path to send back to the RTL. The only negative hold figures left (-15.8 ps in the reorder engine
 and -0.2 ps in the unpacker, at BC) were measured after CTS, before the hold
 repair that follows global routing, which those two runs never reached.

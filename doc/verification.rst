@@ -99,8 +99,12 @@ injects random symbol errors, bursts of up to 8 bytes on one lane, whole-flit
 corruption and lane loss (valid and lock low). A test can also lose chosen
 lane words of one direction, for example every training word of one type or
 with one flag set, by breaking their check bytes. It also models PHY lock,
-signal detect and the reset request and acknowledge handshake. Errors and lane
-loss are off unless a test turns them on.
+signal detect and the reset request and acknowledge handshake. The PHY of a
+lane acknowledges a reset request 6 lane cycles after it rises, drops the
+acknowledge with the request and locks 20 lane cycles later. A test can
+withhold the acknowledge of a chosen lane, which keeps that lane's lock low
+while the channel still delivers the partner's words on it. Errors, lane loss
+and a withheld acknowledge are off unless a test turns them on.
 
 Every top-level test prints the round trip from a new flit leaving A's PHY
 port to the ack that covers it arriving back at A. The default delay is 40
@@ -426,7 +430,10 @@ stale_replay_wrap, lane_loss_sweep and lane_loss_remask run in link_plan,
 credit_start also in link_depth32, gbn_resend_lost, gbn_nak_lost and
 gbn_nak_lost_timer in link_gbn, which is built like link_unequal, and
 ack_behind_resume in link_lanes2_d256, a build at MAX_LANES 2 with
-REPLAY_DEPTH and REORDER_DEPTH 256. rate_rt400 runs in
+REPLAY_DEPTH and REORDER_DEPTH 256. disable_in_lock, disable_in_configure
+and reset_ack_withheld run in link_lane_training at seed 1 and in
+link_lane_training_s2 at seed 2, and disable_in_configure_ready runs in
+link_lane_training_ready, which is a known failure. rate_rt400 runs in
 link_rate_rt400, link_lanes2_rate_rt400 and link_lanes8_rate_rt400, and
 latency also in link_lanes8_rate. The tests
 rate, rate_rt400, degrade and the first_cycle tests take the width from the
@@ -441,7 +448,10 @@ the entry that ran it. lost_flit_run, credit_start, empty_tlast,
 nak_train_lost, configure_race, stale_replay_wrap, ack_behind_resume,
 lane_loss_sweep, lane_loss_remask and the three gbn tests are newer than that
 run, and their status is from their entries' commands run alone at seed 1,
-as is the status of regs_top_meet and regs_top_merge. Some tests were also run at seeds 2 and 3 outside
+as is the status of regs_top_meet and regs_top_merge. The status of
+disable_in_lock, disable_in_configure, disable_in_configure_ready and
+reset_ack_withheld is from runs of the harness binary at seeds 1 and 2 and of
+their three entries alone. Some tests were also run at seeds 2 and 3 outside
 ``make test`` on earlier versions of the design. Those runs have not been
 repeated on this version and are not given here.
 
@@ -824,6 +834,67 @@ repeated on this version and are not given here.
        loss against a bound of 2,317, only after A's no-flit-framed timeout,
        and with A's timeouts at 0 the watchdog ended the run with A active
        and B down. Seeds 2 and 3, run outside ``make test``, pass
+   * - disable_in_lock
+     - TRAIN_TIMEOUT 8000 at both ends, traffic on every channel both ways,
+       and a retrain requested at A. Once A's lanes carry TS_LOCK and STATUS
+       reads lock, A's lane 1 (lane 2 at seed 2) is written into
+       LANE_DISABLE with PSTRB on byte 1 alone. The enabled lanes of A must go
+       quiet within 64 lane cycles with no flit sent before, and the disabled
+       lane must send nothing while they are quiet. A's detect must request
+       a PHY reset on every enabled lane and none on the disabled one. In the
+       next lock and configure every TS_LOCK and TS_CONFIG column must carry
+       on the disabled lane the same word as on the enabled lanes, with its
+       own lane number, and from A's first flit on the disabled lane and the
+       lanes outside the width must send nothing. A's rx_lane_mask must leave
+       the lane out, no TS_CONFIG without rx_ready at either end may carry a
+       width byte below 4, and the link must be up at x2 within 8,000 cycles
+       of the write, with STATUS at both ends (active, width, reversal, the
+       receive lanes of the width locked) as the lane rules give, no retrain
+       in the next 3,000 cycles, no training failure or link down at either
+       end, no lock loss at A, one degrade and at least one retrain at each
+       end. With the bit cleared in active and a retrain requested, the link
+       must come back at x4, which shows that neither cap was lowered. Drain,
+       scoreboard and wire monitor. LANE_LOCKED of a lane left out of
+       training is not judged (see `Known issues and weaknesses`_)
+     - Lane disabled in lock
+     - passes at seeds 1 and 2 (link_lane_training, link_lane_training_s2)
+   * - disable_in_configure
+     - As disable_in_lock, with the retrain requested at B and every A->B
+       lane word lost from the request until the write, so that B stays in
+       lock and A waits in configure with no partner TS_CONFIG to choose
+       from. The write follows A's first TS_CONFIG on the wire by 20 cycles
+       and a STATUS read, which must read configure with no rx_ready yet on
+       A's lanes
+     - Lane disabled in configure before the choice
+     - passes at seeds 1 and 2 (link_lane_training, link_lane_training_s2)
+   * - disable_in_configure_ready
+     - As disable_in_lock, with the write once A's lanes carry TS_CONFIG with
+       rx_ready, that is after A has chosen x4, and STATUS reads configure
+     - Lane disabled in configure after the choice
+     - fails at seeds 1 and 2 (link_lane_training_ready, a known failure):
+       A's configure step times out and counts a training failure (see
+       `Known issues and weaknesses`_)
+   * - reset_ack_withheld
+     - TRAIN_TIMEOUT 8000 at both ends, traffic on every channel both ways.
+       A's PHY withholds the acknowledge of lane 3 and a retrain is
+       requested at A. A's first TS_LOCK must follow the first reset request
+       of detect by 1,000 cycles (an eighth of the timeout, -16 to +160), and
+       the link must come up at x2 without lane 3 with phy_rst_req_o[3] high
+       and no retrain for 3,000 cycles. The acknowledge is then given in
+       active. The request must fall within 32 lane cycles of it, and
+       nothing else may follow (no retrain, no width change and no new
+       request for 3,000 cycles). The next requested retrain must bring the
+       link back to x4 without waiting for the timeout. The acknowledge is
+       withheld again, the link comes up at x2, and another retrain is
+       requested with the request still pending, and the acknowledge given
+       as detect raises its first request. The pending request must not
+       fall before the acknowledge nor rise again, and that detect must take
+       lane 3 back (x4 without waiting for the timeout). No training failure
+       or link down, two degrades at each end, no request on any lane of A
+       withdrawn before its acknowledge, then drain, scoreboard and wire
+       monitor
+     - Request pending through active. Request pending as detect begins
+     - passes at seeds 1 and 2 (link_lane_training, link_lane_training_s2)
    * - stale_replay_wrap
      - Backlog until A's flit 990, then A stops and sends idle flits. Eight
        idle flits fail, so B NAKs A's next number X from its NAK front, and A
@@ -1300,8 +1371,11 @@ Contention table that stay inside the receiver are left out here.
        lane reset
      - Lane loss during training
      - Training bench disable_in_training (training, training_lanes2,
-       training_lanes8) writes it alone in lock and in configure. A write in
-       detect and a write that meets a lane reset are not tested
+       training_lanes8) writes it alone in lock and in configure. At the top,
+       disable_in_lock and disable_in_configure (before the choice) pass,
+       and disable_in_configure_ready (after the choice) fails, a known
+       failure. A write in detect and a write that meets a lane reset are not
+       tested
    * - SM-13
      - retrain_req and a retrain cause of the link itself, or several
        causes, in one cycle
@@ -1386,7 +1460,9 @@ Contention table that stay inside the receiver are left out here.
      - Detect. PHY
      - Training bench reset_unacknowledged (training, training_lanes2,
        training_lanes8), and assertion ``phy_req_dropped_early_a`` in every
-       test that holds the training unit
+       test that holds the training unit. At the top, reset_ack_withheld
+       checks detect ending and a new detect beginning while the request
+       waits. link_enable going low while it waits is not tested at the top
 
 Builds
 ------
@@ -3317,8 +3393,9 @@ a layout, two syntheses and test builds.
 Known issues and weaknesses
 ===========================
 
-``dv/known_failures.list`` and ``dv/mutants/survivors.list`` are empty. The
-rows below are known from the runs above or from reading the code.
+``dv/mutants/survivors.list`` is empty, and ``dv/known_failures.list``
+names link_lane_training_ready. The rows below are known from the runs above
+or from reading the code.
 
 .. list-table::
    :header-rows: 1
@@ -3326,6 +3403,36 @@ rows below are known from the runs above or from reading the code.
 
    * - Issue
      - Reason and status
+   * - lane_disable set in configure after the side has chosen costs a
+       training failure and the cap (disable_in_configure_ready)
+     - At seed 1 a retrain is requested at A under traffic with
+       TRAIN_TIMEOUT 8000 at both ends, and A's lane 1 is written into
+       LANE_DISABLE once A's lanes carry TS_CONFIG with rx_ready at width 4.
+       The interface specification (Link training, Lane loss during
+       training) expects a retrain with no training failure and the cap
+       kept, and the link up at x2 on lanes 0 and 2. B has already started
+       its marker at x4 on A's words from before the write, and A comes back
+       through lock within 64 ns and chooses x2 from B's older TS_CONFIG. B
+       retrains on A's TS_LOCK and starts a new marker at x2 at 7.33 us, but
+       A keeps sending TS_CONFIG with rx_ready at width 2 until its configure
+       step times out 8,000 cycles later. A counts a training failure, its
+       cap falls to x2, the link is up at x2 after 9,280 cycles, and after
+       the bit is cleared a retrain comes up at x2 instead of x4. Seed 2
+       (lane 2) gives the same. Judged from the wire alone, A's aligner
+       appears to take B's x4 marker while A waits in configure at x2, and
+       then misses B's TS_LOCK, which the Configure section says restarts
+       the step. That section does not say what a side in configure with
+       rx_ready does with a partner marker whose width byte differs from its
+       own, so the specification needs a rule here as well. Open, a known
+       failure (link_lane_training_ready)
+   * - LANE_LOCKED of a lane left out of training is not specified
+     - A receive lane that is disabled at A, or whose PHY reset waits for its
+       acknowledge, still carries B's training words in the harness, and
+       STATUS.LANE_LOCKED shows it locked (0x0f at x2) while A's
+       rx_lane_mask leaves it out. The register description says only
+       "lanes that the aligner has locked", so disable_in_lock,
+       disable_in_configure and reset_ack_withheld judge the bits of the
+       lanes of the width alone. Open
    * - The go-back-N cost bound of the errors test is loose
      - Where a receiver is shorter than the flits in flight over one round
        trip, each go-back-N NAK that it sends allows the sender's whole

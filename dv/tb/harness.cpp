@@ -566,7 +566,7 @@ void PhyLane::step(bool req, bool lane_lost, bool lane_in_reset) {
       count = 0;
     }
     lock = false;
-    if (!ack && ++count >= ack_delay) ack = true;
+    if (!ack && !ack_withheld && ++count >= ack_delay) ack = true;
     return;
   }
   if (req_seen && !ack) violations++;  // request withdrawn before its acknowledge

@@ -355,6 +355,7 @@ class Channel {
 struct PhyLane {
   int ack_delay = 6;
   int lock_delay = 20;
+  bool ack_withheld = false;  // no acknowledge while set; the count starts once it is cleared
   bool ack = false;
   bool lock = false;
   bool req_seen = false;

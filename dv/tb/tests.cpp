@@ -39,6 +39,10 @@ int test_truncate_race(Checks& checks, uint64_t seed, bool trace);
 int test_restart_drop_whole(Checks& checks, uint64_t seed, bool trace);
 int test_restart_credit_lost(Checks& checks, uint64_t seed, bool trace);
 int test_double_restart(Checks& checks, uint64_t seed, bool trace);
+int test_disable_in_lock(Checks& checks, uint64_t seed, bool trace);
+int test_disable_in_configure(Checks& checks, uint64_t seed, bool trace);
+int test_disable_in_configure_ready(Checks& checks, uint64_t seed, bool trace);
+int test_reset_ack_withheld(Checks& checks, uint64_t seed, bool trace);
 namespace {
 
 constexpr uint64_t kTrainCycles = 300000;  // core cycles allowed for one training
@@ -946,6 +950,10 @@ const std::vector<TestEntry>& registry() {
       {"double_restart", test_double_restart},
       {"regs_top_meet", test_regs_top_meet},
       {"regs_top_merge", test_regs_top_merge},
+      {"disable_in_lock", test_disable_in_lock},
+      {"disable_in_configure", test_disable_in_configure},
+      {"disable_in_configure_ready", test_disable_in_configure_ready},
+      {"reset_ack_withheld", test_reset_ack_withheld},
   };
   return tests;
 }

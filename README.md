@@ -306,5 +306,16 @@ Not run, or run only in part:
   The link and link_reorder_overflow entries took 1,333 s and 1,174 s of it.
   It has not been timed on an otherwise idle machine.
 
+- A lane_disable bit set while a side is in configure after it has chosen
+  its width costs a training failure and the width cap, against the training
+  specification (Lane loss during training). The partner has already started
+  its marker on older words, the side's configure step then times out, and
+  the link comes up at x2 only after TRAIN_TIMEOUT and stays at x2 once the
+  bit is cleared (`make test`, link_lane_training_ready, a known failure).
+- The register description of STATUS.LANE_LOCKED does not say whether a
+  receive lane left out of training but still carrying training words is
+  shown as locked. The design shows it locked, and the lane training tests
+  do not judge that bit.
+
 The verification plan lists these with the weaknesses of the tests
 themselves, under Known issues and weaknesses.

@@ -430,8 +430,8 @@ REPLAY_DEPTH and REORDER_DEPTH 256. rate_rt400 runs in
 link_rate_rt400, link_lanes2_rate_rt400 and link_lanes8_rate_rt400, and
 latency also in link_lanes8_rate. The tests
 rate, rate_rt400, degrade and the first_cycle tests take the width from the
-build they run in. The entries link_regs, link_regs_renak, link_regs_meet
-and link_regs_merge run the register tests (see `Register tests`_), and the
+build they run in. The entries link_regs, link_regs_renak, link_regs_meet,
+link_regs_merge and link_regs_control run the register tests (see `Register tests`_), and the
 other builds run a subset in entries of their own (see `Builds`_).
 regs_top_meet also runs in the MAX_LANES 2 and 8 and NUM_VC 8 builds, in
 link_lanes2_regs_meet, link_lanes8_regs_meet and link_vc8_regs_meet.
@@ -441,7 +441,7 @@ the entry that ran it. lost_flit_run, credit_start, empty_tlast,
 nak_train_lost, configure_race, stale_replay_wrap, ack_behind_resume,
 lane_loss_sweep, lane_loss_remask and the three gbn tests are newer than that
 run, and their status is from their entries' commands run alone at seed 1,
-as is the status of regs_top_meet and regs_top_merge. Some tests were also run at seeds 2 and 3 outside
+as is the status of regs_top_meet, regs_top_merge and regs_top_control. Some tests were also run at seeds 2 and 3 outside
 ``make test`` on earlier versions of the design. Those runs have not been
 repeated on this version and are not given here.
 
@@ -939,23 +939,37 @@ repeated on this version and are not given here.
      - passes (link_regs)
    * - regs_top_meet
      - Register accesses placed on the core cycle of an event at A (see
-       `Register accesses that meet events`_). W1C of IRQ_STATUS.ERROR,
-       IRQ_STATUS.LOG_OVERFLOW and LOG_STATUS.OVERFLOW and a LOG_DATA read of
-       the full log, each swept over seven cycles around the event. Empty and
-       long messages together, counter write, clear and saturation against
-       four increments a cycle, PSTRB on W1P bits, a core reset with irq_o
-       high, a read set up in reset and every register read from the first
-       cycles after it, and truncation logged on every channel
+       `Register accesses that meet events`_). The lags of IRQ_STATUS.ERROR,
+       irq_o, LOG_STATUS.COUNT, LOG_STATUS.OVERFLOW and
+       IRQ_STATUS.LOG_OVERFLOW against the register map. W1C of the three
+       flags swept over seven cycles around the edge that sets each, and a
+       LOG_DATA read of the full and of the empty log over six cycles around
+       the write cycle of a new entry. Log merge and entry TIME for repeats
+       2, 3 and 6 cycles apart. Empty and long messages together, counter
+       write, clear and saturation against four increments a cycle, PSTRB on
+       W1P bits, a core reset with irq_o high, a read set up in reset and
+       every register read from the first cycles after it, and truncation
+       logged on every channel
      - Log full. Event and clear in one cycle
-     - passes at seed 1 (link_regs_meet, run alone, 181 checks), also at
-       seeds 2 to 4 outside ``make test``, and at seed 1 in the MAX_LANES 2
-       and 8 and NUM_VC 8 builds (link_lanes2_regs_meet,
-       link_lanes8_regs_meet, link_vc8_regs_meet)
+     - passes at seed 1 (link_regs_meet, run alone, 187 checks).
+       The earlier version, with lags taken from reads, also passed at seeds
+       2 to 4 outside ``make test`` and at seed 1 in the MAX_LANES 2 and 8
+       and NUM_VC 8 builds (link_lanes2_regs_meet, link_lanes8_regs_meet,
+       link_vc8_regs_meet), which have not been run on this version
    * - regs_top_merge
-     - Two empty messages taken on consecutive core cycles at A, with the
-       log empty. They must be counted twice and logged once
+     - Two empty messages taken 1 and 2 cycles apart at A, with the log
+       empty. They must be counted twice and logged once, with the TIME of
+       the write cycle of the first
      -
-     - passes at seed 1 (link_regs_merge, run alone, 13 checks)
+     - passes at seed 1 (link_regs_merge, run alone, 15 checks)
+   * - regs_top_control
+     - LINK_ENABLE cleared on an active link, LINK_ENABLE 0 with RETRAIN 1
+       on an active link, RETRAIN in reset state and RETRAIN in lock. No
+       retrain, link down, training failure or degrade at A, in the
+       counters, IRQ_STATUS, irq_o and the log, and a RETRAIN in active as a
+       control
+     - LINK_ENABLE low on an active link
+     - passes at seed 1 (link_regs_control, run alone, 31 checks)
 
 Register tests
 --------------
@@ -1027,34 +1041,59 @@ register), and the interrupt status and irq_o after every phase.
 Register accesses that meet events
 ----------------------------------
 
-regs_top_meet and regs_top_merge place APB transfers and events at A on
-chosen core edges. The events are empty messages (words with no kept slot and
-TLAST) and 20-slot messages at A's slave ports, and the harness notes the edge
-that takes each word and the edge that completes each transfer. A read
-returns the value of its setup phase and a write takes effect on the edge that
-ends its access phase, so back-to-back transfers give the register contents
-cycle by cycle.
+regs_top_meet, regs_top_merge and regs_top_control place APB transfers and
+events at A on chosen core edges. The events are empty messages (words with no
+kept slot and TLAST) and 20-slot messages at A's slave ports, and the harness
+notes the edge that takes each word and the edge that completes each transfer.
+A read returns the value of its setup phase and a write takes effect on the
+edge that ends its access phase, so back-to-back transfers give the register
+contents cycle by cycle.
 
-The test was written when the specification gave the counter lag (two
-cycles) but not the cycle in which an event sets an IRQ_STATUS bit or
-LOG_STATUS.OVERFLOW. The register map now gives both (Interrupt and Error
-log), but the test still takes them from reads. It first finds, in two passes of back-to-back reads one cycle apart, the first
-cycle in which each flag shows after the word is taken, and it checks that
-both passes agree. A W1C whose access phase ends on that edge meets the
-event. The sweep places the W1C from three cycles before to three cycles
-after it, with the flag already set by an earlier event. The flag must be set
-afterwards for every W1C up to and including the one that meets the event,
-and clear for the later ones, and irq_o must follow the bit in every cycle
-of the run, including the cycles between an early W1C and the event that
-sets the bit again. For the default build
-at seed 1 all three flags show one to two cycles after the word is taken.
+The ports do not show the cycle in which the packer reports an empty message,
+so the tests take it from TX_EMPTY_MESSAGES. Two passes of back-to-back reads,
+one cycle apart, find the first cycle in which the counter shows the word, and
+both passes must agree. That cycle less two is the report, cycle 0. Every
+other lag is then checked against the register map (Interrupt and Error log)
+in the same way, exactly:
 
-A LOG_DATA read of the full log is swept the same way against a new entry.
-A read set up two or more cycles before the entry's edge must keep the new
-entry, one set up on that edge or later must drop it, and one set up one
-cycle before may do either (it drops it in the default build). The register
-map now says that the read removes its entry at the end of the access phase,
-so that read must drop it, but the test still accepts both.
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 40
+
+   * - Flag
+     - First read that sees it
+     - Edge that sets it
+   * - IRQ_STATUS.ERROR, and irq_o with ERROR enabled
+     - cycle 2
+     - end of cycle 1
+   * - LOG_STATUS.COUNT for a new entry
+     - cycle 3
+     - end of cycle 2 (the write cycle)
+   * - LOG_STATUS.OVERFLOW and IRQ_STATUS.LOG_OVERFLOW for a dropped entry
+     - cycle 3
+     - end of cycle 2
+
+The report lag is assumed to be the same for every empty message, which the
+two passes check only at one spacing. In the default build at seed 1
+(link_regs_meet) the counter first shows the word two cycles after the cycle
+in which the slave port takes it, so the packer reports it in that cycle.
+
+A W1C of each flag is swept from three cycles before to three cycles after
+the edge that sets it, with the flag already set by an earlier event. The flag
+must be set afterwards for every W1C up to and including the one whose access
+phase ends on that edge, and clear for the later ones, and irq_o must follow
+the bit in every cycle of the run, including the cycles between an early W1C
+and the event that sets the bit again.
+
+A LOG_DATA read is swept from three cycles before to two cycles after the
+write cycle of a new entry, once with the log full and once with it empty.
+With the log full, a read set up before the write cycle must keep the new
+entry (eight entries, no OVERFLOW), and one set up in the write cycle or
+later must drop it (seven entries and OVERFLOW). With the log empty, a read
+set up in the write cycle or before must return zero and leave the entry in
+the log, and one set up later must return the entry and empty the log. The
+entry's TIME must be the TIME of its write cycle, which the test takes from a
+TIME read at the start of the run.
 
 TX_CREDIT_STALLS adds NUM_VC in every cycle while every channel waits for
 credit, which the test checks first over 1,000 cycles. A write followed by
@@ -1072,10 +1111,28 @@ TIME must equal the cycles since the logic left reset.
 At a partner restart with a message open on every channel from A, B must
 count and log one truncation per channel, in channel order.
 
-Two empty messages taken on cycles 2 apart are reported in the cycle in which
-the first entry is written. The test was written when the specification left
-this case open, so it only records the entries. The register map now merges
-such a repeat into the first entry.
+Two empty messages are taken 1, 2, 3 and 6 cycles apart with the log empty
+(1 and 2 in regs_top_merge, 2, 3 and 6 in regs_top_meet). Both must be
+counted. At 1 and 2 cycles the repeat is reported up to the write cycle of the
+first entry, so the log must hold one entry. At 3 and 6 cycles it must hold
+two, the second written in cycle 2 of its own report. Every entry is compared
+whole, code and TIME, with the TIME of its write cycle.
+
+regs_top_control clears LINK_ENABLE on an active link, then writes LINK_ENABLE
+0 with RETRAIN 1 on an active link, then RETRAIN alone in reset state, and
+last LINK_ENABLE 1 with RETRAIN 1 while STATUS shows lock. After each, A's
+LT_RETRAINS, LT_LINK_DOWN, LT_TRAIN_FAILURES and LT_DEGRADES must not move,
+IRQ_STATUS must have no RETRAIN, LINK_DOWN or DEGRADE bit, irq_o must stay low
+with LINK_DOWN and RETRAIN enabled, and the log must hold no training failure
+or link down entry. The first two must leave STATUS.STATE at reset and
+CONTROL reading zero for 3,000 cycles. The last is checked with two STATUS
+reads right after the write, the second set up two cycles after the request
+acts, so it shows the state of the cycle after that. It must show detect,
+lock or configure, so training was not active when the request acted. The
+link must then come up with LINK_UP set and stay active for 3,000 cycles
+with no retrain at A. Last, the same RETRAIN written in active must add one
+LT_RETRAINS, set IRQ_STATUS.RETRAIN and raise irq_o, which shows that the
+checks above can see a retrain.
 
 Reset tests
 -----------
@@ -3520,15 +3577,16 @@ rows below are known from the runs above or from reading the code.
        asynchronous assertion on the core side would remove the hazard. The
        full design has not been run with such a pulse
    * - Register meets that the ports cannot place exactly
-     - regs_top_meet takes the lag from an event to its IRQ_STATUS bit or to
-       LOG_STATUS.OVERFLOW from reads and sweeps the W1C around it, and lets
-       the read set up one cycle before a new entry keep or drop it. The
-       register map now gives these lags and the cycle in which a LOG_DATA
-       read removes its entry, but the tests do not check them, nor the
-       merge of a repeat reported in the write cycle of the first entry. A
-       design that removed the entry at the end of the setup phase and
-       dropped the new entry on a meet would pass. regs_top_merge runs in
-       the default build only
+     - The ports do not show the cycle in which a unit reports an event, so
+       regs_top_meet, regs_top_merge and regs_top_control take the report of
+       an empty message from the first read of TX_EMPTY_MESSAGES, less the
+       two-cycle counter lag. Every other lag is checked exactly against that
+       cycle. A design whose counter lagged by a different amount would shift
+       the reference for every check, and one whose packer reported empty
+       messages with a varying delay is checked only at the spacings the tests
+       use. A merged entry that finds the log full must be dropped once, which
+       the ports cannot tell apart from a drop per report. regs_top_merge and
+       regs_top_control run in the default build only
    * - Register rules without a test
      - PPROT and PSTRB on reads are always driven low by the APB driver, so
        "PPROT is ignored" and "reads ignore PSTRB" are not tested. TIME is
@@ -3539,8 +3597,8 @@ rows below are known from the runs above or from reading the code.
        reported in one cycle. Registers are not read back after a lane reset
        alone. Merging of a repeated event that waits behind entries of lower
        codes is not reached, because the harness cannot time such events.
-       No test clears LINK_ENABLE on an active link (which raises no event),
-       writes LINK_ENABLE 0 with RETRAIN 1, or writes RETRAIN outside active
+       The cycle in which a cleared LINK_ENABLE reaches the reset state, and
+       the one-cycle lag of IRQ_STATUS.LINK_UP behind STATUS, are not checked
 
 CI and sign-off targets
 =======================

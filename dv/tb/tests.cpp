@@ -946,6 +946,7 @@ const std::vector<TestEntry>& registry() {
       {"double_restart", test_double_restart},
       {"regs_top_meet", test_regs_top_meet},
       {"regs_top_merge", test_regs_top_merge},
+      {"regs_top_control", test_regs_top_control},
   };
   return tests;
 }

@@ -16,5 +16,6 @@ int test_regs_top_renak(Checks& checks, uint64_t seed, bool trace);
 int test_regs_top_reorder(Checks& checks, uint64_t seed, bool trace);
 int test_regs_top_meet(Checks& checks, uint64_t seed, bool trace);
 int test_regs_top_merge(Checks& checks, uint64_t seed, bool trace);
+int test_regs_top_control(Checks& checks, uint64_t seed, bool trace);
 
 }  // namespace tb

@@ -122,6 +122,11 @@ class MeetBench {
   LinkPair& pair;
   Checks& checks;
 
+  // Cycles from the edge that takes an empty message to the cycle in which the
+  // packer reports it. The ports do not show the report, so we take it from
+  // TX_EMPTY_MESSAGES, which shows an event two cycles after its report.
+  int report = INT32_MIN;
+
   uint32_t read(uint16_t address) {
     uint32_t value = 0;
     if (!cases::read_reg(pair, kA, address, &value))
@@ -175,7 +180,7 @@ class MeetBench {
       line.empty(2 + pass, 0);
       bool complete = line.run(40);
       if (!complete || line.accepted[0].size() != 1) {
-        checks.check(false, "calibration " + name, "transfers complete " + std::to_string(complete) +
+        checks.check(false, "first read of " + name, "transfers complete " + std::to_string(complete) +
                                                        ", empty messages taken " +
                                                        std::to_string(line.accepted[0].size()));
         return INT32_MIN;
@@ -193,7 +198,7 @@ class MeetBench {
     }
     int low = std::min(first[0], first[1]), high = std::max(first[0], first[1]);
     bool ok = first[0] != INT32_MIN && first[1] != INT32_MIN && high - low == 1 && ordered && low > -3;
-    checks.check(ok, "calibration " + name,
+    checks.check(ok, "first read of " + name,
                  "first read that sees it, cycles after the empty message was taken: " + std::to_string(first[0]) +
                      " and " + std::to_string(first[1]) + " in two passes one cycle apart" +
                      (ordered ? "" : ", and a later read lost it again"));
@@ -204,6 +209,30 @@ class MeetBench {
                    "irq_o first high " + std::to_string(rise[0]) + " and " + std::to_string(rise[1]) +
                        " cycles after the empty message was taken, the bit from " + std::to_string(low));
     return ok ? low : INT32_MIN;
+  }
+
+  // The report cycle, once per test
+  bool calibrate() {
+    if (report != INT32_MIN) return true;
+    uint32_t counter = 0;
+    int seen = first_seen(
+        "TX_EMPTY_MESSAGES", CLL_REG_COUNTER(CLL_CNT_TX_EMPTY_MESSAGES),
+        [&] { counter = read(CLL_REG_COUNTER(CLL_CNT_TX_EMPTY_MESSAGES)); },
+        [&](uint32_t value) { return value != counter; });
+    if (seen == INT32_MIN) return false;
+    report = seen - 2;
+    checks.note("TX_EMPTY_MESSAGES seen " + std::to_string(seen) +
+                " cycles after the edge that takes an empty message, so the packer reports it " +
+                std::to_string(report) + " cycles after that edge");
+    return true;
+  }
+
+  // A flag first seen in the stated cycle, counted from the report
+  void expect_lag(const std::string& name, int seen, int lag, const std::string& rule) {
+    if (seen == INT32_MIN || report == INT32_MIN) return;
+    checks.check(seen - report == lag, name + " lag",
+                 "first seen by a read set up in cycle " + std::to_string(seen - report) +
+                     " of the report, expected cycle " + std::to_string(lag) + " (" + rule + ")");
   }
 
   // W1C of a flag meeting the event that sets it. delay is the cycle, counted
@@ -276,40 +305,31 @@ void phase_flags(MeetBench& bench) {
   uint32_t empties_before = bench.read(CLL_REG_COUNTER(CLL_CNT_TX_EMPTY_MESSAGES));
   uint64_t taken_before = pair.source[kA][0].empty_times.size();
 
-  // Where each effect of an empty message first shows
-  uint32_t counter = 0;
-  int counter_delay = bench.first_seen(
-      "TX_EMPTY_MESSAGES", CLL_REG_COUNTER(CLL_CNT_TX_EMPTY_MESSAGES),
-      [&] { counter = bench.read(CLL_REG_COUNTER(CLL_CNT_TX_EMPTY_MESSAGES)); },
-      [&](uint32_t value) { return value != counter; });
+  // Where each effect of an empty message first shows. ERROR and irq_o come two
+  // cycles after the report, like the counter, and the entry is written in
+  // cycle 2 and found by a read set up in cycle 3.
+  if (!bench.calibrate()) return;
   int error_delay = bench.first_seen(
       "IRQ_STATUS.ERROR", CLL_REG_IRQ_STATUS, [&] { bench.write(CLL_REG_IRQ_STATUS, CLL_IRQ_ERROR); },
       [](uint32_t value) { return (value & CLL_IRQ_ERROR) != 0; }, true);
+  bench.expect_lag("IRQ_STATUS.ERROR", error_delay, 2, "register map, section Interrupt");
   int entry_delay = bench.first_seen(
       "LOG_STATUS.COUNT", CLL_REG_LOG_STATUS, [&] { bench.drain_log(); },
       [](uint32_t value) { return (value & CLL_LOG_STATUS_COUNT_MASK) != 0; });
-  checks.note("from the edge that takes an empty message: counter seen " + std::to_string(counter_delay) +
-              " cycles later, so the packer reports it " + std::to_string(counter_delay - 2) +
-              " cycles later; IRQ_STATUS.ERROR seen after " + std::to_string(error_delay) +
-              ", log entry after " + std::to_string(entry_delay));
-  // The counter shows the event two cycles after its report. The entry is
-  // written two cycles after it too, and is seen then or one cycle later.
-  if (counter_delay != INT32_MIN && entry_delay != INT32_MIN)
-    checks.check(entry_delay >= counter_delay && entry_delay <= counter_delay + 1, "log entry two cycles after the event",
-                 "entry seen " + std::to_string(entry_delay) + " cycles after the message was taken, counter " +
-                     std::to_string(counter_delay));
+  bench.expect_lag("LOG_STATUS.COUNT", entry_delay, 3, "register map, section Error log");
+  const int set_edge = bench.report + 2;
+  const int write_cycle = bench.report + 2;
 
   // IRQ_STATUS.ERROR, already set by an earlier event, cleared as a new one comes
   bench.write(CLL_REG_IRQ_ENABLE, CLL_IRQ_ERROR);
-  if (error_delay != INT32_MIN)
-    bench.clear_sweep(
-        "IRQ_STATUS.ERROR", CLL_REG_IRQ_STATUS, CLL_IRQ_ERROR, error_delay,
-        [&] {
-          bench.drain_log();
-          bench.empty_messages(1);
-          bench.drain_log();
-        },
-        true);
+  bench.clear_sweep(
+      "IRQ_STATUS.ERROR", CLL_REG_IRQ_STATUS, CLL_IRQ_ERROR, set_edge,
+      [&] {
+        bench.drain_log();
+        bench.empty_messages(1);
+        bench.drain_log();
+      },
+      true);
 
   // The log full: the next entry is dropped, and the drop sets ERROR as well
   bench.drain_log();
@@ -323,35 +343,34 @@ void phase_flags(MeetBench& bench) {
   checks.check(log_status == (CLL_LOG_DEPTH | CLL_LOG_STATUS_OVERFLOW_MASK), "LOG_STATUS after a dropped entry",
                hex(log_status) + ", expected eight entries and OVERFLOW");
 
+  // A dropped entry sets LOG_STATUS.OVERFLOW at the end of its write cycle, and
+  // LOG_OVERFLOW shows from the same cycle
   int flag_delay = bench.first_seen(
       "LOG_STATUS.OVERFLOW", CLL_REG_LOG_STATUS,
       [&] { bench.write(CLL_REG_LOG_STATUS, CLL_LOG_STATUS_OVERFLOW_MASK); },
       [](uint32_t value) { return (value & CLL_LOG_STATUS_OVERFLOW_MASK) != 0; });
+  bench.expect_lag("LOG_STATUS.OVERFLOW", flag_delay, 3, "register map, section Error log");
   int overflow_delay = bench.first_seen(
       "IRQ_STATUS.LOG_OVERFLOW", CLL_REG_IRQ_STATUS, [&] { bench.write(CLL_REG_IRQ_STATUS, CLL_IRQ_LOG_OVERFLOW); },
       [](uint32_t value) { return (value & CLL_IRQ_LOG_OVERFLOW) != 0; });
-  checks.note("log full: LOG_STATUS.OVERFLOW seen " + std::to_string(flag_delay) +
-              " cycles after the empty message was taken, IRQ_STATUS.LOG_OVERFLOW after " +
-              std::to_string(overflow_delay));
+  bench.expect_lag("IRQ_STATUS.LOG_OVERFLOW", overflow_delay, 3, "register map, section Interrupt");
 
-  if (flag_delay != INT32_MIN)
-    bench.clear_sweep(
-        "LOG_STATUS.OVERFLOW", CLL_REG_LOG_STATUS, CLL_LOG_STATUS_OVERFLOW_MASK, flag_delay,
-        [&] {
-          bench.fill_log();
-          bench.empty_messages(1);
-        },
-        false);
+  bench.clear_sweep(
+      "LOG_STATUS.OVERFLOW", CLL_REG_LOG_STATUS, CLL_LOG_STATUS_OVERFLOW_MASK, write_cycle + 1,
+      [&] {
+        bench.fill_log();
+        bench.empty_messages(1);
+      },
+      false);
   // ERROR comes with every drop, so only LOG_OVERFLOW drives irq_o here
   bench.write(CLL_REG_IRQ_ENABLE, CLL_IRQ_LOG_OVERFLOW);
-  if (overflow_delay != INT32_MIN)
-    bench.clear_sweep(
-        "IRQ_STATUS.LOG_OVERFLOW", CLL_REG_IRQ_STATUS, CLL_IRQ_LOG_OVERFLOW, overflow_delay,
-        [&] {
-          bench.fill_log();
-          bench.empty_messages(1);
-        },
-        true);
+  bench.clear_sweep(
+      "IRQ_STATUS.LOG_OVERFLOW", CLL_REG_IRQ_STATUS, CLL_IRQ_LOG_OVERFLOW, write_cycle + 1,
+      [&] {
+        bench.fill_log();
+        bench.empty_messages(1);
+      },
+      true);
 
   // Writes that must leave the full log alone
   bench.fill_log();
@@ -368,35 +387,55 @@ void phase_flags(MeetBench& bench) {
                "LOG_STATUS " + hex(log_status) +
                    " after a write to LOG_DATA, a write of ones to COUNT and an unmapped read, expected 8 entries");
 
-  // LOG_DATA read against a new entry for the full log. The specification does
-  // not say in which cycle of the read the entry leaves, so the read whose setup
-  // phase is one cycle before the entry's edge may go either way.
-  std::string outcome;
-  if (flag_delay != INT32_MIN) {
-    for (int offset = -4; offset <= 2; offset++) {
-      bench.fill_log();
+  // LOG_DATA read against a new entry. The read removes its entry at the end of
+  // its access phase, so the full log keeps an entry written in the access
+  // phase and drops one written in the setup phase or before. The empty log
+  // gives zero to a read set up in the write cycle or before and keeps the
+  // entry, and the entry to a read set up after it, with the TIME of the write
+  // cycle.
+  for (bool full : {true, false}) {
+    std::string outcome;
+    for (int offset = -3; offset <= 2; offset++) {
+      if (full) {
+        bench.fill_log();
+      } else {
+        bench.drain_log();
+      }
       bench.write(CLL_REG_LOG_STATUS, CLL_LOG_STATUS_OVERFLOW_MASK);
       Timeline line(pair);
+      ApbOp* time = line.read(0, CLL_REG_TIME);
       line.empty(10, 0);
-      int step = 12 + flag_delay + offset - 1;
+      int step = 12 + write_cycle + offset - 1;
       ApbOp* pop = line.read(step, CLL_REG_LOG_DATA);
       bool complete = line.run(std::max(step, 10) + 30);
       if (!complete || line.accepted[0].size() != 1) {
         checks.check(false, "LOG_DATA read meets an entry", "transfers complete " + std::to_string(complete));
         continue;
       }
-      int actual = int(int64_t(line.setup(pop)) - int64_t(line.accepted[0][0] + uint64_t(flag_delay)));
+      uint64_t written = line.accepted[0][0] + uint64_t(write_cycle);
+      int actual = int(int64_t(line.setup(pop)) - int64_t(written));
+      uint32_t stamp = uint32_t(time->rdata + (written - line.setup(time))) << CLL_LOG_TIME_SHIFT;
       uint32_t after = bench.read(CLL_REG_LOG_STATUS);
-      bool kept = after == CLL_LOG_DEPTH;
-      bool dropped = after == ((CLL_LOG_DEPTH - 1) | CLL_LOG_STATUS_OVERFLOW_MASK);
-      outcome += " " + std::to_string(actual) + ":" + (kept ? "kept" : dropped ? "dropped" : hex(after));
-      bool ok = actual <= -2 ? kept : actual >= 0 ? dropped : kept || dropped;
-      checks.check(ok && (pop->rdata & CLL_LOG_CODE_MASK) == CLL_LOG_EMPTY_MESSAGE, "LOG_DATA read meets an entry",
-                   "read set up " + std::to_string(actual) + " cycles from the edge of the new entry: LOG_STATUS " +
-                       hex(after) + ", read returned " + hex(pop->rdata));
+      uint32_t expected_status = 0, expected_data = 0;
+      if (full) {
+        expected_status = actual <= -1 ? CLL_LOG_DEPTH : (CLL_LOG_DEPTH - 1) | CLL_LOG_STATUS_OVERFLOW_MASK;
+      } else {
+        expected_status = actual <= 0 ? 1 : 0;
+        expected_data = actual <= 0 ? 0 : stamp | CLL_LOG_EMPTY_MESSAGE;
+      }
+      // The full log holds entries of earlier messages, so only the code of the oldest is known
+      uint32_t data = full ? pop->rdata & ~CLL_LOG_TIME_MASK : pop->rdata;
+      if (full) expected_data = CLL_LOG_EMPTY_MESSAGE;
+      outcome += " " + std::to_string(actual) + ":" + hex(after);
+      checks.check(after == expected_status && data == expected_data,
+                   full ? "LOG_DATA read of the full log meets an entry" : "LOG_DATA read of the empty log meets an entry",
+                   "read set up " + std::to_string(actual) + " cycles after the write cycle of the new entry: LOG_STATUS " +
+                       hex(after) + ", read returned " + hex(pop->rdata) + ", expected LOG_STATUS " +
+                       hex(expected_status) + " and " + (full ? "code 4" : hex(expected_data)));
       pair.run_cycles(kSpacing);
     }
-    checks.note("new entry against a LOG_DATA read of the full log, by setup cycle of the read:" + outcome);
+    checks.note(std::string("LOG_STATUS after a LOG_DATA read of the ") + (full ? "full" : "empty") +
+                " log met a new entry, by setup cycle of the read against the write cycle:" + outcome);
   }
 
   // Every empty message taken is counted, merged or not
@@ -409,11 +448,11 @@ void phase_flags(MeetBench& bench) {
                std::to_string(empties - empties_before) + " counted, " + std::to_string(taken) + " taken at A");
 }
 
-// Phase: the same event again before its first entry is written. At a gap of 1
-// the second is reported while the first waits to be written, so the two merge.
-// At a gap of 2 the second is reported in the cycle the first is written, where
-// the specification does not say whether the first is still waiting, so that gap
-// is recorded only.
+// Phase: the same event again before its first entry is written. With nothing
+// else waiting, the first entry is written in cycle 2 of its report and takes
+// every repeat reported up to and including that cycle, so repeats 1 and 2
+// cycles later merge and one 3 or 6 cycles later makes a second entry, written
+// in cycle 2 of its own report. Each entry carries the TIME of its write cycle.
 
 void phase_merge(MeetBench& bench, bool waiting) {
   LinkPair& pair = bench.pair;
@@ -422,36 +461,44 @@ void phase_merge(MeetBench& bench, bool waiting) {
   bench.write(CLL_REG_IRQ_STATUS, CLL_IRQ_ALL);
   bench.write(CLL_REG_LOG_STATUS, CLL_LOG_STATUS_OVERFLOW_MASK);
   bench.drain_log();
+  if (!bench.calibrate()) return;
+  bench.drain_log();
+  const int write_cycle = bench.report + 2;
 
-  struct Gap {
-    int gap;
-    int entries;  // 0 when not decided
-  };
-  const std::vector<Gap> gaps = waiting ? std::vector<Gap>{{1, 1}} : std::vector<Gap>{{2, 0}, {3, 2}, {6, 2}};
-  for (const Gap& item : gaps) {
+  const std::vector<int> gaps = waiting ? std::vector<int>{1, 2} : std::vector<int>{2, 3, 6};
+  for (int gap : gaps) {
     uint32_t count_before = bench.read(CLL_REG_COUNTER(CLL_CNT_TX_EMPTY_MESSAGES));
     Timeline line(pair);
-    line.empty(2, 0);
-    line.empty(2 + item.gap, 0);
-    line.run(item.gap + 30);
+    ApbOp* time = line.read(0, CLL_REG_TIME);
+    line.empty(4, 0);
+    line.empty(4 + gap, 0);
+    bool complete = line.run(gap + 30);
     uint32_t count = bench.read(CLL_REG_COUNTER(CLL_CNT_TX_EMPTY_MESSAGES)) - count_before;
-    std::string stamps;
-    unsigned entries = 0;
-    for (unsigned n = bench.log_count(); n > 0; n--, entries++)
-      stamps += " " + std::to_string((bench.read(CLL_REG_LOG_DATA) & CLL_LOG_TIME_MASK) >> CLL_LOG_TIME_SHIFT);
+    std::vector<uint32_t> entries;
+    for (unsigned n = bench.log_count(); n > 0; n--) entries.push_back(bench.read(CLL_REG_LOG_DATA));
     int apart = line.accepted[0].size() == 2 ? int(line.accepted[0][1] - line.accepted[0][0]) : -1;
-    std::string detail = "empty messages taken " + std::to_string(apart) + " cycles apart: " + std::to_string(count) +
-                         " counted, " + std::to_string(entries) + " log entries" +
-                         (stamps.empty() ? "" : " stamped" + stamps);
-    if (apart != item.gap) {
-      checks.check(false, "merge timing", detail + ", expected " + std::to_string(item.gap) + " apart");
-    } else if (item.entries == 0) {
-      checks.check(count == 2 && entries >= 1 && entries <= 2, "merge count", detail);
-      checks.note("not decided by the specification: " + detail);
-    } else {
-      checks.check(count == 2 && int(entries) == item.entries, "merge",
-                   detail + ", expected 2 counted and " + std::to_string(item.entries) + " entries");
+    std::string stamps, want;
+    for (uint32_t entry : entries) stamps += " " + hex(entry);
+    if (!complete || apart != gap) {
+      checks.check(false, "merge timing",
+                   "empty messages taken " + std::to_string(apart) + " cycles apart, expected " + std::to_string(gap));
+      pair.run_cycles(kSpacing);
+      continue;
     }
+
+    // Entry TIME from the TIME read, one count per cycle
+    std::vector<uint32_t> expected;
+    for (size_t message = 0; message < 2; message++) {
+      if (message == 1 && gap <= 2) break;
+      uint64_t written = line.accepted[0][message] + uint64_t(write_cycle);
+      uint32_t stamp = uint32_t(time->rdata + (written - line.setup(time))) << CLL_LOG_TIME_SHIFT;
+      expected.push_back(stamp | CLL_LOG_EMPTY_MESSAGE);
+      want += " " + hex(expected.back());
+    }
+    checks.check(count == 2 && entries == expected, "merge",
+                 "empty messages taken " + std::to_string(gap) + " cycles apart: " + std::to_string(count) +
+                     " counted, log" + (stamps.empty() ? std::string(" empty") : stamps) + "; expected 2 counted and" +
+                     want);
     pair.run_cycles(kSpacing);
   }
 }
@@ -850,6 +897,160 @@ void phase_reset(MeetBench& bench) {
   checks.check(up, "training after the core reset", "both directions carry flits");
 }
 
+// Phase: LINK_ENABLE cleared on an active link, alone and with RETRAIN, and
+// RETRAIN written in reset and during training. None of these may raise a
+// training event at A, and a RETRAIN outside active is not kept.
+
+struct TrainingMarks {
+  uint32_t retrains = 0, link_down = 0, failures = 0, degrades = 0;
+};
+
+TrainingMarks training_marks(MeetBench& bench) {
+  TrainingMarks marks;
+  marks.retrains = bench.read(CLL_REG_COUNTER(CLL_CNT_LT_RETRAINS));
+  marks.link_down = bench.read(CLL_REG_COUNTER(CLL_CNT_LT_LINK_DOWN));
+  marks.failures = bench.read(CLL_REG_COUNTER(CLL_CNT_LT_TRAIN_FAILURES));
+  marks.degrades = bench.read(CLL_REG_COUNTER(CLL_CNT_LT_DEGRADES));
+  return marks;
+}
+
+// No retrain, link down, training failure or degrade at A since the marks, in
+// the counters, IRQ_STATUS and the log
+void expect_no_training_event(MeetBench& bench, const TrainingMarks& before, const std::string& when) {
+  Checks& checks = bench.checks;
+  TrainingMarks after = training_marks(bench);
+  uint32_t status = bench.read(CLL_REG_IRQ_STATUS);
+  std::string codes;
+  bool logged = false;
+  for (unsigned n = bench.log_count(); n > 0; n--) {
+    unsigned code = bench.read(CLL_REG_LOG_DATA) & CLL_LOG_CODE_MASK;
+    codes += " " + std::to_string(code);
+    logged = logged || code == CLL_LOG_TRAIN_FAIL || code == CLL_LOG_LINK_DOWN;
+  }
+  const uint32_t training_bits = CLL_IRQ_RETRAIN | CLL_IRQ_LINK_DOWN | CLL_IRQ_DEGRADE;
+  checks.check(after.retrains == before.retrains && after.link_down == before.link_down &&
+                   after.failures == before.failures && after.degrades == before.degrades &&
+                   (status & training_bits) == 0 && !logged,
+               "no training event " + when,
+               "LT_RETRAINS " + std::to_string(after.retrains - before.retrains) + ", LT_LINK_DOWN " +
+                   std::to_string(after.link_down - before.link_down) + ", LT_TRAIN_FAILURES " +
+                   std::to_string(after.failures - before.failures) + ", LT_DEGRADES " +
+                   std::to_string(after.degrades - before.degrades) + " added, IRQ_STATUS " + hex(status) +
+                   ", log codes" + (codes.empty() ? std::string(" none") : codes) +
+                   "; expected no count, no RETRAIN, LINK_DOWN or DEGRADE bit and no code 11 or 12");
+}
+
+void clear_flags(MeetBench& bench) {
+  bench.write(CLL_REG_IRQ_STATUS, CLL_IRQ_ALL);
+  bench.write(CLL_REG_LOG_STATUS, CLL_LOG_STATUS_OVERFLOW_MASK);
+  bench.drain_log();
+}
+
+unsigned read_state(MeetBench& bench) { return bench.read(CLL_REG_STATUS) & CLL_STATUS_STATE_MASK; }
+
+// LINK_ENABLE set again, and the link active at A. The wire monitors still
+// hold the session from before the clear, so we wait on STATUS first.
+bool enable(MeetBench& bench, const std::string& name) {
+  LinkPair& pair = bench.pair;
+  bench.write(CLL_REG_CONTROL, CLL_CONTROL_LINK_ENABLE_MASK);
+  uint64_t start = pair.core_cycles(kA);
+  unsigned state = read_state(bench);
+  while (state != CLL_STATE_ACTIVE && pair.core_cycles(kA) - start < cases::kTrainCycles) {
+    pair.run_cycles(50);
+    state = read_state(bench);
+  }
+  bool active = bench.checks.check(state == CLL_STATE_ACTIVE, name + " at A",
+                                   "STATUS.STATE " + std::to_string(state) + " after " +
+                                       std::to_string(pair.core_cycles(kA) - start) + " cycles");
+  return pair.wait_link_up(cases::kTrainCycles, name) && active;
+}
+
+void phase_control(MeetBench& bench) {
+  LinkPair& pair = bench.pair;
+  Checks& checks = bench.checks;
+  checks.note("phase LINK_ENABLE and RETRAIN");
+  bench.write(CLL_REG_IRQ_ENABLE, CLL_IRQ_LINK_DOWN | CLL_IRQ_RETRAIN);
+  const int hold = 3000;
+
+  // LINK_ENABLE cleared on an active link: reset state, and no link down
+  clear_flags(bench);
+  TrainingMarks marks = training_marks(bench);
+  bench.write(CLL_REG_CONTROL, 0);
+  pair.run_cycles(hold);
+  unsigned state = read_state(bench);
+  uint32_t control = bench.read(CLL_REG_CONTROL);
+  checks.check(state == CLL_STATE_RESET && control == 0, "LINK_ENABLE cleared in active",
+               "STATUS.STATE " + std::to_string(state) + ", CONTROL " + hex(control) + " after " +
+                   std::to_string(hold) + " cycles, expected reset state and 0");
+  checks.check(!pair.irq(kA), "irq_o after LINK_ENABLE cleared", "low with LINK_DOWN and RETRAIN enabled");
+  expect_no_training_event(bench, marks, "after LINK_ENABLE cleared in active");
+  if (!enable(bench, "training after LINK_ENABLE set again")) return;
+  pair.run_cycles(2000);
+
+  // LINK_ENABLE 0 with RETRAIN 1 on an active link: reset state, no retrain
+  clear_flags(bench);
+  marks = training_marks(bench);
+  bench.write(CLL_REG_CONTROL, CLL_CONTROL_RETRAIN_MASK);
+  pair.run_cycles(hold);
+  state = read_state(bench);
+  control = bench.read(CLL_REG_CONTROL);
+  checks.check(state == CLL_STATE_RESET && control == 0, "LINK_ENABLE 0 with RETRAIN 1 in active",
+               "STATUS.STATE " + std::to_string(state) + ", CONTROL " + hex(control) + " after " +
+                   std::to_string(hold) + " cycles, expected reset state and 0");
+  checks.check(!pair.irq(kA), "irq_o after LINK_ENABLE 0 with RETRAIN 1", "low with LINK_DOWN and RETRAIN enabled");
+  expect_no_training_event(bench, marks, "after LINK_ENABLE 0 with RETRAIN 1 in active");
+
+  // RETRAIN alone in reset state
+  marks = training_marks(bench);
+  bench.write(CLL_REG_CONTROL, CLL_CONTROL_RETRAIN_MASK);
+  pair.run_cycles(200);
+  state = read_state(bench);
+  checks.check(state == CLL_STATE_RESET, "RETRAIN in reset state", "STATUS.STATE " + std::to_string(state));
+  expect_no_training_event(bench, marks, "after RETRAIN in reset state");
+
+  // RETRAIN during training, acting in the cycle after the write. A STATUS read
+  // set up two cycles later shows the state of the cycle after that, so detect,
+  // lock or configure there means training was not yet active when the request
+  // acted.
+  bench.write(CLL_REG_CONTROL, CLL_CONTROL_LINK_ENABLE_MASK);
+  unsigned seen = read_state(bench);
+  for (int n = 0; n < 20000 && seen != CLL_STATE_LOCK && seen != CLL_STATE_ACTIVE; n++) seen = read_state(bench);
+  checks.check(seen == CLL_STATE_LOCK, "lock before the RETRAIN", "STATUS.STATE " + std::to_string(seen));
+  marks = training_marks(bench);
+  Timeline line(pair);
+  line.write(0, CLL_REG_CONTROL, CLL_CONTROL_LINK_ENABLE_MASK | CLL_CONTROL_RETRAIN_MASK);
+  ApbOp* first = line.read(0, CLL_REG_STATUS);
+  ApbOp* second = line.read(0, CLL_REG_STATUS);
+  bool complete = line.run(20);
+  unsigned before = first->rdata & CLL_STATUS_STATE_MASK, after = second->rdata & CLL_STATUS_STATE_MASK;
+  bool training = after >= CLL_STATE_DETECT && after <= CLL_STATE_CONFIGURE;
+  checks.check(complete && training && line.setup(second) == line.setup(first) + 2, "RETRAIN written during training",
+               "STATUS.STATE " + std::to_string(before) + " and " + std::to_string(after) +
+                   " in the cycles before and after the request acted, expected detect, lock or configure");
+  if (!enable(bench, "training after the RETRAIN")) return;
+  pair.run_cycles(3000);
+  state = read_state(bench);
+  uint32_t status = bench.read(CLL_REG_IRQ_STATUS);
+  checks.check(state == CLL_STATE_ACTIVE && (status & CLL_IRQ_LINK_UP) != 0, "active after the RETRAIN",
+               "STATUS.STATE " + std::to_string(state) + ", IRQ_STATUS " + hex(status) +
+                   ", expected active and LINK_UP set");
+  expect_no_training_event(bench, marks, "after the RETRAIN written during training");
+
+  // The same RETRAIN in active retrains, so the checks above can see one
+  clear_flags(bench);
+  marks = training_marks(bench);
+  bench.write(CLL_REG_CONTROL, CLL_CONTROL_LINK_ENABLE_MASK | CLL_CONTROL_RETRAIN_MASK);
+  pair.run_cycles(20);
+  uint32_t retrains = bench.read(CLL_REG_COUNTER(CLL_CNT_LT_RETRAINS)) - marks.retrains;
+  status = bench.read(CLL_REG_IRQ_STATUS);
+  checks.check(retrains == 1 && (status & CLL_IRQ_RETRAIN) != 0 && pair.irq(kA), "RETRAIN written in active",
+               "LT_RETRAINS " + std::to_string(retrains) + " added, IRQ_STATUS " + hex(status) + ", irq_o " +
+                   std::to_string(pair.irq(kA)) + "; expected one retrain, RETRAIN set and irq_o high");
+  enable(bench, "training after the RETRAIN in active");
+  bench.write(CLL_REG_IRQ_STATUS, CLL_IRQ_ALL);
+  bench.write(CLL_REG_IRQ_ENABLE, 0);
+}
+
 }  // namespace
 
 int test_regs_top_meet(Checks& checks, uint64_t seed, bool trace) {
@@ -880,6 +1081,20 @@ int test_regs_top_merge(Checks& checks, uint64_t seed, bool trace) {
   if (!cases::bring_up(pair, "training")) return 1;
   pair.run_cycles(2000);
   phase_merge(bench, true);
+  cases::traffic(pair, 0.8, 0.8);
+  pair.run_cycles(4000);
+  pair.drain(400000);
+  pair.finish();
+  return 0;
+}
+
+int test_regs_top_control(Checks& checks, uint64_t seed, bool trace) {
+  PairOptions options = cases::options(seed, trace, "regs_top_control");
+  LinkPair pair(checks, options);
+  MeetBench bench(pair, checks);
+  if (!cases::bring_up(pair, "training")) return 1;
+  pair.run_cycles(2000);
+  phase_control(bench);
   cases::traffic(pair, 0.8, 0.8);
   pair.run_cycles(4000);
   pair.drain(400000);

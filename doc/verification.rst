@@ -951,11 +951,12 @@ repeated on this version and are not given here.
        every register read from the first cycles after it, and truncation
        logged on every channel
      - Log full. Event and clear in one cycle
-     - passes at seed 1 (link_regs_meet, run alone, 187 checks).
-       The earlier version, with lags taken from reads, also passed at seeds
-       2 to 4 outside ``make test`` and at seed 1 in the MAX_LANES 2 and 8
-       and NUM_VC 8 builds (link_lanes2_regs_meet, link_lanes8_regs_meet,
-       link_vc8_regs_meet), which have not been run on this version
+     - passes at seed 1 (link_regs_meet, run alone, 187 checks), and at
+       seed 1 in the MAX_LANES 2 and 8 and NUM_VC 8 builds
+       (link_lanes2_regs_meet, link_lanes8_regs_meet, link_vc8_regs_meet,
+       187 checks each). The earlier version, with lags taken from reads,
+       also passed at seeds 2 to 4 outside ``make test``, which have not
+       been run on this version
    * - regs_top_merge
      - Two empty messages taken 1 and 2 cycles apart at A, with the log
        empty. They must be counted twice and logged once, with the TIME of
@@ -3586,7 +3587,8 @@ rows below are known from the runs above or from reading the code.
        messages with a varying delay is checked only at the spacings the tests
        use. A merged entry that finds the log full must be dropped once, which
        the ports cannot tell apart from a drop per report. regs_top_merge and
-       regs_top_control run in the default build only
+       regs_top_control run in the default build only, and every test here at
+       seed 1 only
    * - Register rules without a test
      - PPROT and PSTRB on reads are always driven low by the APB driver, so
        "PPROT is ignored" and "reads ignore PSTRB" are not tested. TIME is

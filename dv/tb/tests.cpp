@@ -956,6 +956,7 @@ const std::vector<TestEntry>& registry() {
       {"disable_in_configure", test_disable_in_configure},
       {"disable_in_configure_ready", test_disable_in_configure_ready},
       {"reset_ack_withheld", test_reset_ack_withheld},
+      {"regs_top_control", test_regs_top_control},
   };
   return tests;
 }

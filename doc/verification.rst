@@ -4195,10 +4195,12 @@ from reading the code.
        codes is not reached, because the harness cannot time such events.
        The cycle in which a cleared LINK_ENABLE reaches the reset state, and
        the one-cycle lag of IRQ_STATUS.LINK_UP behind STATUS, are not checked
-   * - The LANE_DISABLE port check is not exercised
-     - No test sets a lane in LANE_DISABLE below MAX_LANES, so the check that
-       such a lane sends nothing and asks for no PHY reset has failed only in
-       the broken copy of `Port checks`_. Open
+   * - The LANE_DISABLE port check is exercised only in training
+     - disable_in_lock, disable_in_configure and disable_in_configure_ready
+       set a lane in LANE_DISABLE during training, where the check counts
+       from the side's next entry to active. No test sets one in active, so
+       the 64-cycle drain after a write in active is judged only in the
+       broken copy of `Port checks`_
    * - The credit check allows a little more than the design
      - The check counts each credit field from the earliest time its flit can
        reach the partner and also counts fields of damaged flits, so a port

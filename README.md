@@ -241,9 +241,6 @@ Not run, or run only in part:
   full outside a clear, which the link tests check but no proof does. No
   stimulus within the specification tells m32 apart, including lane resets
   of 8 to 20 ns at 16 starts against a flit in flight.
-- No test disables a lane below MAX_LANES in LANE_DISABLE, so the port check
-  that a disabled lane sends nothing has failed only in a broken copy of the
-  harness.
 - A lane reset shorter than one core clock period can be missed by the core,
   which then never retrains while the lane FIFOs are emptied (found by a probe
   in the training bench). The interface specification requires every reset
@@ -338,7 +335,6 @@ Not run, or run only in part:
   also running a layout and a synthesis, against the half hour it aims at.
   The link and link_reorder_overflow entries took 1,333 s and 1,174 s of it.
   It has not been timed on an otherwise idle machine.
-
 - A lane_disable bit set while a side is in configure after it has chosen
   its width costs a training failure and the width cap, against the training
   specification (Lane loss during training). The partner has already started

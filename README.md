@@ -165,7 +165,7 @@ PHY receive port, is 400 to 408 ns.
 | One-line RTL faults (24 in control logic, 22 in data paths) | 43 killed, 3 proved equivalent in use (m10, m16, m32, by the mutant proofs of `make formal`), none waived | `make mutants` |
 | Protocol model at 3-bit sequence numbers, with the once-only NAK renewal | no error, 5,083,020 states and 29,382,150 rules fired in 207 s to 255 s on two threads | `make model` |
 | Netlist of the whole default build in Icarus, two instances facing each other | every control output known after a reset from X; 96 of 96 messages delivered intact at x4 in 316 core cycles | `make netlist` |
-| Layout, every net routed, no DRC violation, no negative setup or hold slack at WC and BC | pass for the registers, de-striper, link training, credit manager, control fill, FEC encoder, CRC-64 generator and the transmit adapter's lane FIFO and lane part with the current SDC, and for the receive lane adapter (MAX_LANES 2) with an earlier one. The sequencer, reorder engine and unpacker (NUM_VC 2) are listed misses after their attempts. The FEC decoder, packer channel lane, CRC-64 checker, aligner and the transmit adapter's core part have not passed a layout on the release RTL (see `syn/README.md`) | `make pnr` |
+| Layout, every net routed, no DRC violation, no negative setup or hold slack at WC and BC | pass for the registers, de-striper, link training, credit manager, control fill, FEC encoder, CRC-64 generator, FEC decoder and the transmit adapter's lane FIFO and lane part with the current SDC, and for the receive lane adapter (MAX_LANES 2) with an earlier one. The sequencer, reorder engine and unpacker (NUM_VC 2) are listed misses after their attempts. The packer channel lane, CRC-64 checker, aligner and the transmit adapter's core part have not passed a layout (see `syn/README.md`) | `make pnr` |
 
 A rate above 100% means that the test counted one more new data flit than
 whole flit times in its window.
@@ -180,14 +180,15 @@ Verilator and slang, and `make elab` found no latch, loop, undriven or
 multiply driven net. The m16 proof was added after that run. Its figures,
 and the formal and mutant rows that count it, come from a later `make
 formal` and from `scripts/mutants.sh run` of rows m10, m16 and m32 alone.
-`make model` ran on the release's model, and `make synth` on the release
-RTL. The
+`make model` ran on the release's model, and `make synth` on the RTL
+before this release's changes to the link training, the error log and the
+top's wiring of the transmit lane adapter's silenced lanes. The
 verification plan lists every test with its status and `make test` entry,
 and `syn/README.md` gives the timing and layout of each unit.
 
 Not run, or run only in part:
 
-- `make pnr` has met every check on eight units and two parts of the
+- `make pnr` has met every check on nine units and two parts of the
   transmit adapter, all but one with the current SDC, whose input delays
   count from the clock arrival at a reference flop of the unit. The receive
   lane adapter (MAX_LANES 2) was laid out with the ideal clock edge. The
@@ -252,7 +253,7 @@ Not run, or run only in part:
 - With train_timeout at 0, a lane that fails in detect or lock before it has
   ever been left out is waited for until it is set in lane_disable, because
   only a timeout leaves such a lane out (design review LR3-2).
-- Layout is not closed (`syn/README.md`, Layout). Eight units and the
+- Layout is not closed (`syn/README.md`, Layout). Nine units and the
   transmit adapter's lane FIFO and lane part pass `make pnr`. Three units
   are misses after their attempts. The sequencer (four attempts) meets hold
   at CTS and passes global routing with no negative slack, but no attempt
@@ -260,19 +261,24 @@ Not run, or run only in part:
   of the fourth, at 12.6 GB). The reorder engine and the unpacker (NUM_VC 2)
   failed global routing on congestion in both attempts of the earlier RTL (a
   total overflow of 245 and 65), and have not been laid out again with their
-  new placement entries and RTL. Still without a finished attempt on the
-  release RTL are the FEC decoder (stopped once in detail routing for
-  memory), the packer's channel lane, the CRC-64 checker, the aligner and
-  the transmit adapter's core part (28,936 cells). The aligner's first
-  attempt was still in detail routing at the release, after its hold repair
-  had left -71.3 ps at the deskew macros' write data, where one clock leaf
-  feeds four macro clock pins with a 628 ps slew. Detail routing of a 20,000-cell unit
-  takes one to two hours and 8 to 12 GB here, so only one runs at a time.
+  new placement entries and RTL. Still without a finished attempt are the
+  packer's channel lane, the CRC-64 checker, the transmit adapter's core part
+  (28,936 cells) and the aligner, and the receive lane adapter has not run
+  with the current SDC. The aligner's first attempt failed hold after global
+  routing (-71.3 ps at the deskew macros' write data, where one clock leaf
+  fed four macro clock pins with a 628 ps slew). With a 4 um macro halo the
+  same flow up to global routing leaves no hold violation, but the full
+  layout has not run. Detail routing of a unit of 20,000 to 30,000 cells
+  takes one and a half to two and a half hours and 8 to 13 GB here, so only
+  one runs at a time.
 - The netlist simulation (`make netlist`) passed on the RTL before the split
-  of the transmit lane adapter, the retrain on lost deskew and the silencing
-  of disabled lanes. The split was proved equivalent to the RTL before it
-  (`formal/equiv/run.sh`), and the release RTL has been synthesized whole
-  (`make synth`), but its netlist has not been simulated.
+  of the transmit lane adapter, the retrain on lost deskew, the silencing
+  of disabled lanes, and this release's changes to the link training (the
+  PHY reset request held until its acknowledge, a lane_disable bit set in
+  training) and to the error log merge. The split was proved equivalent to
+  the RTL before it (`formal/equiv/run.sh`). The whole design was last
+  synthesized (`make synth`) before this release's changes, and neither that
+  netlist nor one of the release RTL has been simulated.
 - A receiver with REORDER_DEPTH 32 facing a 128-flit window falls back to
   go-back-N at every reorder overflow. Nothing is lost or repeated and the
   NAKs of each number stay within the specification's bound, but the errors

@@ -84,7 +84,11 @@ Clocks are ideal and the reset pins are not timed (see Constraints). These
 figures come from `make synth` on the release RTL at the default build, which
 took 46 minutes on an eight-core machine shared with a layout (Yosys peaked
 at 1.5 GB in the run before, which took 66 minutes beside a layout, another
-synthesis and a CI run).
+synthesis and a CI run). In this document the release RTL is
+the RTL of that run. The later changes to the link training (the PHY reset
+handshake and lane_disable during training), to the error log merge and to
+the top's wiring of the silenced lanes have been laid out alone in the link
+training, but the whole design has not been synthesized with them.
 
 | Figure | Whole design |
 |---|---|
@@ -444,8 +448,8 @@ sign-off report.
 | Transmit adapter lane part (`cll_lane_tx_phy`) | default | reference flop, every port on the lane clock | 3,315 | 19.3% | 0.55 | 0 | 0 | +2,084.1 ps | +104.4 ps | +2,242.8 ps | +51.7 ps | lane 79.3 ps | 21 min | `NUM_CORES=4 bash syn/run.sh pnr DIR cll_lane_tx_phy` |
 | FEC decoder (`cll_fec_dec`, the decode section's split part) | TAG_W 67 | reference flop | 30,122 | 25% | 0.40 | 0 | 0 | +1,441.3 ps | +81.5 ps | +1,832.1 ps | +37.9 ps | 110.3 ps | 2 h 21 min | `NUM_CORES=6 bash syn/run.sh pnr DIR cll_fec_dec` |
 
-Every unit but the receive lane adapter ran on the release RTL and the
-current SDC. The link training ran again after its PHY reset request came to be held
+Every unit but the receive lane adapter ran on the release RTL or later
+RTL, and the current SDC. The link training ran again after its PHY reset request came to be held
 until its acknowledge and a lane_disable bit set in lock or configure came to
 send it through retrain (before them, 2,999 cells, setup WC +938.1 ps, hold
 WC +83.2 ps, setup BC +1,312.1 ps, hold BC +37.5 ps, and before the retrain

@@ -437,7 +437,7 @@ sign-off report.
 | Unit | Build | SDC | Cells after synthesis | Utilization | Density | DRC violations | Unrouted nets | Setup WC | Hold WC | Setup BC | Hold BC | Least clock latency | Run time | Command |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|
 | Credit manager (`cll_credit_mgr`) | default | reference flop | 991 | 40% | 0.55 | 0 | 0 | +1,619.5 ps | +93.0 ps | +1,946.9 ps | +48.5 ps | 49.0 ps | 6 min 36 s | `NUM_CORES=3 bash syn/run.sh pnr DIR cll_credit_mgr` |
-| Registers (`cll_regs`) | default | reference flop | 12,289 | 40% | 0.55 | 0 | 0 | +797.8 ps | +52.3 ps | +1,520.1 ps | +37.1 ps | 84.4 ps | 61 min 57 s | `NUM_CORES=1 bash syn/run.sh pnr DIR cll_regs` |
+| Registers (`cll_regs`) | default | reference flop | 12,492 | 40% | 0.55 | 0 | 0 | +776.3 ps | +53.1 ps | +1,522.8 ps | +36.8 ps | 86.0 ps | 25 min | `NUM_CORES=6 bash syn/run.sh pnr DIR cll_regs` |
 | De-striper (`cll_lane_destripe`) | default | reference flop | 12,276 | 40% | 0.55 | 0 | 0 | +1,127.5 ps | +68.9 ps | +1,425.6 ps | +37.9 ps | 82.3 ps | 62 min 58 s | `NUM_CORES=1 bash syn/run.sh pnr DIR cll_lane_destripe` |
 | Link training (`cll_ltssm`) | default | reference flop | 3,107 | 4.0% | 0.55 | 0 | 0 | +925.8 ps | +83.0 ps | +1,300.9 ps | +37.1 ps | 61.8 ps | 19 min | `NUM_CORES=6 bash syn/run.sh pnr DIR cll_ltssm` |
 | Control fill (`cll_tx_ctrl_fill`) | default | reference flop (none, no clocked sink) | 3,353 | 5.7% | 0.55 | 0 | 0 | +870.0 ps | +69.5 ps | +1,302.7 ps | +69.5 ps | no clocked sink | 6 min 24 s | `NUM_CORES=3 bash syn/run.sh pnr DIR cll_tx_ctrl_fill` |
@@ -454,8 +454,10 @@ until its acknowledge and a lane_disable bit set in lock or configure came to
 send it through retrain (before them, 2,999 cells, setup WC +938.1 ps, hold
 WC +83.2 ps, setup BC +1,312.1 ps, hold BC +37.5 ps, and before the retrain
 on lost deskew 2,990 cells with +938.3 ps, +80.5 ps, +1,317.3 ps and
-+36.1 ps). The registers and the de-striper ran on a machine shared
-with a CI run. With the earlier SDCs the FEC encoder had passed with setup WC
++36.1 ps). The registers ran again after the error log came to merge a
+repeat reported in the cycle its entry is written (before it, 12,289 cells,
++797.8 ps, +52.3 ps, +1,520.1 ps and +37.1 ps). The registers' last run and
+the de-striper's ran on a machine shared with a CI run. With the earlier SDCs the FEC encoder had passed with setup WC
 +1,426.0 ps and hold WC +32.2 ps, the registers with +985.7 ps and +29.4 ps,
 and the de-striper with +1,131.2 ps and +39.1 ps. The control fill has no
 flop, so its input delays stay on the ideal edge and its figures are the same

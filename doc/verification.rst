@@ -3924,8 +3924,11 @@ Known issues and weaknesses
 ===========================
 
 ``dv/mutants/survivors.list`` is empty, and ``dv/known_failures.list``
-holds the nine link_soak entries of the `Seed soak`_ and
-link_lane_training_ready. The rows below are known from the runs above or
+holds link_goodput and link_goodput_s4, which failed in the release's CI run
+after passing before, the three link_soak entries of the `Seed soak`_ that
+still fail on the release RTL (duplex_goodput at seeds 16, 20 and 28) and
+link_lane_training_ready. The other six link_soak entries failed in the
+soak and pass on the release RTL. The rows below are known from the runs above or
 from reading the code.
 
 .. list-table::

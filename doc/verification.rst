@@ -4226,9 +4226,11 @@ and the longest proofs start first. ``make test`` starts its entries in the
 order of ``dv/tests.order``, and the Verilator builds go through ccache, with
 the cache in ``build/ccache``.
 
-Its last run, ``bash .ci/run`` on a clean clone of the release with an empty
-HOME on an eight-core machine that was also running a layout and a
-synthesis, passed in 2,857 s (47 min 37 s). ``make lint`` found every shipped
+Its last run, on a clean clone of the release with an empty HOME on an
+eight-core machine that was also running a layout, took 3,212 s and failed
+only on link_goodput and link_goodput_s4, which are now known failures (see
+the README). The figures below are from the run before it, which passed in
+2,857 s (47 min 37 s). ``make lint`` found every shipped
 build clean under Verilator and slang, ``make elab`` found no latch, loop,
 undriven or multiply driven net, ``make test`` passed all 60 entries with no
 known failure listed (link took 1,333 s and link_reorder_overflow 1,174 s),

@@ -192,6 +192,32 @@ package cll_pkg;
   } cll_lt_state_e;
 
   // Link control broadcast by the training state machine
+  // Loss recovery
+  // A first NAK goes out once more 9 or 10 outgoing flits later, so one burst of
+  // up to eight lost flits cannot take both. A copy that cannot leave by then is
+  // dropped, which bounds how late it reaches the sender's resend filter.
+  localparam int unsigned NAK_COPY_SPACING = 9;
+  localparam int unsigned NAK_COPY_LATEST = 10;
+  localparam int unsigned NAK_COPY_DEPTH = 8;
+  localparam int unsigned RESEND_FILTER_SLOTS = 12;
+  localparam int unsigned RENAK_W = 17;
+
+  // Three flit times of the trained width in core cycles, rounded up
+  function automatic logic [5:0] three_flit_cycles(input logic [WIDTH_LOG_W-1:0] width_log2);
+    case (width_log2)
+      2'd0: return 6'd35;
+      2'd1: return 6'd18;
+      2'd2: return 6'd9;
+      default: return 6'd5;
+    endcase
+  endfunction
+
+  // Re-NAK interval in core cycles: the register value plus three flit times
+  function automatic logic [RENAK_W-1:0] renak_cycles(input logic [15:0] renak_interval,
+                                                      input logic [WIDTH_LOG_W-1:0] width_log2);
+    return RENAK_W'(renak_interval) + RENAK_W'(three_flit_cycles(width_log2));
+  endfunction
+
   typedef struct packed {
     logic active;  // flits flow in both directions
     logic flush;  // pulse at retrain start: empty the pipes between mux and reorder

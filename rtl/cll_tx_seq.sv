@@ -4,6 +4,8 @@
 // The replay RAM is touched only in stage A (written for a new flit, read for a
 // replay). The ack, NAK and credit fields leave here at zero and are filled in
 // later, just before the lane FIFOs, so every copy of a flit carries fresh ones.
+// A selective NAK for a number resent in the last few flit slots is dropped,
+// because the receiver sends every first NAK twice.
 
 `include "cll_assert.svh"
 
@@ -94,6 +96,11 @@ module cll_tx_seq
   logic [15:0] count_age_d;
   logic count_open_q;
   logic count_open_d;
+  logic [RENAK_W-1:0] count_interval;
+
+  // Numbers resent in the last issue slots, newest first
+  logic [RESEND_FILTER_SLOTS-1:0] resent_valid_q;
+  logic [RESEND_FILTER_SLOTS-1:0][SEQ_W-1:0] resent_seq_q;
 
   // Stage A: one beat a cycle, RAM access
   logic a_valid_q;
@@ -176,6 +183,17 @@ module cll_tx_seq
   assign resume_offset = link_ctrl_i.resume_seq - oldest;
   assign resume_ok = resume_offset <= outstanding;
 
+  // Resend filter, kept to one equality compare per slot because the
+  // feedback reaches here late in the cycle
+  logic resent_recently;
+
+  always_comb begin
+    resent_recently = 1'b0;
+    for (int unsigned i = 0; i < RESEND_FILTER_SLOTS; i++) begin
+      resent_recently = resent_recently || (resent_valid_q[i] && resent_seq_q[i] == fb_i.nak_seq);
+    end
+  end
+
   // Sequence and replay state update
   logic nak_push;
   logic nak_pop;
@@ -189,14 +207,16 @@ module cll_tx_seq
       link_ctrl_i.active && (timer_q >= cfg_i.replay_timeout - 16'd1);
 
   // Resends of the oldest flit count toward the limit at most once per re-NAK
-  // interval, except timer replays. While a go-back-N passes a receiver that
-  // misses the oldest flit, every copy above it renews that NAK, and those
-  // repeats within one round trip say nothing about a failed copy.
+  // interval (the register value plus three flit times), except timer replays.
+  // While a go-back-N passes a receiver that misses the oldest flit, every copy
+  // above it renews that NAK, and those repeats within one round trip say
+  // nothing about a failed copy.
   assign count_resend = issue_oldest && (count_open_q || (!nak_head_live && timer_replay));
+  assign count_interval = renak_cycles(cfg_i.renak_interval, link_ctrl_i.width_log2);
 
   always_comb begin
     count_age_d  = (count_age_q == '1) ? count_age_q : count_age_q + 16'd1;
-    count_open_d = count_open_q || (count_age_q >= cfg_i.renak_interval);
+    count_open_d = count_open_q || (RENAK_W'(count_age_q) >= count_interval);
     if (count_resend) begin
       count_age_d  = '0;
       count_open_d = (cfg_i.renak_interval == '0);
@@ -256,9 +276,11 @@ module cll_tx_seq
     end
 
     // A selective NAK at or past the next number comes from the NAK of a failed
-    // flit that was not new data, so it is dropped without a count
+    // flit that was not new data, so it is dropped without a count. One for a
+    // number resent lately is most likely the receiver's copy of a NAK we have
+    // answered, so it is dropped as well.
     if (fb_has_nak && !fb_i.nak_gbn) begin
-      nak_push = nak_in_window;
+      nak_push = nak_in_window && !resent_recently;
     end
 
     // A replay pointer the ack has passed restarts at the oldest flit
@@ -298,6 +320,8 @@ module cll_tx_seq
   end
 
   // Selective NAK FIFO, dropped when full because a re-NAK will follow
+  logic nak_room;
+
   always_comb begin
     nak_fifo_d  = nak_fifo_q;
     nak_count_d = nak_count_q;
@@ -307,7 +331,8 @@ module cll_tx_seq
       end
       nak_count_d = nak_count_q - NAK_PTR_W'(1);
     end
-    if (nak_push && nak_count_d < NAK_PTR_W'(NAK_FIFO_DEPTH)) begin
+    nak_room = nak_count_d < NAK_PTR_W'(NAK_FIFO_DEPTH);
+    if (nak_push && nak_room) begin
       nak_fifo_d[nak_count_d] = fb_i.nak_seq;
       nak_count_d = nak_count_d + NAK_PTR_W'(1);
     end
@@ -436,6 +461,8 @@ module cll_tx_seq
       replay_count_q    <= '0;
       count_age_q       <= '1;
       count_open_q      <= 1'b1;
+      resent_valid_q    <= '0;
+      resent_seq_q      <= '0;
       a_valid_q         <= 1'b0;
       a_kind_q          <= KIND_IDLE;
       a_beat_q          <= '0;
@@ -460,6 +487,15 @@ module cll_tx_seq
       replay_count_q    <= replay_count_d;
       count_age_q       <= count_age_d;
       count_open_q      <= count_open_d;
+
+      // Resend history, emptied at resume because a flush may have dropped
+      // the resends it holds
+      if (link_ctrl_i.resume) begin
+        resent_valid_q <= '0;
+      end else if (can_issue) begin
+        resent_valid_q <= {resent_valid_q[RESEND_FILTER_SLOTS-2:0], issue_kind == KIND_REPLAY};
+        resent_seq_q   <= {resent_seq_q[RESEND_FILTER_SLOTS-2:0], issue_seq};
+      end
 
       // Stage A; a new flit that is flushed still finishes its RAM writes
       if (can_issue) begin
@@ -527,5 +563,54 @@ module cll_tx_seq
   `CLL_ASSERT(nak_fifo_bound_a, nak_count_q <= NAK_PTR_W'(NAK_FIFO_DEPTH), clk_i, rst_ni)
   `CLL_ASSERT(count_rise_needs_resend_a, (replay_count_d <= replay_count_q) || count_resend, clk_i,
               rst_ni)
+
+`ifndef SYNTHESIS
+  // Slot of the last resend of each number, kept apart from the filter
+  localparam int unsigned SEQ_COUNT = 1 << SEQ_W;
+  logic [31:0] slot_count_q;
+  logic [31:0] resent_slot_q[SEQ_COUNT];
+  logic [SEQ_COUNT-1:0] resent_known_q;
+  logic selective_nak;
+  logic nak_filtered;
+  logic resent_in_window;
+  logic nak_owed;
+  logic [SEQ_W-1:0] newest_nak;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_count_q   <= '0;
+      resent_known_q <= '0;
+    end else begin
+      if (can_issue) begin
+        slot_count_q <= slot_count_q + 32'd1;
+      end
+      if (link_ctrl_i.resume) begin
+        resent_known_q <= '0;
+      end else if (can_issue && issue_kind == KIND_REPLAY) begin
+        resent_known_q[issue_seq] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (can_issue && issue_kind == KIND_REPLAY) begin
+      resent_slot_q[issue_seq] <= slot_count_q;
+    end
+  end
+
+  assign selective_nak = fb_has_nak && !fb_i.nak_gbn;
+  assign nak_filtered = selective_nak && nak_in_window && resent_recently;
+  assign resent_in_window = resent_known_q[fb_i.nak_seq] &&
+      (slot_count_q - resent_slot_q[fb_i.nak_seq] <= 32'(RESEND_FILTER_SLOTS));
+  assign nak_owed = selective_nak && nak_in_window && !resent_in_window && !link_ctrl_i.resume &&
+      nak_room;
+  assign newest_nak = nak_fifo_q[nak_count_q-NAK_PTR_W'(1)];
+
+  `CLL_ASSERT(filtered_nak_resent_a, !nak_filtered || resent_in_window, clk_i, rst_ni)
+  `CLL_ASSERT(resent_nak_dropped_a, !(selective_nak && resent_in_window) || !nak_push, clk_i,
+              rst_ni)
+  `CLL_ASSERT(unfiltered_nak_pushed_a, nak_owed |=> nak_count_q != '0, clk_i, rst_ni)
+  `CLL_ASSERT(unfiltered_nak_last_a, nak_owed |=> newest_nak == $past(fb_i.nak_seq), clk_i, rst_ni)
+`endif
 
 endmodule

@@ -377,6 +377,7 @@ module cll_link
       .nak_valid_o(nak_valid),
       .nak_o      (nak),
       .nak_pop_i  (nak_pop),
+      .flit_sent_i(credit_field_take),
       .events_o   (ro_events)
   );
 

@@ -70,7 +70,7 @@ module cll_regs
   // Reset values
   localparam logic [15:0] RESET_REPLAY_TIMEOUT = 16'd1024;
   localparam logic [7:0] RESET_REPLAY_LIMIT = 8'd8;
-  localparam logic [15:0] RESET_RENAK_INTERVAL = 16'd512;
+  localparam logic [15:0] RESET_RENAK_INTERVAL = 16'd200;
   localparam logic [19:0] RESET_TRAIN_TIMEOUT = 20'd100000;
   localparam logic [3:0] RESET_RETRAIN_BAD_FLITS = 4'd4;
 

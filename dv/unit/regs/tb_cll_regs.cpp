@@ -209,7 +209,7 @@ void test_reset_values() {
   check("configuration outputs at their reset values",
         top->link_enable_o == 1 && top->retrain_req_o == 0 && top->lane_disable_o == 0 &&
             top->replay_timeout_o == 1024 && top->replay_limit_o == 8 &&
-            top->renak_interval_o == 512 && top->train_timeout_o == 100000 &&
+            top->renak_interval_o == 200 && top->train_timeout_o == 100000 &&
             top->retrain_bad_flits_o == 4);
   uint32_t time0 = read(CLL_REG_TIME);
   uint32_t time1 = read(CLL_REG_TIME);

@@ -199,7 +199,7 @@ package cll_pkg;
   localparam int unsigned NAK_COPY_SPACING = 9;
   localparam int unsigned NAK_COPY_LATEST = 10;
   localparam int unsigned NAK_COPY_DEPTH = 8;
-  localparam int unsigned RESEND_FILTER_SLOTS = 12;
+  localparam int unsigned RESEND_FILTER_MAX = 20;
   localparam int unsigned RENAK_W = 17;
 
   // Three flit times of the trained width in core cycles, rounded up
@@ -209,6 +209,18 @@ package cll_pkg;
       2'd1: return 6'd18;
       2'd2: return 6'd9;
       default: return 6'd5;
+    endcase
+  endfunction
+
+  // Issue slots of the sender's resend filter. The window must outlast a copy
+  // whose flit the FEC corrected (9 cycles late) and stay under the round trip
+  // at x1, so it grows with the width.
+  function automatic logic [4:0] resend_filter_slots(input logic [WIDTH_LOG_W-1:0] width_log2);
+    case (width_log2)
+      2'd0: return 5'd12;
+      2'd1: return 5'd14;
+      2'd2: return 5'd16;
+      default: return 5'd20;
     endcase
   endfunction
 

@@ -729,8 +729,9 @@ unacknowledged flit.
    * - nak_seq, after the ack is applied
      - Action
    * - An unacknowledged flit
-     - A selective NAK enters the sender's NAK FIFO. A go-back-N NAK starts a
-       go-back-N from that flit
+     - A selective NAK enters the sender's NAK FIFO, unless the resend filter
+       drops it (see `Resend filter`_). A go-back-N NAK starts a go-back-N
+       from that flit
    * - The next number to be sent, or further ahead up to 511 ahead of the
        oldest unacknowledged flit
      - A selective NAK is ignored without a count, because the NAK of a
@@ -755,6 +756,94 @@ first of these that is waiting:
 3. the next flit of a go-back-N,
 4. a new data flit, if the packer offers one and the window has room,
 5. an idle flit.
+
+Resend filter
+~~~~~~~~~~~~~
+
+The receiver sends each first NAK twice (see `NAK order and copy`_), and when
+both arrive the second must not cost a second resend. The sender therefore
+keeps the sequence numbers of the flits it resent in its last 12 issue slots,
+whatever the cause of the resend (a selective NAK, the replay timer, a
+go-back-N or the go-back-N of a resume). An issue slot is every flit the
+sequencer issues, new, resent or idle. A selective NAK whose number is among
+them is ignored. It does not enter the NAK FIFO and is not counted as a
+protocol error, but it is still counted as a received NAK (TX_NAKS_RECEIVED).
+A go-back-N NAK is never filtered. A NAK arriving in a cycle is compared
+with the 12 flits issued before that cycle, so a resend issued in the same
+cycle does not filter it. The record is emptied at resume, because the flush of the
+retrain may have dropped the resends it holds. A NAK dropped by the filter is
+the same as a lost NAK to every other rule.
+
+The window has to be longer than the copy's spacing and its jitter and
+shorter than the round trip. The copy leaves the receiver at most 10 outgoing
+flits after the first NAK, and both directions run at the same width, so it
+arrives at most 10 flit times after the first NAK did, rounded up to whole
+core cycles, give or take a cycle of clock phase. The resend leaves at least
+one cycle after the first NAK arrived, so the copy arrives at most
+ceil(10 flit times) cycles after the resend. A renewal or a re-NAK that
+answers a resend comes at least one round trip after it. With the
+specification's 400 ns round trip (144 core cycles, from a flit's last lane
+word at the sender's PHY transmit port to the last lane word of the answering
+flit at its PHY receive port), and at least 17 more cycles in the sender from
+the issue to its transmit port and from its receive port to the sequencer,
+that is at least 161 cycles. In core cycles, with flit times in parentheses:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 18 18 18 18 18
+
+   * - Width
+     - Flit time
+     - Copy's latest arrival after the resend
+     - The same with the copy's flit corrected by the FEC
+     - Window of 12 issue slots
+     - Least round trip after the resend
+   * - x8
+     - 1.44
+     - 15 (10.4)
+     - 23 (16.0)
+     - 17.3 (12)
+     - 161 (111.8)
+   * - x4
+     - 2.88
+     - 29 (10.1)
+     - 38 (13.2)
+     - 34.6 (12)
+     - 161 (55.9)
+   * - x2
+     - 5.76
+     - 58 (10.1)
+     - 67 (11.6)
+     - 69.1 (12)
+     - 161 (28.0)
+   * - x1
+     - 11.52
+     - 116 (10.1)
+     - 125 (10.9)
+     - 138.2 (12)
+     - 161 (14.0)
+
+The window lies between the two at every width, and at x1 the round trip
+leaves it 23 cycles, two flit times. The x1 flit is longer than the x4 flit
+that the 144 cycles were measured with, so the real round trip there is
+longer still. A shorter channel moves the last column down. Below about
+337 ns of round trip at x1, or 145 ns at x2, a renewal can arrive inside the
+window and be dropped. It is then a lost NAK, the re-NAK counter repeats it
+I + 1 to 1.25 I + 3.75 cycles later (see `Re-NAK and replay timer`_), and
+only that time is lost. A re-NAK follows the last NAK of its number by more
+than I, so at the reset value of renak_interval it arrives long after the
+window of the resend it answers. It is dropped only when its number was
+resent for another cause within the window, or when I is below the window
+plus the sender's turnaround, as with renak_interval 1 to 4.
+
+The window does not cover two cases, which each cost one extra copy of the
+flit that the receiver discards as a duplicate. The FEC decoder delays a
+corrected flit by 9 core cycles (8 at MAX_LANES 8) more than a clean one, so
+at x4 and x8 a copy whose flit was corrected, while the first NAK's was not,
+can arrive after the window. And at x8 a copy can arrive before the resend of
+its first NAK has left, when the first NAK's flit was corrected and the
+resend waits behind other NAKs in the NAK FIFO. Neither case loses data or
+counts toward the replay limit beyond the rule of `Re-NAK and replay timer`_.
 
 Receiver and reorder buffer
 ---------------------------
@@ -890,34 +979,165 @@ not sent flit 200. After the next good idle S is still 200, so the NAK state
 of 200 is cleared and F returns to 200. If flit 200 is later sent and lost, the next
 good flit NAKs it at once.
 
-The receiver sends at most one NAK per outgoing flit. A waiting go-back-N NAK
-goes first, and it names E as it stands when the flit is sent. Otherwise the
-lowest number at or after E that is due for a NAK is sent. After each NAK the
-next one is held back for one core cycle, so at MAX_LANES 8, where a flit
-leaves every cycle, NAKs go out on at most every other flit. A number whose
-flit has arrived in the meantime is not NAKed.
+NAK order and copy
+~~~~~~~~~~~~~~~~~~
+
+The receiver sends at most one NAK per outgoing flit, that is per flit whose
+link control word it fills, data or idle, new or resent. On each outgoing flit
+it sends the first of these that is waiting:
+
+1. a go-back-N NAK, which names E as it stands when the flit is sent,
+2. a ripe copy of a first NAK (see below),
+3. the lowest number at or after E that is due for a NAK.
+
+After each NAK, copies included, the next one is held back for one core
+cycle, so at MAX_LANES 8, where a flit leaves every cycle, NAKs go out on at
+most every other flit. A number whose flit has arrived in the meantime is not
+NAKed.
+
+A NAK lost on the way back costs the sender a wait of at least one re-NAK
+interval, and the bursts that take flits in one direction take them in the
+other direction too. The receiver therefore sends each first NAK of a number
+twice. A NAK gets a copy when it is selective, is not itself a copy and is not
+counted as a re-NAK. The first NAK of a number gets one, including a NAK made
+due at a resume, while a renewal and a re-NAK from the counter do not. When
+the NAK is sent, its number and the count of outgoing flits at that moment go
+into a copy queue of 8 entries. A NAK that finds the queue full gets no copy.
+
+Counting the flit that carried the first NAK as flit 0, the copy at the head
+of the queue is ripe on outgoing flits 9 and 10. It leaves on the first of
+the two that it wins under the order above, and a copy that has not left by
+flit 10 is dropped. At least eight outgoing flits therefore lie between a NAK
+and its copy, so one burst of up to eight lost flits cannot take both. A copy
+is also dropped unsent when, as it comes up, its number no longer waits on
+its NAK, that is when its flit has been stored or passed, its NAK state has
+been cleared (see `NAK of a failed flit`_), or it is due for a NAK again and
+that NAK goes out instead. The queue is emptied at resume and at a partner
+restart.
+
+The copy looks exactly like the first NAK on the wire (nak_seq names the
+number, nak_gbn is 0). It restarts the number's re-NAK age like every NAK sent
+(see `Re-NAK and replay timer`_), because when the first NAK was lost, it is
+the copy that the resend answers. Copies are counted in no register, neither
+as NAKs sent nor as re-NAKs. When the first NAK got through, the sender's
+resend filter drops the copy (see `Resend filter`_), so the copy costs a NAK
+field and no resend.
+
+For example, at x4 under backlog flits 200 to 202 fail, and their first NAKs
+leave on outgoing flits k, k+1 and k+2. Their copies leave on flits k+9,
+k+10 and k+11, ahead of any first NAK that is due then. If flits k to k+7 are
+lost on the way back, the sender gets the three copies and resends 200 to
+202 about 29 core cycles later than it would have for the first NAKs, instead
+of waiting for the re-NAK.
 
 Re-NAK and replay timer
 -----------------------
 
-The receiver runs one re-NAK counter for all numbers, which ticks every
-renak_interval core cycles (register RENAK_INTERVAL). A NAKed number that is
-still missing is marked at the first tick after its NAK was sent and is due
-for a NAK again at the second, so the re-NAK follows the NAK by one to two
-intervals. Every NAK sent of a number, the first, a renewal or a re-NAK,
-clears its mark, so the count starts again from the last one sent. Each re-NAK is counted. The interval should be longer than the
-round trip, and zero turns re-NAK off. With re-NAK on, lost NAKs and lost
-replays recover together while flits flow.
+The receiver NAKs a number again when it is still missing one re-NAK interval
+after its last NAK. In core cycles the interval is
+
+.. code-block:: text
+
+   I = renak_interval + three flit times of the trained width
+
+where renak_interval is register RENAK_INTERVAL and the three flit times,
+rounded up, are 5 cycles at x8, 9 at x4, 18 at x2 and 35 at x1. The NAK's
+flit, the resend's flit and the resend's wait for a flit slot all grow as the
+link narrows, and the three flit times cover that growth, so one register
+value serves every width. A renak_interval of zero turns the re-NAK off.
+
+One counter serves all numbers and ticks every quarter interval,
+Q = ceil(I / 4) core cycles. It fires when its count is at least Q - 1 and
+then restarts from zero. Each number that is NAKed and still missing has an
+age of 0 to 4. Every NAK sent of the number (the first NAK, its copy, a
+renewal or a re-NAK) sets the age to 0, and a tick in the cycle in which that
+NAK is sent does not count. The next four ticks raise the age to 1 to 4, and
+the fifth makes the number due for a NAK again. Whatever the phase of the
+counter, the number is therefore due again 4Q + 1 to 5Q cycles after the
+cycle in which its last NAK was sent, which is no earlier than I + 1 and no
+later than 1.25 I + 3.75 cycles. It reaches the NAK output two cycles after
+the fifth tick and then waits for an outgoing flit under the order of `NAK
+order and copy`_. Such a NAK is a re-NAK. It is counted (RX_RENAKS) and gets
+no copy.
+
+At the reset value of RENAK_INTERVAL the figures are:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 20 40
+
+   * - Width
+     - I (cycles)
+     - Q (cycles)
+     - Due again after the last NAK (cycles)
+   * - x8
+     - 205
+     - 52
+     - 209 to 260
+   * - x4
+     - 209
+     - 53
+     - 213 to 265
+   * - x2
+     - 218
+     - 55
+     - 221 to 275
+   * - x1
+     - 235
+     - 59
+     - 237 to 295
+
+For example, at x4 a number whose first NAK leaves in cycle 1,000 and whose
+copy leaves in cycle 1,029 is due again between cycles 1,242 and 1,294, on
+the NAK output 2 cycles later, and NAKed on the next outgoing flit that has
+nothing ahead of it.
+
+The interval should be at least the time from a NAK leaving the receiver to
+its resend arriving back, so that the re-NAK does not come before the resend.
+The architecture document derives the reset value of 200 from the
+specification's 400 ns round trip and gives the setting for a longer channel
+(section Recovery timer settings). Other values behave as follows:
+
+- renak_interval 0: the counter does not tick and every age stands still.
+  Nothing is re-NAKed, the go-back-N record below stands until E moves, and
+  every resend of the oldest flit counts toward the replay limit. Ages
+  already counted go on from where they stood when a non-zero value is
+  written.
+- renak_interval 1 to 4: I is the three flit times plus 1 to 4 cycles (6 to 9
+  cycles at x8, 10 to 13 at x4, 19 to 22 at x2, 36 to 39 at x1) and Q is 2 to
+  10. A missing number is NAKed again about every I cycles, long before its
+  resend can return, and its copy is dropped because the number is due again
+  before the copy is ripe. The sender's resend filter drops the re-NAKs that
+  arrive within 12 issue slots of the last resend of the number, so the
+  number is resent about once every 12 flit slots until the first resend
+  arrives, and each of these resends counts toward the replay limit. A single
+  loss can then reach the default limit of 8 within one round trip,
+  especially at x8, and start a retrain, which loses nothing. Any value
+  below the NAK-to-resend time behaves like this to a lesser degree.
+- renak_interval 65,535, the 16-bit maximum: I is 65,540 cycles at x8 to
+  65,570 at x1 and Q is 16,385 to 16,393. Every count compared against I,
+  here and in the replay count, reaches these values.
+
+A value written mid-run takes effect at the next tick. If the counter already
+stands at or beyond the new Q - 1, it ticks in the next cycle, and otherwise
+it counts on to the new Q - 1. Ages keep the ticks they have counted, so a
+number NAKed before the write becomes due at its fifth tick with the earlier
+ticks at the old spacing, and the window above holds for every NAK sent
+after the first tick at the new value. The trained width changes only
+through a retrain, and I takes the new width's three flit times from the
+resume. The resume makes every NAKed number due at once, so every age then
+restarts from a NAK sent at the new width.
 
 A replay can also show sooner that a NAK or a replay was lost. A good data
 flit m that is 1 to 511 ahead of E and below S is a resend, because a flit
 from m on was seen before it. The sender resends in the order in which it
 took the NAKs, and NAKs are sent lowest number first, so a number from E to
 m-1 that was NAKed and is still missing has most likely lost its NAK or its
-replay. It is due for a NAK again at once, and this counts as a re-NAK. For
-example, with 3 and 5 NAKed, the replay of 5 arriving while 3 is still
-missing NAKs 3 again. A re-NAK tick between the two NAKs can reverse their
-order, which then costs one extra copy that the receiver discards.
+replay. It is due for a NAK again at once, and this counts as a re-NAK and
+gets no copy. For example, with 3 and 5 NAKed, the replay of 5 arriving while
+3 is still missing NAKs 3 again. A re-NAK tick between the two NAKs can
+reverse their order, which then costs one extra copy of the flit that the
+receiver discards.
 
 This renewal by a resend is taken once per missing number. The receiver marks
 a number as renewed when a resend makes its NAK due, and later resends leave a
@@ -932,41 +1152,47 @@ otherwise make the NAK of X due again, and X would be NAKed and resent on
 nearly every outgoing flit until a copy arrived. None of those copies shows
 that a resend of X failed. Where the two rules disagree, that is, a resend
 arrives above a renewed number that is still missing, the once-only rule
-decides and nothing is queued for that number.
+decides and nothing is queued for that number. A renewal answers a resend
+that left the sender at least one round trip earlier, so at the
+specification's round trip the resend filter never drops it.
 
 Recovery does not depend on the renewal. If the resend that a renewal asked
-for is lost as well, the number is NAKed again by the re-NAK counter one to
-two intervals later, and with renak_interval at zero the sender's replay
-timer resends it once it is the oldest unacknowledged flit. With
-renak_interval and replay_timeout both at zero nothing recovers a resend or
-a NAK that is lost when no later good flit shows the loss, for example when
-the resend of flit 100 and its renewed resend both fail while flits 101 to
-131 wait in a 32-flit reorder buffer. At least one of the two must be
-non-zero while the link carries traffic. A resume makes
-every NAKed number due again and clears the renewed marks, so the go-back-N
-after a retrain may renew each missing number once more.
+for is lost as well, the number is NAKed again by the re-NAK counter I + 1 to
+1.25 I + 3.75 cycles after the renewal, and with renak_interval at zero the
+sender's replay timer resends it once it is the oldest unacknowledged flit.
+With renak_interval and replay_timeout both at zero nothing recovers a resend
+or a NAK that is lost when no later good flit shows the loss, for example
+when the resend of flit 100 and its renewed resend both fail while flits 101
+to 131 wait in a 32-flit reorder buffer. At least one of the two must be
+non-zero while the link carries traffic. A resume makes every NAKed number
+due again and clears the renewed marks, so the go-back-N after a retrain may
+renew each missing number once more.
 
 This bounds the selective NAKs of one number. Take a number X that stays
 missing from its first NAK at time t0 until its flit arrives, with no resume,
-partner restart or clearing of its NAK state in between. Every selective NAK
-of X sent in the interval from t0 to t0 + T is the first one, the one
-renewal, or a re-NAK from the counter. Consecutive re-NAKs are at least
-renak_interval apart, and the first comes at least renak_interval after t0,
-so X is NAKed selectively at most 2 + floor(T / renak_interval) times in that
-interval (at most 2 with re-NAK off). Go-back-N NAKs that name X are bounded
-separately by the record described next.
+partner restart or clearing of its NAK state in between, and with
+renak_interval and the width unchanged. Every selective NAK of X sent in the
+span from t0 to t0 + T is the first one, its copy, the one renewal, or a
+re-NAK from the counter. Consecutive re-NAKs are more than I apart, and the
+first comes more than I after t0, so X is NAKed selectively at most
+3 + floor(T / I) times in that span (at most 3 with re-NAK off). For a
+longer channel, with renak_interval set as the architecture document gives,
+I grows with the round trip and the bound keeps this form. Go-back-N NAKs that
+name X are bounded separately by the record described next.
 
-A go-back-N NAK follows the same timing. The receiver records the E that
-its last go-back-N NAK named when the flit carrying it was taken, and while
-that record stands a reorder overflow for the same E queues no go-back-N NAK,
+A go-back-N NAK follows the same timing. The receiver records the E that its
+last go-back-N NAK named when the flit carrying it was taken, and while that
+record stands a reorder overflow for the same E queues no go-back-N NAK,
 however many flits it drops. A go-back-N NAK already queued and not yet sent
-absorbs further requests. The record is marked at the first re-NAK tick after
-the NAK was sent and lapses at the second, and it is dropped at once when E
-moves, at resume and at a partner restart. With renak_interval at zero it
-stands until E moves, and a lost go-back-N NAK is then recovered by idle flits
-and the replay timer. A NAK taken by a flit that a flush then drops counts as
-sent. Without this rule every dropped flit restarts the sender's go-back-N and
-resends its oldest flit.
+absorbs further requests. The record has an age of its own, set to 0 when the
+go-back-N NAK is sent and counted on the same ticks as a number's age, and
+it lapses at the fifth tick, 4Q + 1 to 5Q cycles after that NAK. It is
+dropped at once when E moves, at resume and at a partner restart. With
+renak_interval at zero it stands until E moves, and a lost go-back-N NAK is
+then recovered by idle flits and the replay timer. A NAK taken by a flit that
+a flush then drops counts as sent. Without this rule every dropped flit
+restarts the sender's go-back-N and resends its oldest flit. Go-back-N NAKs
+get no copy and are never filtered by the sender.
 
 The sender's replay timer (register REPLAY_TIMEOUT, in core cycles) counts
 while the link is active and any flit is unacknowledged. It restarts when the
@@ -982,28 +1208,34 @@ arrives good, so no failed flit is NAKed and there is nothing to re-NAK. The
 timer then resends the oldest flit, and the replay limit starts the retrain
 that leaves the lane out. With replay_timeout at zero nothing starts that
 retrain and the link stalls until software requests one, so the timer must
-be on while the link carries traffic.
+be on while the link carries traffic. The timeout must be longer than the
+latest re-NAK of a lost flit at x1 plus the loop, so that the timer never
+fires in a recovery that the re-NAK handles, and the architecture document
+derives the reset value of 1,024 that way.
 
 The sender counts the resends of the oldest unacknowledged flit, whatever
-their cause, but at most one per re-NAK interval. A resend counts when it is a
-timer replay, or when at least ``renak_interval`` + 2 core cycles have passed
-since the last resend that counted (the 2 cycles are the age counter and the
-flag that hold the interval). The age is compared as at least the interval
-and stops at its 16-bit maximum, so a lower ``renak_interval`` written
-mid-run takes effect at once. The count is cleared when the ack moves
-and at resume, and the first resend after that counts. A core reset clears
-the count as well. A counted resend made while the count equals register
-``replay_limit`` still goes out, clears the count and starts a retrain, and
-the replay buffer and sequence state are kept across it. At the default
-limit of 8, the ninth counted resend of one flit starts the retrain. With
-``renak_interval`` at zero every resend counts.
+their cause, but at most one per re-NAK interval I. A resend counts when it
+is a timer replay, or when at least I + 2 core cycles have passed since the
+last resend that counted (the 2 cycles are the age counter and the flag that
+hold the interval). The age is compared as at least I and stops at a maximum
+above the largest I, so a lower renak_interval written mid-run takes effect
+at once. The count is cleared when the ack moves and at resume, and the
+first resend after that counts. A core reset clears the count as well. A
+counted resend made while the count equals register ``replay_limit`` still
+goes out, clears the count and starts a retrain, and the replay buffer and
+sequence state are kept across it. At the default limit of 8, the ninth
+counted resend of one flit starts the retrain. With ``renak_interval`` at
+zero every resend counts.
 
 The interval keeps resends that answer one loss from using up the limit.
 Within one round trip the oldest flit can be resent for its first NAK, for
 the renewal of that NAK, for a go-back-N NAK and by the go-back-N that passes
 it, and none of these shows that a copy of it failed. A flit that keeps
-failing is still NAKed by the re-NAK counter once every one to two intervals
-and resent by the timer, so it reaches the limit.
+failing is still NAKed by the re-NAK counter I + 3 to 1.25 I + 6 cycles after
+its last NAK, plus the wait for an outgoing flit, and each of these resends
+normally counts. At the reset values the ninth counted resend, and with it
+the retrain, comes nine to eleven intervals after the first NAK (about 1,900
+to 2,300 cycles at x4).
 
 Retrain and resume
 ------------------
@@ -1351,7 +1583,8 @@ the counter and log layout.
      - reorder overflows
      - no
      - no
-   * - Number still missing one to two re-NAK intervals after its NAK
+   * - Number still missing at the fifth quarter-interval tick after its
+       last NAK, or below a resend that arrives
      - reorder engine
      - NAKed again
      - re-NAKs
@@ -1365,7 +1598,8 @@ the counter and log layout.
      - yes
      - yes
    * - Ack or NAK 1 to 512 behind the window, selective NAK for a number not
-       yet sent, go-back-N NAK for the next number
+       yet sent or resent in the last 12 issue slots, go-back-N NAK for the
+       next number
      - sequencer
      - Ignored, a selective NAK still counted as a received NAK
      - none
@@ -1528,6 +1762,30 @@ are given in `When requests meet`_.
        NAK with nothing else due
      - The lowest due number still goes first. The new mark reaches the NAK
        output a cycle later than it would alone
+   * - Go-back-N NAK, ripe copy and due numbers waiting for one outgoing flit
+     - The go-back-N NAK is sent. The copy tries again on flit 10 after its
+       first NAK and is dropped if it cannot leave there either. A ripe copy
+       goes ahead of every due number
+   * - Copy ripe on the flit after a NAK at MAX_LANES 8
+     - The one-cycle hold applies, so the copy waits for the next flit and is
+       dropped if that is past flit 10
+   * - First NAK sent while the copy queue holds 8 entries
+     - The NAK gets no copy. When the head of the queue is dropped unsent in
+       the same cycle, the order is free and the NAK may get a copy
+   * - Copy ripe in the cycle its number's flit arrives, or in the cycle the
+       number becomes due again
+     - The copy is dropped, as the NAK of an arriving flit is withheld. A
+       number that is due again is NAKed as a re-NAK in its place
+   * - Re-NAK tick in the cycle a NAK or a copy of the number is sent
+     - The tick does not count for that number, whose age is 0 after the
+       cycle
+   * - RENAK_INTERVAL written in the cycle of a tick
+     - The tick of that cycle uses the old value, and the next tick is
+       judged against the new Q
+   * - Selective NAK arriving in the cycle its number is resent
+     - Not filtered, because the resend enters the record at the end of its
+       cycle. The NAK enters the NAK FIFO, the flit may go out once more, and
+       the receiver discards the extra copy
    * - Failed flit in the cycle a release moves R
      - The window check of the failed flit's NAK uses R before the release
    * - Reorder overflow in the cycle its go-back-N NAK is taken

@@ -71,7 +71,8 @@ and W1P (write 1 for a one-cycle pulse, reads as zero).
      - REPLAY_TIMEOUT
      - RW
      - 1024
-     - Replay timer period in core cycles, bits 15:0
+     - Replay timer period in core cycles, bits 15:0. Zero turns the timer
+       off
    * - 0x018
      - REPLAY_LIMIT
      - RW
@@ -80,8 +81,9 @@ and W1P (write 1 for a one-cycle pulse, reads as zero).
    * - 0x01C
      - RENAK_INTERVAL
      - RW
-     - 512
-     - Core cycles before a still-missing number is NAKed again, bits 15:0
+     - 200
+     - Re-NAK interval less three flit times of the trained width, in core
+       cycles, bits 15:0. Zero turns the re-NAK off
    * - 0x020
      - TRAIN_TIMEOUT
      - RW
@@ -130,6 +132,14 @@ and W1P (write 1 for a one-cycle pulse, reads as zero).
 
 Unused bits read as zero and ignore writes. Offsets that the table does not
 list are unmapped.
+
+The re-NAK interval is RENAK_INTERVAL plus three flit times of the trained
+width (5, 9, 18 and 35 core cycles at x8, x4, x2 and x1). The reset values of
+RENAK_INTERVAL and REPLAY_TIMEOUT suit the specification's 400 ns round trip
+(144 core cycles). For a longer channel whose least round trip is R core
+cycles, software sets RENAK_INTERVAL to R + 56 and REPLAY_TIMEOUT to at least
+2.25 R + 700, both before the link is enabled. The architecture document
+derives both figures in its section Recovery timer settings.
 
 Fields
 ------

@@ -164,7 +164,9 @@ The sequencer chooses, once per flit slot in which the lane adapter has room,
 the head of its selective NAK FIFO, then a timer replay of the oldest flit,
 then the next go-back-N flit, then a new flit if the window has room, and
 otherwise an idle flit. The NAK FIFO is 4 deep and drops a NAK when full,
-because the receiver's re-NAK will repeat it. A new flit is written into the
+because the receiver's re-NAK will repeat it. A selective NAK for a number
+resent in the last 12 issued flits does not enter it (see `Recovery timer
+settings`_). A new flit is written into the
 replay RAM one beat a cycle as it goes out (stage A), and a replayed flit is
 read from it. The RAM is touched at this one stage only, so a single-port RAM
 is enough. Stage B takes the RAM data or the new flit and writes the control
@@ -176,10 +178,12 @@ received flits straight from the reorder engine's registered feedback
 output.
 
 The replay count takes a resend of the oldest flit only while a registered
-flag is open. The flag closes at each counted resend and opens again once a
-16-bit age counter, which stops at its maximum, is at least
-``renak_interval``, or at once when the ack moves or at resume. With
-``renak_interval`` at zero the flag never closes.
+flag is open. The flag closes at each counted resend and opens again once an
+age counter, which stops at its maximum, is at least the re-NAK interval I
+(``renak_interval`` plus three flit times of the trained width), or at once
+when the ack moves or at resume. The counter must reach the largest I,
+65,570 cycles at x1, so it is 17 bits wide. With ``renak_interval`` at zero
+the flag never closes.
 Timer replays count whatever the flag. Because the flag is a register, the
 limit compare sees nothing new on the issue path. The rule matters at a
 REORDER_DEPTH 32 receiver facing a 128-flit window. There the oldest flit
@@ -288,13 +292,22 @@ complete. It classifies a flit on its first beat but changes E, the stored
 bits and the NAK state only on the last beat. The reorder RAM takes one beat
 written and one beat read every cycle.
 
-For NAKs, every reorder entry has a due, a NAKed and an aged bit, and one
-interval counter serves all entries. Sending a NAK clears the entry's due and
-aged bits and sets NAKed, and a NAKed entry is marked aged at the next tick
-and becomes due again at the one after. A wrapping priority tree finds the
-oldest due entry after E, and the result is registered as the NAK head. The
-head is held back for one cycle after every pop so that a popped number is not
-offered twice, and a head whose flit has arrived in the meantime is dropped.
+For NAKs, every reorder entry has a due bit, a NAKed bit and an age of 3
+bits, and one counter serves all entries with a tick every quarter of the
+re-NAK interval. Sending a NAK, or its copy, clears the entry's due bit and
+age and sets NAKed. The ticks after it raise the age, and the fifth makes the
+entry due again. A wrapping priority tree finds the oldest due entry after E,
+and the result is registered as the NAK head. The head is held back for one
+cycle after every pop so that a popped number is not offered twice, and a
+head whose flit has arrived in the meantime is dropped.
+
+Each NAK sent that is neither a re-NAK, a go-back-N NAK nor a copy is pushed
+into the copy queue with the outgoing flit count, which advances on every
+flit whose link control the control fill writes (``flit_sent_i``). The head
+of the queue wins the NAK output ahead of the due entries on the 9th and 10th
+outgoing flit after its NAK, and it is dropped after the 10th, or at once when
+its entry is no longer NAKed and waiting. The output stays combinational up to
+the control fill, so the copy adds no register and no receive latency.
 
 NAK of a failed flit
 --------------------
@@ -352,9 +365,9 @@ every outgoing flit. With the bit, X is renewed once and after that only the
 re-NAK counter NAKs it again. A resend is a data flit and a pull-back follows
 an idle flit or a quiet cycle, so the two never meet.
 
-At resume the tracker also turns every NAKed entry due again, and it keeps
-the E of the last go-back-N NAK sent, with an aged bit on the re-NAK tick, to
-send one go-back-N NAK per E and re-NAK period.
+At resume the tracker also turns every NAKed entry due again and empties the
+copy queue. It keeps the E of the last go-back-N NAK sent, with an age of its
+own on the same ticks, to send one go-back-N NAK per E and re-NAK interval.
 
 For example, E = R = 300 and S = F = 305, with 301 to 304 stored and 300
 NAKed. Flits 305 and 306 fail. On the first beat of each, 305 and then 306
@@ -641,9 +654,10 @@ middle column with the transmit change alone, and the last column on the
 design as it ships, where the receiver also NAKs a failed flit at once. Over
 seeds 1 to 5 (``make test``, link_goodput and link_goodput_s2 to s5) the
 shipped design gives 98.97%, 98.98%, 98.59%, 98.94% and 99.00%, where seeds 2
-to 4 were below 97% before. A single re-NAK wait in a run stalls the sender
-for most of 512 to 1,024 cycles of the 60,000 measured, which costs up to
-0.9% to 1.7% of goodput. The mean turnarounds include flits whose ack waits
+to 4 were below 97% before. Those runs had the earlier re-NAK, one to two
+intervals of 512 cycles after the NAK, so a single re-NAK wait in a run
+stalled the sender for most of 512 to 1,024 cycles of the 60,000 measured,
+which cost up to 0.9% to 1.7% of goodput. The mean turnarounds include flits whose ack waits
 behind corrupted flits. At seed 1 the measured mean loop (350.1 cycles) is 27
 cycles longer than the steps counted for the same span (323 cycles). The lane
 skew of the return direction, 11.5 cycles at seed 1, is paid once in each of
@@ -653,11 +667,13 @@ The lost flits of one burst are NAKed and replayed one flit time apart, like
 the flits that follow them, so a longer burst adds replays but no stall.
 
 A loss in the other direction costs more than the loop. When a NAK is
-carried in a corrupted flit, or a replay is corrupted again, the receiver
-NAKs the number again at once if the replay of a higher number arrives first,
-because that replay shows the earlier NAK or replay was lost. Otherwise only
-the re-NAK repeats it, one to two RENAK_INTERVAL periods (512 cycles by
-default) later, and the sender stalls for most of that time.
+carried in a corrupted flit, its copy 9 or 10 outgoing flits later asks
+again, and the resend follows about 29 cycles late at x4. When a replay is
+corrupted again, the receiver NAKs the number again at once if the replay of
+a higher number arrives first, because that replay shows the earlier replay
+was lost. Otherwise the re-NAK repeats it, one to 1.25 re-NAK intervals after
+its last NAK, and the sender stalls for most of that time. `Recovery timer
+settings`_ gives the interval.
 
 Turnarounds
 -----------
@@ -812,6 +828,186 @@ sender ignores such a selective NAK: it is not replayed, it changes neither
 the timer nor the replay count and frees no entry. It is not a protocol
 error, since it is normal operation, and like every selective NAK it is
 counted in TX_NAKS_RECEIVED.
+
+Recovery timer settings
+=======================
+
+Two losses cost more than the loop: a NAK lost on the way back and a resend
+lost again. The copy of each first NAK covers the first. It leaves 9 or 10
+outgoing flits after the NAK, so a burst of up to eight flits cannot take
+both, and the sender's resend filter drops it when the first NAK got
+through. The second is left to the re-NAK, and the sender stalls for most of
+the wait. The re-NAK interval should therefore be as short as it can be
+without firing before the resend could have come back. A re-NAK that comes
+too early costs one extra copy of the flit, which the receiver discards, and
+at most one counted replay per interval, while one that comes late stalls
+the sender. The replay timer is the backstop for a link on which nothing
+comes back, and it should stay clear of every recovery that the re-NAK
+handles, because a timer replay always counts toward the replay limit.
+
+In the receiver the aged bit of each reorder entry is now an age of 3 bits,
+and the interval counter ticks every quarter interval, Q = ceil(I / 4)
+cycles, so the re-NAK comes I + 1 to 1.25 I + 3.75 cycles after the last NAK
+at any phase of the counter instead of one to two intervals. The interval I
+is the register value plus three flit times of the trained width, taken from
+``renak_cycles()`` in ``cll_pkg``, 17 bits wide. The go-back-N record has an
+age of the same kind. The copy queue holds 8 entries of a number and an
+outgoing flit count, which advances on every flit whose link control the
+control fill writes. The sender keeps a shift register of the sequence numbers
+of its last 12 issued flits with a resent flag each, and compares a received
+selective NAK with all 12 entries before the NAK FIFO. The interface
+specification (sections NAK order and copy, Resend filter and Re-NAK and
+replay timer) gives the rules.
+
+Re-NAK interval
+---------------
+
+The interval must cover the time from a NAK leaving B's control fill to its
+resend arriving at B's reorder engine. The round trip of the specification,
+as the goodput test measures it, already holds both channel delays, the lane
+skew of the outward direction and B's own path from its receive port through
+the reorder engine and the control fill to its transmit port, which is the
+resend's way in and the NAK's way out. It also holds B's wait for a flit slot,
+which the NAK-to-resend time does not, and we leave that in as margin. At x4
+in core cycles:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 64 18 18
+
+   * - Step
+     - Least
+     - Most
+   * - Round trip, 400 ns, which the goodput test holds at 400 to 408 ns
+     - 144
+     - 147
+   * - Replay turnaround at A, from the NAK's last lane word to the replay's
+       last lane word (measured first word 18.7, plus one lane word)
+     - 20
+     - 20
+   * - Lane skew of the return direction (11.5 at seed 1, 16 words at most),
+       which the round trip does not hold because it ends at the earliest lane
+     - 11.5
+     - 23
+   * - FEC correction of the NAK's flit at A and of the resend at B, 9 each
+     - 0
+     - 18
+   * - NAK to resend
+     - 175.5
+     - 208
+
+The reset value of RENAK_INTERVAL is 200. With the three flit times I is 209
+at x4 and Q is 53, so the number is due again no earlier than 4Q + 1 = 213
+cycles after its last NAK and reaches the NAK output 2 cycles after that. The
+margin over the worst sum is 5 cycles. At a narrower width the NAK's flit,
+the resend's flit and the resend's wait for a flit slot each grow by the
+difference in flit time, and the three flit times in I grow by the same
+amount, so the margin holds:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 28 28 28
+
+   * - Width
+     - Most NAK to resend
+     - I
+     - Earliest due (4Q + 1)
+   * - x8
+     - 204
+     - 205
+     - 209
+   * - x4
+     - 208
+     - 209
+     - 213
+   * - x2
+     - 217
+     - 218
+     - 221
+   * - x1
+     - 234
+     - 235
+     - 237
+
+The x8 row takes the x4 turnarounds with the shorter flits of x8, because
+only a MAX_LANES 8 build runs at x8 and its turnarounds were not counted
+apart. Before this change the
+interval did not grow with the flit time, and a fixed interval of about 208
+cycles made the re-NAK fire before the resend at x1, where the two flits and
+the slot wait add 17 to 26 cycles.
+
+Replay timer
+------------
+
+The timer restarts whenever the oldest flit is resent and whenever the ack
+moves, so the longest time it must wait in a recovery that the re-NAK
+handles runs from a new flit's issue at A, through the loss of that flit, the
+loss of both its first NAK and the copy, to the issue of the resend that the
+re-NAK asks for. The narrowest width gives the longest time. At x1 with
+RENAK_INTERVAL at 200 (I = 235, Q = 59), in core cycles:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 70 30
+
+   * - Step
+     - Most
+   * - Issue of the flit to the issue of the resend for B's first NAK: the
+       x4 steps of `Recovery loop`_ (10 out of A, the 408 ns round trip, 10
+       for B's reaction to a failed flit, 10 from the NAK's arrival to the
+       resend's issue), the return lane skew of 23 and one FEC correction of
+       9, plus 8.6 cycles each at x1 for the flit, B's slot wait, the NAK's
+       flit and A's slot wait
+     - 244
+   * - Copy, 10 outgoing flits after the first NAK
+     - 116
+   * - Fifth tick after the copy and 2 cycles to the NAK output, 5Q + 2
+     - 297
+   * - Wait for an outgoing flit
+     - 12
+   * - Without further waits
+     - 669
+   * - First NAK from the first good flit after a burst of 8 failed flits,
+       when B cannot NAK on the failed flit (during a go-back-N)
+     - 92
+   * - First NAK and re-NAK each behind 7 other NAKs of the same burst
+     - 161
+   * - Longest
+     - 922
+
+The reset value of REPLAY_TIMEOUT is 1,024, which leaves 102 cycles, about 9
+flit times at x1, above the longest case. At x4 the same sum is 571 cycles.
+
+A flit that keeps failing is resent for its first NAK and then re-NAKed 215
+to about 270 cycles after each NAK at x4 (I + 3 to 1.25 I + 6 plus the wait
+for a flit). Each of these resends counts, because they are more than I + 2
+cycles apart, and each restarts the timer, which therefore does not fire. At
+the default REPLAY_LIMIT of 8 the ninth counted resend, after eight re-NAKs,
+starts the retrain about 1,850 to 2,300 cycles after the first NAK, nine to
+eleven intervals, or 5.1 to 6.4 us.
+
+Longer channels
+---------------
+
+Only the round trip in these sums depends on the channel. For a channel
+whose round trip, measured as the goodput test does, is R core cycles at x4
+(R = 144 for 400 ns), software sets
+
+.. code-block:: text
+
+   RENAK_INTERVAL = R + 56
+   REPLAY_TIMEOUT = 2.25 R + 700 or more
+
+The first keeps the margin of the re-NAK interval at 2 cycles or more against
+a NAK-to-resend time of R + 64, including the test's 3 cycles of tolerance
+on R. The second follows from the x1 sum above, where the loop grows with R
+and 5Q + 2 grows with 1.25 R, for a longest case of at most 2.25 R + 601,
+and keeps about 100 cycles of margin. At R = 144 the two give the reset
+values. The bound on the selective NAKs of one number, 3 + floor(T / I), keeps
+its form with the longer I. A channel with a shorter round trip can keep the
+reset values, and the re-NAK then waits longer than it must. Below about
+337 ns at x1 and 145 ns at x2, the sender's resend filter can also drop a
+renewal, which the re-NAK then repeats.
 
 Parameters and scaling
 ======================

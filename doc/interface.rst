@@ -1234,7 +1234,7 @@ it, and none of these shows that a copy of it failed. A flit that keeps
 failing is still NAKed by the re-NAK counter I + 3 to 1.25 I + 6 cycles after
 its last NAK, plus the wait for an outgoing flit, and each of these resends
 normally counts. At the reset values the ninth counted resend, and with it
-the retrain, comes nine to eleven intervals after the first NAK (about 1,900
+the retrain, comes nine to eleven intervals after the first NAK (about 1,850
 to 2,300 cycles at x4).
 
 Retrain and resume

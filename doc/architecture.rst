@@ -306,8 +306,9 @@ into the copy queue with the outgoing flit count, which advances on every
 flit whose link control the control fill writes (``flit_sent_i``). The head
 of the queue wins the NAK output ahead of the due entries on the 9th and 10th
 outgoing flit after its NAK, and it is dropped after the 10th, or at once when
-its entry is no longer NAKed and waiting. The output stays combinational up to
-the control fill, so the copy adds no register and no receive latency.
+its entry is no longer NAKed and waiting. As before, no register sits
+between the engine's NAK output and the control fill, so the copy adds no
+receive latency.
 
 NAK of a failed flit
 --------------------

@@ -869,3 +869,64 @@ mixed traffic through them.
        count a restart that drops whole messages or the rest of one. The
        RTL counts this restart once
      - restart_drop_whole
+
+Review of the loss recovery timing
+==================================
+
+The goodput runs lost most of their margin to two kinds of event: a NAK
+carried in a flit that fails on the way back, and a resend that fails again.
+Each used to wait for the re-NAK, one to two intervals of 512 cycles. The
+change sends every first NAK twice, has the sender drop a selective NAK of a
+flit it has just resent, re-NAKs one to 1.25 intervals after the last NAK,
+makes the interval the register value plus three flit times of the trained
+width, and derives the reset values of RENAK_INTERVAL and REPLAY_TIMEOUT from
+the specification's round trip. Before the RTL was written, the planned
+timing was reviewed apart from its design, with the requirements and the
+Protocol section of the interface specification. The review worked cases by
+hand and simulated nothing. The rows below are its findings, and the change
+above already holds both fixes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 33 10 30 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - RT-1
+     - A re-NAK interval fixed in core cycles, sized for x4. At x1 the NAK's
+       flit and the resend's flit each take eight lane words and the resend
+       waits up to 11.5 cycles for a flit slot, which adds 17 to 26 cycles
+       to the NAK-to-resend time of x4. An interval of 208 cycles then
+       re-NAKs before the resend arrives, the flit is sent twice, and the
+       extra resend can count toward the replay limit. With two FEC
+       corrections on the way, x4 reaches 208 cycles too
+     - waste
+     - The interval is RENAK_INTERVAL plus three flit times of the trained
+       width, and the reset value of 200 is derived from the round trip
+       with a stated margin at every width
+     - Top-level cases lost_first_nak, lost_nak_x2 and lost_nak_x1 (make
+       test, link_recovery and link_lanes2_recovery), at x4, x2 and x1
+       after degrade with the default registers, which judge the time from
+       NAK to re-NAK and the number of copies of the flit. Reorder bench
+       cases for the quarter ticks and the age (make test, reorder)
+   * - RT-2
+     - With the re-NAK at one to 1.25 intervals, each lost NAK and each lost
+       resend still stalls the sender 190 to 256 cycles. At two or three of
+       each in a 60,000-cycle duplex run, four or more happen in about a
+       quarter of the runs and cost up to 1.7%, so seeds near 98.6% fall
+       below the 97% target
+     - target missed
+     - Every first NAK is sent again 9 or 10 outgoing flits later, and the
+       sender drops a selective NAK of a flit that it resent in its last 12
+       issue slots, so a lost NAK costs the copy's spacing and only a lost
+       resend waits for the re-NAK
+     - Top-level cases lost_first_nak, lost_copy, lost_both,
+       resend_lost_again, burst_naks_lost and burst_naks_lost_overflow
+       (make test, link_recovery and link_lanes2_recovery). Reorder bench
+       cases for the copy queue (make test, reorder). Goodput at seeds 1 to
+       5 one way and duplex (make test, link_goodput, link_goodput_s2 to
+       link_goodput_s5, link_duplex to link_duplex_s3) and at every seed of
+       make soak

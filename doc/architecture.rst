@@ -346,7 +346,7 @@ MAX_LANES 8 a flit is classified and committed in the same cycle, so the kind
 is known late, and with one decode behind the choice of range end the mark
 was the engine's worst path.
 
-Pulling F back to S clears the due, NAKed and aged bits of a range of
+Pulling F back to S clears the due and NAKed bits and the ages of a range of
 entries. This is a range decode of its own in the NAK tracker, 128 compares
 of a 7-bit offset against an 8-bit count at the default depth, so a
 whole window (F - S = REORDER_DEPTH) clears every entry. It runs on the last

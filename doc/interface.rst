@@ -770,16 +770,16 @@ them is ignored. It does not enter the NAK FIFO and is not counted as a
 protocol error, but it is still counted as a received NAK (TX_NAKS_RECEIVED).
 A go-back-N NAK is never filtered. A NAK arriving in a cycle is compared
 with the 12 flits issued before that cycle, so a resend issued in the same
-cycle does not filter it. The record is emptied at resume, because the flush of the
-retrain may have dropped the resends it holds. A NAK dropped by the filter is
+cycle does not filter it. The record is emptied at resume, because the
+flush of the retrain may have dropped the resends it holds. A NAK dropped by the filter is
 the same as a lost NAK to every other rule.
 
 The window has to be longer than the copy's spacing and its jitter and
 shorter than the round trip. The copy leaves the receiver at most 10 outgoing
 flits after the first NAK, and both directions run at the same width, so it
 arrives at most 10 flit times after the first NAK did, rounded up to whole
-core cycles, give or take a cycle of clock phase. The resend leaves at least
-one cycle after the first NAK arrived, so the copy arrives at most
+core cycles, plus a cycle of clock phase. The resend leaves at least one
+cycle after the first NAK arrived, so the copy arrives at most
 ceil(10 flit times) cycles after the resend. A renewal or a re-NAK that
 answers a resend comes at least one round trip after it. With the
 specification's 400 ns round trip (144 core cycles, from a flit's last lane
@@ -823,8 +823,9 @@ that is at least 161 cycles. In core cycles, with flit times in parentheses:
      - 138.2 (12)
      - 161 (14.0)
 
-The window lies between the two at every width, and at x1 the round trip
-leaves it 23 cycles, two flit times. The x1 flit is longer than the x4 flit
+The window lies between the copy's latest arrival and the least round trip
+at every width, and at x1 the round trip leaves it 23 cycles, two flit
+times. The x1 flit is longer than the x4 flit
 that the 144 cycles were measured with, so the real round trip there is
 longer still. A shorter channel moves the last column down. Below about
 337 ns of round trip at x1, or 145 ns at x2, a renewal can arrive inside the
@@ -838,9 +839,10 @@ plus the sender's turnaround, as with renak_interval 1 to 4.
 
 The window does not cover two cases, which each cost one extra copy of the
 flit that the receiver discards as a duplicate. The FEC decoder delays a
-corrected flit by 9 core cycles (8 at MAX_LANES 8) more than a clean one, so
-at x4 and x8 a copy whose flit was corrected, while the first NAK's was not,
-can arrive after the window. And at x8 a copy can arrive before the resend of
+corrected flit by 9 core cycles more than a clean one (8 at MAX_LANES 8 and
+11 at MAX_LANES 2), so at x4 and x8 a copy whose flit was corrected, while
+the first NAK's was not, can arrive after the window. At x2 on a MAX_LANES 2
+build such a copy arrives at the window's last cycle. And at x8 a copy can arrive before the resend of
 its first NAK has left, when the first NAK's flit was corrected and the
 resend waits behind other NAKs in the NAK FIFO. Neither case loses data or
 counts toward the replay limit beyond the rule of `Re-NAK and replay timer`_.
@@ -1027,8 +1029,8 @@ For example, at x4 under backlog flits 200 to 202 fail, and their first NAKs
 leave on outgoing flits k, k+1 and k+2. Their copies leave on flits k+9,
 k+10 and k+11, ahead of any first NAK that is due then. If flits k to k+7 are
 lost on the way back, the sender gets the three copies and resends 200 to
-202 about 29 core cycles later than it would have for the first NAKs, instead
-of waiting for the re-NAK.
+202 some 26 to 29 core cycles later than they would have gone for the first
+NAKs, instead of waiting for the re-NAK.
 
 Re-NAK and replay timer
 -----------------------

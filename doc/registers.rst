@@ -138,7 +138,7 @@ width (5, 9, 18 and 35 core cycles at x8, x4, x2 and x1). The reset values of
 RENAK_INTERVAL and REPLAY_TIMEOUT suit the specification's 400 ns round trip
 (144 core cycles). For a longer channel whose least round trip is R core
 cycles, software sets RENAK_INTERVAL to R + 56 and REPLAY_TIMEOUT to at least
-2.25 R + 700, both before the link is enabled. The architecture document
+2.25 R + 700. The architecture document
 derives both figures in its section Recovery timer settings.
 
 Fields

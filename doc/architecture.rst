@@ -834,7 +834,7 @@ Recovery timer settings
 =======================
 
 Two losses cost more than the loop: a NAK lost on the way back and a resend
-lost again. The copy of each first NAK covers the first. It leaves 9 or 10
+lost again. The NAK copy that follows each first NAK covers the first. It leaves 9 or 10
 outgoing flits after the NAK, so a burst of up to eight flits cannot take
 both, and the sender's resend filter drops it when the first NAK got
 through. The second is left to the re-NAK, and the sender stalls for most of

@@ -997,9 +997,9 @@ cycle, so at MAX_LANES 8, where a flit leaves every cycle, NAKs go out on at
 most every other flit. A number whose flit has arrived in the meantime is not
 NAKed.
 
-A NAK lost on the way back costs the sender a wait of at least one re-NAK
-interval, and the bursts that take flits in one direction take them in the
-other direction too. The receiver therefore sends each first NAK of a number
+A NAK lost on the way back would cost the sender a wait of at least one
+re-NAK interval, and errors come in bursts in both directions. The receiver
+therefore sends each first NAK of a number
 twice. A NAK gets a copy when it is selective, is not itself a copy and is not
 counted as a re-NAK. The first NAK of a number gets one, including a NAK made
 due at a resume, while a renewal and a re-NAK from the counter do not. When

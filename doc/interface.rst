@@ -999,9 +999,8 @@ NAKed.
 
 A NAK lost on the way back would cost the sender a wait of at least one
 re-NAK interval, and errors come in bursts in both directions. The receiver
-therefore sends each first NAK of a number
-twice. A NAK gets a copy when it is selective, is not itself a copy and is not
-counted as a re-NAK. The first NAK of a number gets one, including a NAK made
+therefore sends each first NAK of a number twice. A NAK gets a copy when it
+is selective, is not itself a copy and is not counted as a re-NAK. The first NAK of a number gets one, including a NAK made
 due at a resume, while a renewal and a re-NAK from the counter do not. When
 the NAK is sent, its number and the count of outgoing flits at that moment go
 into a copy queue of 8 entries. A NAK that finds the queue full gets no copy.

@@ -165,7 +165,7 @@ the head of its selective NAK FIFO, then a timer replay of the oldest flit,
 then the next go-back-N flit, then a new flit if the window has room, and
 otherwise an idle flit. The NAK FIFO is 4 deep and drops a NAK when full,
 because the receiver's re-NAK will repeat it. A selective NAK for a number
-resent in the last 12 issued flits does not enter it (see `Recovery timer
+resent in the last 12 to 20 issued flits, by the trained width, does not enter it (see `Recovery timer
 settings`_). A new flit is written into the
 replay RAM one beat a cycle as it goes out (stage A), and a replayed flit is
 read from it. The RAM is touched at this one stage only, so a single-port RAM
@@ -855,8 +855,9 @@ is the register value plus three flit times of the trained width, taken from
 age of the same kind. The copy queue holds 8 entries of a number and an
 outgoing flit count, which advances on every flit whose link control the
 control fill writes. The sender keeps a shift register of the sequence numbers
-of its last 12 issued flits with a resent flag each, and compares a received
-selective NAK with all 12 entries before the NAK FIFO. The interface
+of its last 20 issued flits with a resent flag each, and compares a received
+selective NAK with the newest 12, 14, 16 or 20 entries at x1, x2, x4 or x8
+before the NAK FIFO. The interface
 specification (sections NAK order and copy, Resend filter and Re-NAK and
 replay timer) gives the rules.
 

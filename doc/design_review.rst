@@ -921,7 +921,7 @@ above already holds both fixes.
      - target missed
      - Every first NAK is sent again 9 or 10 outgoing flits later, and the
        sender drops a selective NAK of a flit that it resent in its last 12
-       issue slots, so a lost NAK costs the copy's spacing and only a lost
+       to 20 issue slots (by the trained width), so a lost NAK costs the copy's spacing and only a lost
        resend waits for the re-NAK
      - Top-level cases lost_first_nak, lost_copy, lost_both,
        resend_lost_again, burst_naks_lost and burst_naks_lost_overflow

@@ -762,17 +762,19 @@ Resend filter
 
 The receiver sends each first NAK twice (see `NAK order and copy`_), and when
 both arrive the second must not cost a second resend. The sender therefore
-keeps the sequence numbers of the flits it resent in its last 12 issue slots,
+keeps the sequence numbers of the flits it resent in its last W issue slots,
 whatever the cause of the resend (a selective NAK, the replay timer, a
 go-back-N or the go-back-N of a resume). An issue slot is every flit the
 sequencer issues, new, resent or idle. A selective NAK whose number is among
 them is ignored. It does not enter the NAK FIFO and is not counted as a
 protocol error, but it is still counted as a received NAK (TX_NAKS_RECEIVED).
-A go-back-N NAK is never filtered. A NAK arriving in a cycle is compared
-with the 12 flits issued before that cycle, so a resend issued in the same
-cycle does not filter it. The record is emptied at resume, because the
-flush of the retrain may have dropped the resends it holds. A NAK dropped by the filter is
-the same as a lost NAK to every other rule.
+A go-back-N NAK is never filtered. The window W depends on the trained width:
+12 issue slots at x1, 14 at x2, 16 at x4 and 20 at x8. A NAK arriving in a
+cycle is compared with the W flits issued before that cycle, so a resend
+issued in the same cycle does not filter it. The record is emptied at
+resume, because the flush of the retrain may have dropped the resends it
+holds. A NAK dropped by the filter is the same as a lost NAK to every other
+rule.
 
 The window has to be longer than the copy's spacing and its jitter and
 shorter than the round trip. The copy leaves the receiver at most 10 outgoing
@@ -796,25 +798,25 @@ that is at least 161 cycles. In core cycles, with flit times in parentheses:
      - Flit time
      - Copy's latest arrival after the resend
      - The same with the copy's flit corrected by the FEC
-     - Window of 12 issue slots
+     - Window of W issue slots
      - Least round trip after the resend
    * - x8
      - 1.44
      - 15 (10.4)
      - 23 (16.0)
-     - 17.3 (12)
+     - 28.8 (20)
      - 161 (111.8)
    * - x4
      - 2.88
      - 29 (10.1)
      - 38 (13.2)
-     - 34.6 (12)
+     - 46.1 (16)
      - 161 (55.9)
    * - x2
      - 5.76
      - 58 (10.1)
      - 67 (11.6)
-     - 69.1 (12)
+     - 80.6 (14)
      - 161 (28.0)
    * - x1
      - 11.52
@@ -828,7 +830,7 @@ at every width, and at x1 the round trip leaves it 23 cycles, two flit
 times. The x1 flit is longer than the x4 flit
 that the 144 cycles were measured with, so the real round trip there is
 longer still. A shorter channel moves the last column down. Below about
-337 ns of round trip at x1, or 145 ns at x2, a renewal can arrive inside the
+337 ns of round trip at x1, 177 ns at x2 or 81 ns at x4, a renewal can arrive inside the
 window and be dropped. It is then a lost NAK, the re-NAK counter repeats it
 I + 1 to 1.25 I + 3.75 cycles later (see `Re-NAK and replay timer`_), and
 only that time is lost. A re-NAK follows the last NAK of its number by more
@@ -837,13 +839,16 @@ window of the resend it answers. It is dropped only when its number was
 resent for another cause within the window, or when I is below the window
 plus the sender's turnaround, as with renak_interval 1 to 4.
 
-The window does not cover two cases, which each cost one extra copy of the
-flit that the receiver discards as a duplicate. The FEC decoder delays a
-corrected flit by 9 core cycles more than a clean one (8 at MAX_LANES 8 and
-11 at MAX_LANES 2), so at x4 and x8 a copy whose flit was corrected, while
-the first NAK's was not, can arrive after the window. At x2 on a MAX_LANES 2
-build such a copy arrives at the window's last cycle. And at x8 a copy can arrive before the resend of
-its first NAK has left, when the first NAK's flit was corrected and the
+The window grows with the width because the FEC decoder delays a corrected
+flit by 9 core cycles more than a clean one (8 at MAX_LANES 8 and 11 at
+MAX_LANES 2), and a copy whose flit was corrected, while the first NAK's was
+not, must still fall inside it. A 12-slot window at every width would miss
+such a copy at x4 and x8. At x1 the window cannot grow further, because the
+round trip leaves it only 23 cycles.
+
+The window does not cover one case, which costs one extra copy of the flit
+that the receiver discards as a duplicate. At x8 a copy can arrive before the
+resend of its first NAK has left, when the first NAK's flit was corrected and the
 resend waits behind other NAKs in the NAK FIFO. Neither case loses data or
 counts toward the replay limit beyond the rule of `Re-NAK and replay timer`_.
 
@@ -1109,8 +1114,8 @@ specification's 400 ns round trip and gives the setting for a longer channel
   10. A missing number is NAKed again about every I cycles, long before its
   resend can return, and its copy is dropped because the number is due again
   before the copy is ripe. The sender's resend filter drops the re-NAKs that
-  arrive within 12 issue slots of the last resend of the number, so the
-  number is resent about once every 12 flit slots until the first resend
+  arrive within W issue slots of the last resend of the number, so the
+  number is resent about once every W flit slots until the first resend
   arrives, and each of these resends counts toward the replay limit. A single
   loss can then reach the default limit of 8 within one round trip,
   especially at x8, and start a retrain, which loses nothing. Any value
@@ -1599,7 +1604,7 @@ the counter and log layout.
      - yes
      - yes
    * - Ack or NAK 1 to 512 behind the window, selective NAK for a number not
-       yet sent or resent in the last 12 issue slots, go-back-N NAK for the
+       yet sent or resent in the last W issue slots, go-back-N NAK for the
        next number
      - sequencer
      - Ignored, a selective NAK still counted as a received NAK

@@ -4,8 +4,8 @@
 // The replay RAM is touched only in stage A (written for a new flit, read for a
 // replay). The ack, NAK and credit fields leave here at zero and are filled in
 // later, just before the lane FIFOs, so every copy of a flit carries fresh ones.
-// A selective NAK for a number resent in the last few flit slots is dropped,
-// because the receiver sends every first NAK twice.
+// A selective NAK for a number resent in the last 12 to 20 flit slots, by the
+// trained width, is dropped because the receiver sends every first NAK twice.
 
 `include "cll_assert.svh"
 
@@ -92,15 +92,16 @@ module cll_tx_seq
   logic [15:0] timer_d;
   logic [7:0] replay_count_q;
   logic [7:0] replay_count_d;
-  logic [15:0] count_age_q;
-  logic [15:0] count_age_d;
+  logic [RENAK_W-1:0] count_age_q;
+  logic [RENAK_W-1:0] count_age_d;
   logic count_open_q;
   logic count_open_d;
   logic [RENAK_W-1:0] count_interval;
 
   // Numbers resent in the last issue slots, newest first
-  logic [RESEND_FILTER_SLOTS-1:0] resent_valid_q;
-  logic [RESEND_FILTER_SLOTS-1:0][SEQ_W-1:0] resent_seq_q;
+  logic [RESEND_FILTER_MAX-1:0] resent_valid_q;
+  logic [RESEND_FILTER_MAX-1:0][SEQ_W-1:0] resent_seq_q;
+  logic [4:0] filter_slots;
 
   // Stage A: one beat a cycle, RAM access
   logic a_valid_q;
@@ -187,10 +188,13 @@ module cll_tx_seq
   // feedback reaches here late in the cycle
   logic resent_recently;
 
+  assign filter_slots = resend_filter_slots(link_ctrl_i.width_log2);
+
   always_comb begin
     resent_recently = 1'b0;
-    for (int unsigned i = 0; i < RESEND_FILTER_SLOTS; i++) begin
-      resent_recently = resent_recently || (resent_valid_q[i] && resent_seq_q[i] == fb_i.nak_seq);
+    for (int unsigned i = 0; i < RESEND_FILTER_MAX; i++) begin
+      resent_recently = resent_recently ||
+          (5'(i) < filter_slots && resent_valid_q[i] && resent_seq_q[i] == fb_i.nak_seq);
     end
   end
 
@@ -215,8 +219,8 @@ module cll_tx_seq
   assign count_interval = renak_cycles(cfg_i.renak_interval, link_ctrl_i.width_log2);
 
   always_comb begin
-    count_age_d  = (count_age_q == '1) ? count_age_q : count_age_q + 16'd1;
-    count_open_d = count_open_q || (RENAK_W'(count_age_q) >= count_interval);
+    count_age_d  = (count_age_q == '1) ? count_age_q : count_age_q + RENAK_W'(1);
+    count_open_d = count_open_q || (count_age_q >= count_interval);
     if (count_resend) begin
       count_age_d  = '0;
       count_open_d = (cfg_i.renak_interval == '0);
@@ -493,8 +497,8 @@ module cll_tx_seq
       if (link_ctrl_i.resume) begin
         resent_valid_q <= '0;
       end else if (can_issue) begin
-        resent_valid_q <= {resent_valid_q[RESEND_FILTER_SLOTS-2:0], issue_kind == KIND_REPLAY};
-        resent_seq_q   <= {resent_seq_q[RESEND_FILTER_SLOTS-2:0], issue_seq};
+        resent_valid_q <= {resent_valid_q[RESEND_FILTER_MAX-2:0], issue_kind == KIND_REPLAY};
+        resent_seq_q   <= {resent_seq_q[RESEND_FILTER_MAX-2:0], issue_seq};
       end
 
       // Stage A; a new flit that is flushed still finishes its RAM writes
@@ -601,7 +605,7 @@ module cll_tx_seq
   assign selective_nak = fb_has_nak && !fb_i.nak_gbn;
   assign nak_filtered = selective_nak && nak_in_window && resent_recently;
   assign resent_in_window = resent_known_q[fb_i.nak_seq] &&
-      (slot_count_q - resent_slot_q[fb_i.nak_seq] <= 32'(RESEND_FILTER_SLOTS));
+      (slot_count_q - resent_slot_q[fb_i.nak_seq] <= 32'(filter_slots));
   assign nak_owed = selective_nak && nak_in_window && !resent_in_window && !link_ctrl_i.resume &&
       nak_room;
   assign newest_nak = nak_fifo_q[nak_count_q-NAK_PTR_W'(1)];

@@ -30,6 +30,7 @@ rtl/cll_fec_err_beat.sv
 rtl/cll_fec_dec.sv
 rtl/cll_rx_decode.sv
 rtl/cll_rx_reorder_first.sv
+rtl/cll_rx_reorder_copy.sv
 rtl/cll_rx_reorder_nak.sv
 rtl/cll_rx_reorder.sv
 rtl/cll_rx_unpack_vc.sv

@@ -38,6 +38,8 @@ module cll_rx_reorder
     output logic     nak_valid_o,
     output cll_nak_t nak_o,
     input  logic     nak_pop_i,
+    // One pulse per outgoing flit whose link control is filled
+    input  logic     flit_sent_i,
 
     output cll_ro_events_t events_o
 );
@@ -477,6 +479,8 @@ module cll_rx_reorder
       .expected_i      (expected_q),
       .occupied_i      (occupied_d),
       .renak_interval_i(cfg_i.renak_interval),
+      .width_log2_i    (link_ctrl_i.width_log2),
+      .flit_sent_i     (flit_sent_i),
       .mark_valid_i    (mark_valid),
       .mark_first_i    (entry_of(nak_hi_q)),
       .mark_bits_i     (mark_bits),

@@ -13,7 +13,7 @@ verilator --binary --timing --timescale 1ns/1ps --assert -j "${VERILATOR_JOBS:-2
   --x-assign unique --x-initial unique \
   -I$rtl -Mdir "$out" -o sim +define+CLL_MAX_LANES="$lanes" -GREORDER_DEPTH="$depth" \
   $rtl/lint.vlt dv/unit/reorder/tb.vlt \
-  $rtl/cll_pkg.sv $rtl/cll_ram_1r1w.sv $rtl/cll_rx_reorder_first.sv $rtl/cll_rx_reorder_nak.sv \
+  $rtl/cll_pkg.sv $rtl/cll_ram_1r1w.sv $rtl/cll_rx_reorder_first.sv $rtl/cll_rx_reorder_copy.sv $rtl/cll_rx_reorder_nak.sv \
   $rtl/cll_rx_reorder.sv dv/unit/reorder/tb_cll_rx_reorder.sv \
   --top-module tb_cll_rx_reorder > "$out/build.log" 2>&1 || { cat "$out/build.log"; echo "0 passed, 1 failed"; exit 1; }
 # Registers and memories start from random contents drawn from the seed

@@ -8,6 +8,13 @@ module tb_cll_rx_reorder
 );
 
   localparam int unsigned RENAK_INTERVAL = 200;
+  // The bench runs at x1, where the re-NAK interval I is the register plus 35
+  // cycles, and a number is due again 4Q + 1 to 5Q cycles after its last NAK
+  localparam int unsigned RENAK_CYCLES = RENAK_INTERVAL + 35;
+  localparam int unsigned RENAK_QUARTER = (RENAK_CYCLES + 3) / 4;
+  // Long enough for the copies of a few first NAKs to leave, 9 or 10 outgoing
+  // flits after them
+  localparam int unsigned COPY_WAIT = 16;
   localparam int unsigned WATCHDOG_CYCLES = 400000;
   localparam int unsigned HISTORY = 8192;
 
@@ -28,6 +35,7 @@ module tb_cll_rx_reorder
   logic nak_valid;
   cll_nak_t nak;
   logic nak_pop;
+  logic flit_sent;
   cll_ro_events_t events;
 
   cll_rx_reorder #(
@@ -48,6 +56,7 @@ module tb_cll_rx_reorder
       .nak_valid_o(nak_valid),
       .nak_o      (nak),
       .nak_pop_i  (nak_pop),
+      .flit_sent_i(flit_sent),
       .events_o   (events)
   );
 
@@ -163,11 +172,15 @@ module tb_cll_rx_reorder
     return near + delta - SEQ_SPACE;
   endfunction
 
-  // Decided on the falling edge so the NAK logged is the one the engine pops
+  // Decided on the falling edge so the NAK logged is the one the engine pops. A flit
+  // of the reverse direction leaves in every cycle the consumer is free, so a NAK
+  // still goes in the first cycle it is offered.
   always @(negedge clk) begin
-    nak_pop = 1'b0;
+    nak_pop   = 1'b0;
+    flit_sent = 1'b0;
     if (rst_n) begin
       if (pop_timer != 0) pop_timer--;
+      flit_sent = pop_timer == 0;
       if (nak_valid && !nak_pop && pop_timer == 0) begin
         nak_rec_t rec;
         nak_pop = 1'b1;
@@ -502,7 +515,7 @@ module tb_cll_rx_reorder
     for (int unsigned i = 101; i <= 140 && i < 100 + REORDER_DEPTH; i++) send_data(i);
     idle_cycles(20);
     if (released_abs != 100) fail("flits after the gap were released early");
-    if (nak_count(100, 0) != 1) fail("missing flit 100 not NAKed exactly once");
+    if (nak_count(100, 0) != 2) fail("missing flit 100 not NAKed once with one copy");
     send_data(100);
     wait_released(REORDER_DEPTH > 40 ? 141 : 100 + REORDER_DEPTH, 400);
     for (int unsigned i = 100 + REORDER_DEPTH; i <= 140; i++) send_data(i);
@@ -515,7 +528,7 @@ module tb_cll_rx_reorder
 
   task automatic test_nak_list();
     int unsigned e0 = errors;
-    longint unsigned first_nak;
+    longint unsigned copy_at;
     longint unsigned second_nak;
     reset_all();
     for (int unsigned i = 0; i < 10; i++) begin
@@ -523,19 +536,21 @@ module tb_cll_rx_reorder
     end
     send_idle(10);
     idle_cycles(20);
-    if (nak_log.size() != 3 || nak_log[0].abs_seq != 3 || nak_log[1].abs_seq != 5 ||
-        nak_log[2].abs_seq != 6) begin
-      fail("missing numbers not NAKed once each in order");
+    if (nak_log.size() != 6 || nak_log[0].abs_seq != 3 || nak_log[1].abs_seq != 5 ||
+        nak_log[2].abs_seq != 6 || nak_log[3].abs_seq != 3 || nak_log[4].abs_seq != 5 ||
+        nak_log[5].abs_seq != 6) begin
+      fail("missing numbers not NAKed once each in order, then copied");
     end
-    if (nak_log.size() > 0) first_nak = nak_log[0].at;
+    // The copy of 3 is its last NAK before the re-NAK
+    if (nak_log.size() > 3) copy_at = nak_log[3].at;
     // Keep the line busy with idles until every number has been NAKed again
-    while (nak_count(6, 0) < 2 && cycle < first_nak + 3 * RENAK_INTERVAL) send_idle(10);
-    if (nak_count(3, 0) != 2 || nak_count(5, 0) != 2 || nak_count(6, 0) != 2) begin
+    while (nak_count(6, 0) < 3 && cycle < copy_at + 3 * RENAK_INTERVAL) send_idle(10);
+    if (nak_count(3, 0) != 3 || nak_count(5, 0) != 3 || nak_count(6, 0) != 3) begin
       fail("missing numbers not NAKed again");
     end else begin
-      foreach (nak_log[i]) if (i >= 3 && nak_log[i].abs_seq == 3) second_nak = nak_log[i].at;
-      if (second_nak < first_nak + RENAK_INTERVAL || second_nak > first_nak + 2 * RENAK_INTERVAL + 8)
-        fail($sformatf("re-NAK after %0d cycles", second_nak - first_nak));
+      foreach (nak_log[i]) if (i >= 6 && nak_log[i].abs_seq == 3) second_nak = nak_log[i].at;
+      if (second_nak < copy_at + RENAK_CYCLES + 1 || second_nak > copy_at + 5 * RENAK_QUARTER + 8)
+        fail($sformatf("re-NAK after %0d cycles", second_nak - copy_at));
     end
     if (count_renak == 0) fail("no re-NAK event");
     send_data(3);
@@ -566,15 +581,32 @@ module tb_cll_rx_reorder
     idle_cycles(5);
     nak_log.delete();
     send_data(above);
-    // Re-NAKs come one interval later, well after this wait
-    idle_cycles(2 * (above - first_missing) + 10);
-    if (nak_log.size() != above - first_missing) begin
-      fail($sformatf("%0d NAKs for %0d missing numbers", nak_log.size(), above - first_missing));
-    end
-    foreach (nak_log[i]) begin
-      if (nak_log[i].gbn || nak_log[i].abs_seq != first_missing + i) begin
-        fail($sformatf("NAK %0d names %0d", i, nak_log[i].abs_seq));
-        break;
+    // Re-NAKs come one interval later, well after this wait. Copies of the first
+    // NAKs go between them, so only the first NAK of each number is in order.
+    idle_cycles(4 * (above - first_missing) + 10);
+    begin
+      int unsigned next_first = first_missing;
+      foreach (nak_log[i]) begin
+        if (nak_log[i].gbn || nak_log[i].abs_seq >= above) begin
+          fail($sformatf("NAK %0d names %0d", i, nak_log[i].abs_seq));
+          break;
+        end else if (nak_log[i].abs_seq == next_first) begin
+          next_first++;
+        end else if (nak_log[i].abs_seq > next_first) begin
+          fail($sformatf("NAK %0d names %0d before %0d", i, nak_log[i].abs_seq, next_first));
+          break;
+        end
+      end
+      if (next_first != above) begin
+        fail($sformatf(
+             "%0d of %0d missing numbers NAKed", next_first - first_missing, above - first_missing
+             ));
+      end
+      for (int unsigned i = first_missing; i < above; i++) begin
+        if (nak_count(i, 0) != 2) begin
+          fail($sformatf("%0d NAKed %0d times, expected once and one copy", i, nak_count(i, 0)));
+          break;
+        end
       end
     end
     for (int unsigned i = first_missing; i < above; i++) send_data(i);
@@ -587,9 +619,9 @@ module tb_cll_rx_reorder
     reset_all();
     for (int unsigned i = 0; i < 7; i++) send_data(i);
     repeat (4) send_idle(10);
-    idle_cycles(10);
-    if (nak_count(7, 0) != 1 || nak_count(8, 0) != 1 || nak_count(9, 0) != 1) begin
-      fail("lost tail not NAKed from the idle flit");
+    idle_cycles(COPY_WAIT);
+    if (nak_count(7, 0) != 2 || nak_count(8, 0) != 2 || nak_count(9, 0) != 2) begin
+      fail("lost tail not NAKed from the idle flit, with one copy each");
     end
     send_data(7);
     send_data(8);
@@ -697,7 +729,7 @@ module tb_cll_rx_reorder
     send_bad(11);
     send_bad(12);
     idle_cycles(6);
-    if (nak_log.size() != 3 || nak_log[0].abs_seq != 10 || nak_log[1].abs_seq != 11 ||
+    if (nak_log.size() < 3 || nak_log[0].abs_seq != 10 || nak_log[1].abs_seq != 11 ||
         nak_log[2].abs_seq != 12) begin
       fail("three failed flits did not NAK 10, 11 and 12 in order");
     end else if (nak_log[0].at != bad_at + 1) begin
@@ -705,8 +737,12 @@ module tb_cll_rx_reorder
            "NAK of a failed flit offered %0d cycles after its first beat", nak_log[0].at - bad_at));
     end
     send_data(13);
-    idle_cycles(6);
-    if (nak_log.size() != 3) fail("good flit after the burst NAKed again");
+    idle_cycles(COPY_WAIT);
+    // Only the copies of the three NAKs follow
+    if (nak_log.size() != 6) fail("good flit after the burst NAKed again");
+    for (int unsigned i = 10; i <= 12; i++) begin
+      if (nak_count(i, 0) != 2) fail($sformatf("%0d not NAKed once with one copy", i));
+    end
     send_data(10);
     send_data(11);
     send_data(12);
@@ -760,8 +796,9 @@ module tb_cll_rx_reorder
     for (int unsigned i = 0; i < 5; i++) send_data(i);
     send_bad(5);
     send_bad(6);
-    idle_cycles(4);
-    if (nak_count(5, 0) != 1 || nak_count(6, 0) != 1) fail("failed flits did not NAK 5 and 6");
+    idle_cycles(COPY_WAIT);
+    if (nak_count(5, 0) != 2 || nak_count(6, 0) != 2)
+      fail("failed flits did not NAK 5 and 6, with one copy each");
     nak_log.delete();
     link_ctrl.resume = 1'b1;
     link_ctrl.resume_seq = SEQ_W'(5);
@@ -868,7 +905,8 @@ module tb_cll_rx_reorder
     cfg.renak_interval = '0;
     for (int unsigned i = 0; i < 5; i++) send_data(i);
     for (int unsigned i = 0; i < REORDER_DEPTH + 4; i++) send_bad(5);
-    idle_cycles(2 * REORDER_DEPTH + 10);
+    // The first NAKs share the outgoing flits with their copies
+    idle_cycles(4 * REORDER_DEPTH + 10);
     for (int unsigned i = 5; i < 5 + REORDER_DEPTH; i++) begin
       if (nak_count(i, 0) == 0) begin
         fail($sformatf("failed flits did not NAK %0d", i));
@@ -902,8 +940,8 @@ module tb_cll_rx_reorder
     int unsigned e0 = errors;
     reset_all();
     for (int unsigned i = 0; i < 7; i++) if (i != 3 && i != 5) send_data(i);
-    idle_cycles(6);
-    if (nak_count(3, 0) != 1 || nak_count(5, 0) != 1) fail("gaps 3 and 5 not NAKed");
+    idle_cycles(COPY_WAIT);
+    if (nak_count(3, 0) != 2 || nak_count(5, 0) != 2) fail("gaps 3 and 5 not NAKed and copied");
     nak_log.delete();
     send_data(5);
     idle_cycles(6);
@@ -913,8 +951,9 @@ module tb_cll_rx_reorder
     nak_log.delete();
     send_data(8);
     send_data(3);
-    idle_cycles(6);
-    if (nak_count(7, 0) != 1 || nak_log.size() != 1) fail("only the gap at 7 should be NAKed");
+    idle_cycles(COPY_WAIT);
+    if (nak_count(7, 0) != 2 || nak_log.size() != 2)
+      fail("only the gap at 7 should be NAKed, with its copy");
     send_data(7);
     wait_released(9, 100);
     finish_test("renew_on_replay", e0);
@@ -928,8 +967,8 @@ module tb_cll_rx_reorder
     longint unsigned renak_at;
     reset_all();
     for (int unsigned i = 0; i < 10; i++) if (i != 3) send_data(i);
-    idle_cycles(6);
-    if (nak_count(3, 0) != 1) fail("gap 3 not NAKed");
+    idle_cycles(COPY_WAIT);
+    if (nak_count(3, 0) != 2) fail("gap 3 not NAKed and copied");
     nak_log.delete();
     send_data(5);
     idle_cycles(6);
@@ -951,7 +990,7 @@ module tb_cll_rx_reorder
       fail("renewed 3 not NAKed again by the re-NAK counter");
     end else begin
       renak_at = nak_log[0].at;
-      if (renak_at < renewed_at + RENAK_INTERVAL || renak_at > renewed_at + 2 * RENAK_INTERVAL + 8)
+      if (renak_at < renewed_at + RENAK_CYCLES + 1 || renak_at > renewed_at + 5 * RENAK_QUARTER + 8)
         fail($sformatf("re-NAK %0d cycles after the renewal", renak_at - renewed_at));
     end
     if (count_renak != 2) fail($sformatf("%0d re-NAK events, expected 2", count_renak));
@@ -995,8 +1034,8 @@ module tb_cll_rx_reorder
     for (int unsigned i = 0; i < first; i++) send_data(i);
     wait_released(first, 4 * REORDER_DEPTH * BEATS_PER_FLIT + 100);
     send_data(first + 4);
-    idle_cycles(10);
-    if (nak_log.size() != 4) fail($sformatf("%0d NAKs for a gap of 4", nak_log.size()));
+    idle_cycles(COPY_WAIT);
+    if (nak_log.size() != 8) fail($sformatf("%0d NAKs and copies for a gap of 4", nak_log.size()));
     nak_log.delete();
     while (nak_log.size() < 4 && cycle < 100000) send_idle(first + 5);
     foreach (nak_log[i]) begin

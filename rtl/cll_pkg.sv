@@ -191,7 +191,6 @@ package cll_pkg;
     LT_DOWN      = 3'd6
   } cll_lt_state_e;
 
-  // Link control broadcast by the training state machine
   // Loss recovery
   // A first NAK goes out once more 9 or 10 outgoing flits later, so one burst of
   // up to eight lost flits cannot take both. A copy that cannot leave by then is
@@ -230,6 +229,7 @@ package cll_pkg;
     return RENAK_W'(renak_interval) + RENAK_W'(three_flit_cycles(width_log2));
   endfunction
 
+  // Link control broadcast by the training state machine
   typedef struct packed {
     logic active;  // flits flow in both directions
     logic flush;  // pulse at retrain start: empty the pipes between mux and reorder

@@ -172,6 +172,17 @@ parameters are not taken. The partner sees our TS_LOCK or our TS_CONFIG
 without rx_ready while it waits for our marker and retrains (see
 `Retrain`_), and both sides meet again in lock.
 
+A partner TS_START whose width byte differs from this side's own, seen in
+configure after rx_ready is set, was started on words we sent before our last
+retrain, restart or choice, because a partner starts its marker only on a width
+byte equal to its own. The side restarts its configure step as on a partner
+TS_LOCK. The aligner may already have taken that marker, and would then hide
+the partner's training words from us, so the restart of the aligner matters
+here. For example, with lane 1 set in ``lane_disable`` after A has chosen x4,
+A goes back through lock and chooses x2 while B, which saw A's x4 words first,
+starts its marker at x4. A restarts its step on B's x4 TS_START, B retrains on
+A's TS_LOCK or on its TS_CONFIG without rx_ready, and both agree on x2.
+
 If the partner's width byte falls below the width this side chose with no
 TS_LOCK seen in between, the side clears rx_ready and works out its usable
 lanes, width and maps again from the partner's latest words. That choice is

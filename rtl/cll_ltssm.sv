@@ -125,15 +125,18 @@ module cll_ltssm
   logic any_lock_word;
   logic any_start_word;
   logic any_unready_word;
+  logic [7:0] width_lanes;
+  logic any_other_start_word;
 
   always_comb begin
-    partner_valid    = 1'b0;
-    partner_word     = ts_i[0];
-    any_fresh        = 1'b0;
-    any_fresh_ack    = 1'b0;
-    any_lock_word    = 1'b0;
-    any_start_word   = 1'b0;
-    any_unready_word = 1'b0;
+    partner_valid        = 1'b0;
+    partner_word         = ts_i[0];
+    any_fresh            = 1'b0;
+    any_fresh_ack        = 1'b0;
+    any_lock_word        = 1'b0;
+    any_start_word       = 1'b0;
+    any_unready_word     = 1'b0;
+    any_other_start_word = 1'b0;
     for (int p = MAX_LANES - 1; p >= 0; p--) begin
       if (ts_valid_i[p]) begin
         any_fresh |= ts_i[p].flags[TS_FLAG_FRESH];
@@ -141,6 +144,7 @@ module cll_ltssm
         any_lock_word |= (ts_i[p].ts_type == TS_LOCK);
         any_start_word |= (ts_i[p].ts_type == TS_START);
         any_unready_word |= (ts_i[p].ts_type == TS_CONFIG) && !ts_i[p].flags[TS_FLAG_RX_READY];
+        any_other_start_word |= (ts_i[p].ts_type == TS_START) && (ts_i[p].width != width_lanes);
         if ((ts_i[p].ts_type == TS_CONFIG) || (ts_i[p].ts_type == TS_START)) begin
           partner_valid = 1'b1;
           partner_word  = ts_i[p];
@@ -202,11 +206,16 @@ module cll_ltssm
   // take that marker, and we restart it to lock again on what follows.
   logic partner_relock;
   logic partner_early_start;
+  logic partner_stale_start;
   logic step_restart;
   assign partner_relock = (state_q == LT_CONFIGURE) && p_seen_q &&
       (any_lock_word || (partner_valid && (partner_word.rx_lane_mask != p_mask_q)));
   assign partner_early_start = ((state_q == LT_LOCK) || ((state_q == LT_CONFIGURE) && !rx_ready_q)) &&
       any_start_word;
+  // A partner marker at a width other than the one we chose was started on our
+  // words from before our last retrain or choice. The aligner may already have
+  // taken it and would then hide the partner's TS_LOCK, so we restart the step.
+  assign partner_stale_start = (state_q == LT_CONFIGURE) && rx_ready_q && any_other_start_word;
 
   cll_ltssm_lane_map u_lane_map (
       .usable_i      (usable_q),
@@ -225,7 +234,6 @@ module cll_ltssm
   logic start_ok;
   logic start_now;
   cll_ts_type_e ts_type;
-  logic [7:0] width_lanes;
   logic [7:0] rx_mask_field;
   logic [7:0] flags;
   logic [15:0] expected_field;
@@ -236,8 +244,8 @@ module cll_ltssm
   assign start_now = start_ok && !start_q && (index_q[1:0] == 2'd0);
   // A start column written in the same cycle wins, and the partner's later
   // TS_LOCK columns then retrain us from active
-  assign step_restart = (state_q == LT_CONFIGURE) && (partner_relock || partner_early_start) &&
-      !(start_now && train_ready_i);
+  assign step_restart = (state_q == LT_CONFIGURE) &&
+      (partner_relock || partner_early_start || partner_stale_start) && !(start_now && train_ready_i);
 
   always_comb begin
     if (state_q == LT_LOCK) begin
@@ -803,6 +811,9 @@ module cll_ltssm
               clk_i, rst_ni)
   `CLL_ASSERT(relock_only_after_start_a, $past(partner_relock && !step_restart && cfg_i.link_enable)
                                          |-> state_q == LT_ACTIVE, clk_i, rst_ni)
+  `CLL_ASSERT(stale_start_restarts_step_a,
+              $past(partner_stale_start && !(start_now && train_ready_i) && cfg_i.link_enable)
+              |-> restart_q && !rx_ready_q && (cfg_step_q == CFG_WAIT_PARTNER), clk_i, rst_ni)
   `CLL_ASSERT(early_start_restarts_aligner_a, $past(partner_early_start && cfg_i.link_enable)
                                               |-> restart_q, clk_i, rst_ni)
   `CLL_ASSERT(withdrawn_partner_retrains_a, $past(partner_withdrawn && cfg_i.link_enable)

@@ -203,7 +203,16 @@ Fields
    * - STATUS
      - 15:8
      - LANE_LOCKED
-     - One bit per physical receive lane that the aligner has locked
+     - One bit per physical receive lane. A bit is set once the aligner has
+       taken four good training words with consecutive indices on the lane.
+       It is cleared only when the aligner restarts, which happens on
+       entering lock, when lock or configure restarts it on the partner's
+       words, and at every flush (retrain, down and LINK_ENABLE cleared).
+       Lanes left out of training (set in LANE_DISABLE, not up in detect, or
+       dropped in lock) follow the same rule. Such a lane reads 1 once it has
+       carried four of the partner's training words since the last restart,
+       and keeps reading 1 in active, where it carries nothing. The field
+       therefore does not show which lanes the link uses
    * - SEQ_STATUS
      - 9:0
      - TX_NEXT

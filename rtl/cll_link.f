@@ -37,6 +37,9 @@ rtl/cll_rx_unpacker.sv
 rtl/cll_ltssm_ts_crc.sv
 rtl/cll_ltssm_ts_gen.sv
 rtl/cll_ltssm_lane_map.sv
+rtl/cll_ltssm_phy_reset.sv
+rtl/cll_ltssm_select.sv
+rtl/cll_ltssm_causes.sv
 rtl/cll_ltssm.sv
 rtl/cll_regs_log.sv
 rtl/cll_regs.sv

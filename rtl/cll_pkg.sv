@@ -194,12 +194,20 @@ package cll_pkg;
   // Loss recovery
   // A first NAK goes out once more 9 or 10 outgoing flits later, so one burst of
   // up to eight lost flits cannot take both. A copy that cannot leave by then is
-  // dropped, which bounds how late it reaches the sender's resend filter.
+  // dropped, which bounds how late it reaches the sender's resend filter. At x8
+  // the hold after each NAK can take both of those flits, so a copy may also go
+  // on the eleventh.
   localparam int unsigned NAK_COPY_SPACING = 9;
   localparam int unsigned NAK_COPY_LATEST = 10;
+  localparam int unsigned NAK_COPY_LATEST_X8 = 11;
   localparam int unsigned NAK_COPY_DEPTH = 8;
   localparam int unsigned RESEND_FILTER_MAX = 20;
   localparam int unsigned RENAK_W = 17;
+
+  // Last outgoing flit that may carry a copy, counted from its first NAK's flit
+  function automatic logic [3:0] nak_copy_latest(input logic [WIDTH_LOG_W-1:0] width_log2);
+    return (width_log2 == 2'd3) ? 4'(NAK_COPY_LATEST_X8) : 4'(NAK_COPY_LATEST);
+  endfunction
 
   // Three flit times of the trained width in core cycles, rounded up
   function automatic logic [5:0] three_flit_cycles(input logic [WIDTH_LOG_W-1:0] width_log2);

@@ -1,7 +1,8 @@
 // NAK copy queue of the reorder engine. Every first NAK is queued with the index
 // of the outgoing flit that carried it, and the queue head is offered again on
-// the ninth or tenth outgoing flit after that one. A head that misses the tenth
-// flit, or whose number no longer waits on its NAK, is dropped unsent.
+// the ninth or tenth outgoing flit after that one (up to the eleventh at x8). A
+// head that misses its last flit, or whose number no longer waits on its NAK, is
+// dropped unsent.
 
 `include "cll_assert.svh"
 
@@ -16,6 +17,7 @@ module cll_rx_reorder_copy
 
     // Partner restart or resume
     input logic flush_i,
+    input logic [WIDTH_LOG_W-1:0] width_log2_i,
 
     // One pulse per outgoing flit whose link control is filled
     input logic flit_sent_i,
@@ -35,9 +37,8 @@ module cll_rx_reorder_copy
   localparam int unsigned SLOTS = NAK_COPY_DEPTH;
   localparam int unsigned USED_W = $clog2(SLOTS + 1);
   localparam int unsigned SLOT_W = $clog2(SLOTS);
-  localparam int unsigned FLIT_W = $clog2(NAK_COPY_LATEST + 1);
+  localparam int unsigned FLIT_W = $clog2(NAK_COPY_LATEST_X8 + 1);
   localparam logic [FLIT_W-1:0] SPACING = FLIT_W'(NAK_COPY_SPACING);
-  localparam logic [FLIT_W-1:0] LATEST = FLIT_W'(NAK_COPY_LATEST);
 
   typedef struct packed {
     logic [SEQ_W-1:0]  seq;
@@ -51,20 +52,23 @@ module cll_rx_reorder_copy
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Slot 0 is the head, and the queue shifts down as the head leaves
-  slot_t [SLOTS-1:0] slot_q;
-  slot_t [SLOTS-1:0] slot_d;
-  logic [SLOTS-1:0] live_q;
-  logic [SLOTS-1:0] live_d;
-  logic [USED_W-1:0] used_q;
-  logic [USED_W-1:0] used_d;
+  slot_t [ SLOTS-1:0] slot_q;
+  slot_t [ SLOTS-1:0] slot_d;
+  logic  [ SLOTS-1:0] live_q;
+  logic  [ SLOTS-1:0] live_d;
+  logic  [USED_W-1:0] used_q;
+  logic  [USED_W-1:0] used_d;
 
   // Outgoing flits, counted modulo the copy's reach
-  logic [FLIT_W-1:0] flit_count_q;
-  logic [FLIT_W-1:0] flit_count_d;
+  logic  [FLIT_W-1:0] flit_count_q;
+  logic  [FLIT_W-1:0] flit_count_d;
 
   // Entries with a queued copy whose number still waits on that NAK
-  logic [DEPTH-1:0] queued_q;
-  logic [DEPTH-1:0] queued_d;
+  logic  [ DEPTH-1:0] queued_q;
+  logic  [ DEPTH-1:0] queued_d;
+
+  logic  [FLIT_W-1:0] latest;
+  assign latest = FLIT_W'(nak_copy_latest(width_log2_i));
 
   // Head
   logic head_used;
@@ -78,14 +82,14 @@ module cll_rx_reorder_copy
   assign head_entry = entry_of(slot_q[0].seq);
   assign head_age = flit_count_q - slot_q[0].stamp;
   assign head_live = head_used && live_q[0] && queued_q[head_entry];
-  assign head_ripe = head_age >= SPACING && head_age <= LATEST;
+  assign head_ripe = head_age >= SPACING && head_age <= latest;
 
   assign copy_valid_o = head_live && head_ripe;
   assign copy_seq_o = slot_q[0].seq;
 
-  // The head leaves when it is sent, when it is dead, or when the tenth flit goes
-  // without it
-  assign advance = head_used && (copy_pop_i || !head_live || (head_age == LATEST && flit_sent_i));
+  // The head leaves when it is sent, when it is dead, or when its last flit goes
+  // without it. The width changes only across a resume, which empties the queue.
+  assign advance = head_used && (copy_pop_i || !head_live || (head_age >= latest && flit_sent_i));
 
   // Push and shift
   logic push;
@@ -152,15 +156,15 @@ module cll_rx_reorder_copy
   end
 
   // Assertions
-  `CLL_ASSERT_INIT(reach_fits_count_a, NAK_COPY_LATEST < (1 << FLIT_W))
+  `CLL_ASSERT_INIT(reach_fits_count_a, NAK_COPY_LATEST_X8 < (1 << FLIT_W))
   `CLL_ASSERT(used_in_range_a, used_q <= USED_W'(SLOTS), clk_i, rst_ni)
   `CLL_ASSERT(pop_needs_copy_a, !copy_pop_i || copy_valid_o, clk_i, rst_ni)
   `CLL_ASSERT(push_with_flit_a, !push_valid_i || flit_sent_i, clk_i, rst_ni)
-  `CLL_ASSERT_NEVER(head_late_a, head_used && head_age > LATEST, clk_i, rst_ni)
+  `CLL_ASSERT_NEVER(head_late_a, head_used && head_age > latest, clk_i, rst_ni)
 
   // Copy spacing, counted per entry apart from the queue's stamps. The flit that
-  // carries a copy is the ninth or tenth after the flit of the entry's last first
-  // NAK, and that NAK gets one copy at most.
+  // carries a copy is the ninth to the last allowed after the flit of the entry's
+  // last first NAK, and that NAK gets one copy at most.
   logic [DEPTH-1:0][FLIT_W:0] flits_since_q;
   logic [DEPTH-1:0] copy_owed_q;
   logic [IDX_W-1:0] copy_entry;
@@ -192,7 +196,7 @@ module cll_rx_reorder_copy
 
   `CLL_ASSERT(
       copy_spacing_a,
-      !copy_pop_i || (copy_flit >= (FLIT_W + 1)'(NAK_COPY_SPACING) && copy_flit <= (FLIT_W + 1)'(NAK_COPY_LATEST)),
+      !copy_pop_i || (copy_flit >= (FLIT_W + 1)'(NAK_COPY_SPACING) && copy_flit <= (FLIT_W + 1)'(latest)),
       clk_i, rst_ni)
   `CLL_ASSERT(one_copy_per_nak_a, !copy_pop_i || copy_owed_q[copy_entry], clk_i, rst_ni)
 

@@ -164,6 +164,7 @@ module cll_rx_reorder_nak
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .flush_i     (clear_i || resume_i),
+      .width_log2_i(width_log2_i),
       .flit_sent_i (flit_sent_i),
       .push_valid_i(first_nak),
       .push_seq_i  (head_seq_q),

@@ -114,8 +114,12 @@ split into modules of their own. The packer has one ``cll_tx_pack_lane`` per
 channel, and the unpacker one ``cll_rx_unpack_vc`` per channel. The FEC
 decoder is built from ``cll_fec_syndrome``, ``cll_fec_solver``,
 ``cll_fec_chien``, ``cll_fec_forney`` and ``cll_fec_err_beat``. The reorder
-engine keeps its NAK state in ``cll_rx_reorder_nak`` and finds set bits with
-``cll_rx_reorder_first``. Link training uses ``cll_ltssm_ts_gen``,
+engine keeps its NAK state in ``cll_rx_reorder_nak``, the copies of first
+NAKs in ``cll_rx_reorder_copy``, and finds set bits with
+``cll_rx_reorder_first``. Link training keeps its steps in ``cll_ltssm`` and
+splits off the partner words and lane selection (``cll_ltssm_select``), the
+retrain causes (``cll_ltssm_causes``) and the PHY reset handshakes
+(``cll_ltssm_phy_reset``). It also uses ``cll_ltssm_ts_gen``,
 ``cll_ltssm_ts_crc`` (also used by the aligner) and ``cll_ltssm_lane_map``,
 the aligner keeps one ``cll_rx_deskew`` buffer per lane, and the registers
 keep the error log in ``cll_regs_log``. Both lane adapters

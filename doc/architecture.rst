@@ -664,8 +664,19 @@ cycles longer than the steps counted for the same span (323 cycles). The lane
 skew of the return direction, 11.5 cycles at seed 1, is paid once in each of
 the two round trips and accounts for 23 of them.
 
-The lost flits of one burst are NAKed and replayed one flit time apart, like
-the flits that follow them, so a longer burst adds replays but no stall.
+The lost flits of a burst of up to nine flits are NAKed and replayed one flit
+time apart, like the flits that follow them, so such a burst adds replays but
+no stall. A longer burst can stall the sender. The copies of the first NAKs
+become ripe nine outgoing flits after them and go ahead of every due number,
+so in a burst of 10 or more flits at x4 the first NAKs of the last numbers
+wait behind up to 8 copies (the interface specification gives an example in
+NAK order and copy). Their loop grows by up to 8 flit times, or 23 cycles,
+from 342 to 365 counted cycles against the window of 368.6, and from 350 to
+373 at the measured mean, so the sender can stall for about that long. We
+keep the order anyway. A copy that loses its flit is dropped, and a first NAK
+lost without its copy waits more than 200 cycles for the re-NAK, against
+these 23. The goodput test models bursts of 1 to 8 flits, so it does not
+measure this stall.
 
 A loss in the other direction costs more than the loop. When a NAK is
 carried in a corrupted flit, its copy 9 or 10 outgoing flits later asks
@@ -834,10 +845,10 @@ Recovery timer settings
 =======================
 
 Two losses cost more than the loop: a NAK lost on the way back and a resend
-lost again. The NAK copy that follows each first NAK covers the first. It leaves 9 or 10
-outgoing flits after the NAK, so a burst of up to eight flits cannot take
-both, and the sender's resend filter drops it when the first NAK got
-through. The second is left to the re-NAK, and the sender stalls for most of
+lost again. The NAK copy that follows each first NAK covers the first. It
+leaves 9 or 10 outgoing flits after the NAK (9 to 11 at x8), so a burst of up
+to eight flits cannot take both, and the sender's resend filter drops it
+when the first NAK got through. The second is left to the re-NAK, and the sender stalls for most of
 the wait. The re-NAK interval should therefore be as short as it can be
 without firing before the resend could have come back. A re-NAK that comes
 too early costs one extra copy of the flit, which the receiver discards, and
@@ -854,8 +865,10 @@ is the register value plus three flit times of the trained width, taken from
 ``renak_cycles()`` in ``cll_pkg``, 17 bits wide. The go-back-N record has an
 age of the same kind. The copy queue holds 8 entries of a number and an
 outgoing flit count, which advances on every flit whose link control the
-control fill writes. The sender keeps a shift register of the sequence numbers
-of its last 20 issued flits with a resent flag each, and compares a received
+control fill writes. The last flit on which a copy may leave comes from
+``nak_copy_latest()`` in ``cll_pkg``, which gives 10, or 11 at x8, where the
+one-cycle hold after a NAK can take a flit. The sender keeps a shift register
+of the sequence numbers of its last 20 issued flits with a resent flag each, and compares a received
 selective NAK with the newest 12, 14, 16 or 20 entries at x1, x2, x4 or x8
 before the NAK FIFO. The interface
 specification (sections NAK order and copy, Resend filter and Re-NAK and
@@ -938,6 +951,17 @@ interval did not grow with the flit time, and a fixed interval of about 208
 cycles made the re-NAK fire before the resend at x1, where the two flits and
 the slot wait add 17 to 26 cycles.
 
+The margin was computed at MAX_LANES 4. A MAX_LANES 2 build takes 11 cycles
+for an FEC correction instead of 9, so its most NAK-to-resend time is 238
+cycles at x1 and 221 at x2, against the re-NAK's earliest arrival at the NAK
+output of 239 and 223 cycles. That leaves about one cycle at x1 and two at
+x2, and the deeper transmit queue of that build (TX_LOOP_WORDS 8 against 6,
+up to two lane words or 2.9 cycles) is not yet counted. When both
+corrections and the deeper queue meet, a re-NAK of a number whose resend
+answers a copy, a renewal or a re-NAK can leave just before that resend
+arrives. It costs one duplicate, which the receiver discards, and one
+counted replay.
+
 Replay timer
 ------------
 
@@ -1008,8 +1032,8 @@ and keeps about 100 cycles of margin. At R = 144 the two give the reset
 values. The bound on the selective NAKs of one number, 3 + floor(T / I), keeps
 its form with the longer I. A channel with a shorter round trip can keep the
 reset values, and the re-NAK then waits longer than it must. Below about
-337 ns at x1 and 145 ns at x2, the sender's resend filter can also drop a
-renewal, which the re-NAK then repeats.
+337 ns at x1, 177 ns at x2 and 81 ns at x4, the sender's resend filter can
+also drop a renewal, which the re-NAK then repeats.
 
 Parameters and scaling
 ======================

@@ -930,3 +930,156 @@ above already holds both fixes.
        5 one way and duplex (make test, link_goodput, link_goodput_s2 to
        link_goodput_s5, link_duplex to link_duplex_s3) and at every seed of
        make soak
+
+Once the specification and the architecture had been changed, the changed
+text went to a second review that had no part in the change. It got the
+requirements, the interface specification's Protocol sections on the
+window, the acknowledgement, NAK and replay with the resend filter, the
+receiver with the NAK of a failed flit and the NAK order and copy, the
+re-NAK and replay timer, the Errors and Contention rows on these, the
+architecture's Recovery loop and Recovery timer settings, and the rows of
+REPLAY_TIMEOUT, REPLAY_LIMIT and RENAK_INTERVAL. It read no RTL or test
+code and worked the cases by hand. The NAK order at x8 and x4 was also
+checked with a small script of the receiver's order rule alone, with the
+one-cycle hold, the copy's ripe flits and the copy queue, at every clock
+phase, which is not part of the project. Besides the rows below it found
+sound a single loss at every width, the copy filtered at every width, a
+lost resend, a lost NAK and copy, the copies of a burst of up to eight, a
+go-back-N pass over the copies at x4 and REORDER_DEPTH 32, and the figures
+of the filter window, the re-NAK interval, the replay timer and the longer
+channel. It worked the go-back-N pass at x4 only and reasoned the width
+change and the full copy queue from the text without cycle counts.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 33 10 30 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - RV-1
+     - x8 at MAX_LANES 8. Flits 201 to 204 fail, and their first NAKs leave
+       on outgoing flits 5, 6, 8 and 9, with flit 7 held. The copies of 201
+       to 203 take flits 14, 16 and 18, with 15 and 17 held, and flit 19 is
+       held as well, so the copy of 204, ripe on flits 18 and 19 only, is
+       dropped. A return burst over flits 5 to 12 then loses all four first
+       NAKs, and 204 waits about 200 cycles for the re-NAK, beyond the
+       184-cycle window of x8. Bursts of three or more failed flits lost
+       copies in this way at many clock phases
+     - stall
+     - At x8 a copy is ripe on flits 9, 10 and 11 after its first NAK
+       (``nak_copy_latest()`` in ``cll_pkg``). Its latest arrival after the
+       resend is then 16 cycles, or 24 with an FEC correction, inside the
+       filter window of 28.8 cycles, and the review's script of the order
+       rule drops no copy for bursts of 1 to 8
+     - Reorder bench entry reorder_d32_l8 (make test) and assertion
+       ``copy_spacing_a``, which hold every copy that leaves to its ripe
+       flits. Neither checks that no copy is dropped, and no top-level test
+       loses the first NAKs of a burst at x8
+   * - RV-2
+     - x4, a forward burst of 12 flits, 200 to 211. The first NAKs of 200 to
+       208 leave on flits k to k+8, and 208 finds the copy queue full. The
+       copies of 200 to 207 go ahead of every due number on k+9 to k+16, so
+       the first NAKs of 209 to 211 leave 8 flit times, 23 cycles, late.
+       Their loop grows from 342 to 365 counted cycles, and from 350 to 373
+       at the measured mean, against the window of 368.6, and the sender
+       stalls. The architecture said that a longer burst adds no stall.
+       Every burst of 10 or more flits does this at x4
+     - stall
+     - None. The order stays, because letting due first NAKs go ahead would
+       drop the copies of the burst's first numbers, and a first NAK lost
+       without its copy waits more than 200 cycles for the re-NAK. Both
+       documents now give the delay and the stall. Listed as a known issue
+     - None. The goodput test models bursts of 1 to 8 flits, and no test
+       makes a burst of 10 or more and measures the stall
+   * - RV-3
+     - x1. Flits 300 and 301 fail, the first NAK of 300 is lost on the way
+       back, and that of 301 gets through. A resends 301 at once and 300 for
+       the copy about 8 flits later. The resend of 301 renews 300 at B, and
+       the renewal reaches A 57 to 69 cycles after the resend of 300, inside
+       the 138-cycle filter window, so it is dropped. At x2 and x4 it
+       arrives after the window and A resends 300 once more. The
+       specification said that the filter never drops a renewal at its
+       round trip
+     - waste
+     - None in the design. Keeping the renewal apart would need the
+       outgoing flit count of each number's last NAK in the tracker. The
+       specification now states the case. At x1 the dropped renewal is a
+       lost NAK that the re-NAK covers, and at x2 to x8 it costs one
+       duplicate. Listed as a known issue
+     - None. No test loses the first NAK of a lower number while that of a
+       higher number gets through
+   * - RV-4
+     - Longer channels gave 145 ns at x2, which follows from the earlier
+       12-slot window, where the 14-slot window gives 177 ns, and left out
+       the 81 ns of x4
+     - documentation
+     - The architecture now gives 337 ns at x1, 177 ns at x2 and 81 ns at
+       x4, as the specification does
+     - None, wording
+   * - RV-5
+     - RENAK_INTERVAL 4 at x8 gives I = 9 and Q = 3. The number is due 13 to
+       15 cycles after its first NAK, while its copy is ripe from 12 or 13
+       cycles, so the copy can leave first. The specification said that
+       values 1 to 4 always drop the copy
+     - documentation
+     - The specification states the exception
+     - None, wording
+   * - RV-6
+     - MAX_LANES 2. An FEC correction there takes 11 cycles, so the most
+       NAK-to-resend time is 238 cycles at x1 and 221 at x2, against the
+       re-NAK's earliest arrival at the NAK output of 239 and 223, before
+       the build's transmit queue of TX_LOOP_WORDS 8 instead of 6 (up to 2.9
+       cycles) is counted. A re-NAK of a number whose resend answers a copy,
+       a renewal or a re-NAK can then leave before that resend arrives. The
+       margin had been shown at MAX_LANES 4 only
+     - waste
+     - None in the reset value, because such a loss costs one duplicate and
+       one counted replay. The architecture now gives the margin at
+       MAX_LANES 2. Listed as a known issue
+     - None. No test corrects both the NAK's flit and the resend at
+       MAX_LANES 2
+   * - RV-7
+     - An ack moves in the cycle the replay timer expires. The timer text
+       had every ack before the resend cancel it, while the Contention row
+       had the replay go out for the oldest flit left, counted toward
+       REPLAY_LIMIT
+     - documentation
+     - The timer text now exempts the ack of the expiry cycle, as the
+       Contention row and the sequencer do. Both now also give the case of
+       an ack that leaves nothing unacknowledged, where the replay goes out
+       for the next new flit
+     - None, wording. No test makes the two meet in one cycle
+   * - RV-8
+     - During a go-back-N pass over a missing X, the Errors row for re-NAKs
+       read as one count per passing flit, while the text takes the renewal
+       once per number
+     - documentation
+     - The row now says once per missing number until its renewed mark is
+       cleared
+     - None, wording
+   * - RV-9
+     - The resend filter text said that the window misses one case and then
+       that neither case loses data
+     - documentation
+     - The text now names both cases, the early copy at x8 and the renewal
+       of RV-3
+     - None, wording
+   * - RV-10
+     - The requirements' corner case of a replayed flit corrupted again
+       while its NAK is lost, recovered by the timer, is recovered by the
+       re-NAK at the reset values. Each resend restarts the timer, and the
+       longest re-NAK recovery, 922 cycles at x1, stays below the 1,024 of
+       REPLAY_TIMEOUT. The specification did not say how the timer comes
+       into the case
+     - documentation
+     - The specification now says that the re-NAK recovers the case at the
+       reset values, and the timer with renak_interval at zero or with the
+       re-NAKs lost as well
+     - replay_timer (make test, link and link_lanes8_replay) loses the
+       flit, its first replay and every NAK of it after that replay at the
+       default registers. gbn_nak_lost_timer (make test, link_gbn and
+       link_lanes8_gbn) loses the resends and then a NAK of a flit with B's
+       RENAK_INTERVAL at 0

@@ -778,12 +778,13 @@ rule.
 
 The window has to be longer than the copy's spacing and its jitter and
 shorter than the round trip. The copy leaves the receiver at most 10 outgoing
-flits after the first NAK, and both directions run at the same width, so it
-arrives at most 10 flit times after the first NAK did, rounded up to whole
-core cycles, plus a cycle of clock phase. The resend leaves at least one
-cycle after the first NAK arrived, so the copy arrives at most
-ceil(10 flit times) cycles after the resend. A renewal or a re-NAK that
-answers a resend comes at least one round trip after it. With the
+flits after the first NAK (11 at x8), and both directions run at the same
+width, so it arrives at most 10 flit times (11 at x8) after the first NAK did,
+rounded up to whole core cycles, plus a cycle of clock phase. The resend
+leaves at least one cycle after the first NAK arrived, so the copy arrives at
+most ceil(10 flit times) cycles after the resend, or ceil(11 flit times) at
+x8. A re-NAK that answers a resend comes at least one round trip after it,
+and so does a renewal, counted from the resend that caused it. With the
 specification's 400 ns round trip (144 core cycles, from a flit's last lane
 word at the sender's PHY transmit port to the last lane word of the answering
 flit at its PHY receive port), and at least 17 more cycles in the sender from
@@ -802,8 +803,8 @@ that is at least 161 cycles. In core cycles, with flit times in parentheses:
      - Least round trip after the resend
    * - x8
      - 1.44
-     - 15 (10.4)
-     - 23 (16.0)
+     - 16 (11.1)
+     - 24 (16.7)
      - 28.8 (20)
      - 161 (111.8)
    * - x4
@@ -846,11 +847,17 @@ not, must still fall inside it. A 12-slot window at every width would miss
 such a copy at x4 and x8. At x1 the window cannot grow further, because the
 round trip leaves it only 23 cycles.
 
-The window does not cover one case, which costs one extra copy of the flit
-that the receiver discards as a duplicate. At x8 a copy can arrive before the
-resend of its first NAK has left, when the first NAK's flit was corrected and the
-resend waits behind other NAKs in the NAK FIFO. Neither case loses data or
-counts toward the replay limit beyond the rule of `Re-NAK and replay timer`_.
+The window does not cover two cases. At x8 a copy can arrive before the
+resend of its first NAK has left, when the first NAK's flit was corrected and
+the resend waits behind other NAKs in the NAK FIFO. The sender then resends
+the flit once more. In the second case a renewal names a number whose own
+resend left after the resend that caused the renewal, and it arrives less
+than a round trip after the resend of its number (see `Re-NAK and replay
+timer`_). At x2 to x8 it arrives after the window and costs one more resend,
+and at x1 it can fall inside the window and is then a lost NAK. Neither case
+loses data. The receiver discards the extra resends as duplicates, and they
+count toward the replay limit only under the rule of `Re-NAK and replay
+timer`_.
 
 Receiver and reorder buffer
 ---------------------------
@@ -998,22 +1005,29 @@ it sends the first of these that is waiting:
 3. the lowest number at or after E that is due for a NAK.
 
 After each NAK, copies included, the next one is held back for one core
-cycle, so at MAX_LANES 8, where a flit leaves every cycle, NAKs go out on at
-most every other flit. A number whose flit has arrived in the meantime is not
-NAKed.
+cycle. At MAX_LANES 8 two flits can leave in consecutive cycles, and the
+second of them then carries no NAK. In steady running this happens only at
+x8, because at the narrower widths the lanes pace the flits at least two
+cycles apart. A number whose flit has arrived in the meantime is not NAKed.
 
 A NAK lost on the way back would cost the sender a wait of at least one
 re-NAK interval, and errors come in bursts in both directions. The receiver
 therefore sends each first NAK of a number twice. A NAK gets a copy when it
-is selective, is not itself a copy and is not counted as a re-NAK. The first NAK of a number gets one, including a NAK made
-due at a resume, while a renewal and a re-NAK from the counter do not. When
-the NAK is sent, its number and the count of outgoing flits at that moment go
-into a copy queue of 8 entries. A NAK that finds the queue full gets no copy.
+is selective, is not itself a copy and is not counted as a re-NAK. The first
+NAK of a number gets one, including a NAK made due at a resume, while a
+renewal and a re-NAK from the counter do not. When the NAK is sent, its
+number and the count of outgoing flits at that moment go into a copy queue of
+8 entries. A NAK that finds the queue full gets no copy.
 
 Counting the flit that carried the first NAK as flit 0, the copy at the head
-of the queue is ripe on outgoing flits 9 and 10. It leaves on the first of
-the two that it wins under the order above, and a copy that has not left by
-flit 10 is dropped. At least eight outgoing flits therefore lie between a NAK
+of the queue is ripe on outgoing flits 9 and 10, and at x8 on flits 9, 10 and
+11. It leaves on the first of them that it wins under the order above, and a
+copy that has not left by its last ripe flit is dropped. The third flit at x8
+is needed because of the hold. When the first NAKs of a burst go out on
+flits next to each other, their copies do too, and at x8 the copy of the
+NAK before can take flit 9 while the hold after it takes flit 10. With flits 9
+and 10 alone, a burst of three or more failed flits would lose copies that
+way at many clock phases. At least eight outgoing flits lie between a NAK
 and its copy, so one burst of up to eight lost flits cannot take both. A copy
 is also dropped unsent when, as it comes up, its number no longer waits on
 its NAK, that is when its flit has been stored or passed, its NAK state has
@@ -1035,6 +1049,15 @@ k+10 and k+11, ahead of any first NAK that is due then. If flits k to k+7 are
 lost on the way back, the sender gets the three copies and resends 200 to
 202 some 26 to 29 core cycles later than they would have gone for the first
 NAKs, instead of waiting for the re-NAK.
+
+Because a ripe copy goes ahead of every due number, the first NAKs of a long
+burst can wait behind the copies of its first numbers. For example, at x4
+flits 200 to 211 fail in one burst and their numbers become due one flit
+time apart. The first NAKs of 200 to 208 leave on outgoing flits k to k+8,
+and 208 finds the copy queue full and gets no copy. The copies of 200 to 207
+take flits k+9 to k+16, so the first NAKs of 209 to 211 leave on flits k+17
+to k+19, 8 flit times late. Every burst of 10 or more failed flits delays
+the first NAKs of its last numbers in this way, by up to 8 flit times.
 
 Re-NAK and replay timer
 -----------------------
@@ -1113,7 +1136,10 @@ specification's 400 ns round trip and gives the setting for a longer channel
   cycles at x8, 10 to 13 at x4, 19 to 22 at x2, 36 to 39 at x1) and Q is 2 to
   10. A missing number is NAKed again about every I cycles, long before its
   resend can return, and its copy is dropped because the number is due again
-  before the copy is ripe. The sender's resend filter drops the re-NAKs that
+  before the copy is ripe. renak_interval 4 at x8 is the exception. The
+  number is then due 13 to 15 cycles after its first NAK and the copy is
+  ripe from 12 or 13 cycles on, so the copy can leave first and restart the
+  age. The sender's resend filter drops the re-NAKs that
   arrive within W issue slots of the last resend of the number, so the
   number is resent about once every W flit slots until the first resend
   arrives, and each of these resends counts toward the replay limit. A single
@@ -1158,9 +1184,22 @@ otherwise make the NAK of X due again, and X would be NAKed and resent on
 nearly every outgoing flit until a copy arrived. None of those copies shows
 that a resend of X failed. Where the two rules disagree, that is, a resend
 arrives above a renewed number that is still missing, the once-only rule
-decides and nothing is queued for that number. A renewal answers a resend
-that left the sender at least one round trip earlier, so at the
-specification's round trip the resend filter never drops it.
+decides and nothing is queued for that number.
+
+A renewal reaches the sender at least one round trip after the resend that
+caused it, but the renewed number's own resend may have left later. Take a
+lower number X whose first NAK was lost while the first NAK of a higher
+number m got through. The sender resends m at once and X only for the copy
+of its NAK, up to 9 flit times later (10 at x8). When the resend of m arrives, X is
+still missing and is renewed, so the renewal reaches the sender up to 9 flit
+times less than a round trip after the resend of X. At the specification's
+round trip that is 57 cycles or more at x1, which can fall inside the
+138-cycle window of the resend filter. The filter then drops the renewal,
+which is a lost NAK to every other rule, and the re-NAK recovers X if its
+resend fails too. At x2 to x8 the renewal arrives after the window (at least
+109 cycles after the resend of X at x2, against 80.6) and costs one more
+resend of X, which the receiver discards as a duplicate when the resend for
+the copy got through. Either way the one renewal of X is spent.
 
 Recovery does not depend on the renewal. If the resend that a renewal asked
 for is lost as well, the number is NAKed again by the re-NAK counter I + 1 to
@@ -1205,9 +1244,13 @@ while the link is active and any flit is unacknowledged. It restarts when the
 ack moves, when the oldest unacknowledged flit is resent for any reason, at
 each expiry and at resume. When replay_timeout cycles pass without a restart,
 a replay timeout is counted and a resend of the oldest unacknowledged flit
-alone is scheduled. An ack that moves before the resend goes out cancels it.
-A resend of that flit for another reason does not, so the scheduled replay
-still goes out. Zero turns the timer off. The timer is the backstop for a
+alone is scheduled. An ack that moves after the expiry cycle and before the
+resend goes out cancels it. An ack that moves in the expiry cycle itself
+does not, and the replay goes out for the oldest flit left after that ack.
+When that ack leaves no flit unacknowledged, the replay stays scheduled and
+goes out for the next new flit once that flit has been sent. A resend of the
+oldest flit for another reason does not cancel a scheduled replay either, so
+it still goes out. Zero turns the timer off. The timer is the backstop for a
 link on which nothing comes back. For example, when one lane keeps its lock
 but corrupts every flit from the first one after training, no data flit
 arrives good, so no failed flit is NAKed and there is nothing to re-NAK. The
@@ -1218,6 +1261,13 @@ be on while the link carries traffic. The timeout must be longer than the
 latest re-NAK of a lost flit at x1 plus the loop, so that the timer never
 fires in a recovery that the re-NAK handles, and the architecture document
 derives the reset value of 1,024 that way.
+
+At the reset values it is therefore the re-NAK, not the timer, that
+recovers a replayed flit corrupted again while its NAK is lost. Every resend
+of the flit restarts the timer, and the next re-NAK comes long before the
+timeout. The timer recovers that case only with renak_interval at zero, or
+when the re-NAKs of the flit are lost as well until the timer fires, so a
+test of recovery by the timer must set one of these conditions.
 
 The sender counts the resends of the oldest unacknowledged flit, whatever
 their cause, but at most one per re-NAK interval I. A resend counts when it
@@ -1590,7 +1640,8 @@ the counter and log layout.
      - no
      - no
    * - Number still missing at the fifth quarter-interval tick after its
-       last NAK, or below a resend that arrives
+       last NAK, or below a resend that arrives (once per missing number
+       until its renewed mark is cleared)
      - reorder engine
      - NAKed again
      - re-NAKs
@@ -1744,7 +1795,9 @@ are given in `When requests meet`_.
        discarded by the receiver as a duplicate
    * - Ack moving in the cycle the replay timer expires
      - The ack is applied and the timer replay still goes out, for the oldest
-       flit left after the ack
+       flit left after the ack. When the ack leaves no flit unacknowledged,
+       the replay goes out for the next new flit once that flit has been
+       sent
    * - Ack and NAK in the same received flit
      - The ack is applied first and the NAK is measured against the new
        window
@@ -1769,12 +1822,12 @@ are given in `When requests meet`_.
      - The lowest due number still goes first. The new mark reaches the NAK
        output a cycle later than it would alone
    * - Go-back-N NAK, ripe copy and due numbers waiting for one outgoing flit
-     - The go-back-N NAK is sent. The copy tries again on flit 10 after its
-       first NAK and is dropped if it cannot leave there either. A ripe copy
-       goes ahead of every due number
-   * - Copy ripe on the flit after a NAK at MAX_LANES 8
+     - The go-back-N NAK is sent. The copy tries again on its next ripe flit
+       and is dropped if it cannot leave by flit 10 after its first NAK (11
+       at x8). A ripe copy goes ahead of every due number
+   * - Copy ripe on a flit that leaves in the cycle after a NAK (MAX_LANES 8)
      - The one-cycle hold applies, so the copy waits for the next flit and is
-       dropped if that is past flit 10
+       dropped if that is past its last ripe flit (flit 10, or 11 at x8)
    * - First NAK sent while the copy queue holds 8 entries
      - The NAK gets no copy. When the head of the queue is dropped unsent in
        the same cycle, the order is free and the NAK may get a copy

@@ -197,11 +197,12 @@ every record, and a good idle flit from the sender closes the records of the
 numbers at or after its seq once it reaches the receiver, because both clear
 the NAK state there. The first copy of a number reaching the receiver closes
 its record too, because a failed flit can NAK a number that was not yet sent.
-Closing a record early can only split its NAKs, so it never makes an excess. A record passes when it holds at most 2 + floor(T /
-renak_interval) selective NAKs, with T from its first NAK of either kind to
-its last selective one, and at most 1 + floor(Tg / renak_interval) go-back-N
-NAKs, with Tg between its first and last go-back-N NAK (at most 2 and 1 with
-re-NAK off). T and Tg are wire times, which can differ from the times the
+Closing a record early can only split its NAKs, so it never makes an excess. A record passes when it holds at most 3 + floor(T / I)
+selective NAKs, with T from its first NAK of either kind to its last
+selective one, and at most 1 + floor(Tg / I) go-back-N NAKs, with Tg between
+its first and last go-back-N NAK (at most 3 and 1 with re-NAK off). I is
+RENAK_INTERVAL plus three flit times of the width trained when the record
+opened. T and Tg are wire times, which can differ from the times the
 flits were taken by the lane FIFO crossing, so 8 core cycles are added to each.
 
 The harness has these limits today:
@@ -784,9 +785,10 @@ repeated on this version and are not given here.
      - passes (link_gbn)
    * - gbn_nak_lost
      - As gbn_resend_lost, and the first selective NAK of X that B sends
-       after the pass starts is lost. At the default RENAK_INTERVAL of 512
+       after the pass starts is lost. At the default RENAK_INTERVAL of 200
        the next NAK of X, or a good copy of X from A, must follow within two
-       intervals and 8 cycles of the lost NAK
+       register intervals and 8 cycles of the lost NAK, which is looser than
+       the specification's latest re-NAK of 1.25 I + 3.75 cycles after it
      - Re-NAK
      - passes (link_gbn)
    * - gbn_nak_lost_timer
@@ -963,10 +965,14 @@ repeated on this version and are not given here.
    * - nak_train_lost
      - Backlog from start-up with A's replay timer off. A's flits 200 to 203
        are lost and so is the first NAK of each on its way back (design
-       review DR-5). Each number must be NAKed again one to two re-NAK
-       intervals after its first NAK (within 16 cycles either way), all four
-       within one interval, RX_RENAKS must move by 4, each flit must be sent
-       exactly twice and B must count no duplicate
+       review DR-5). Each number's second NAK must follow its first by one
+       to two register intervals (within 16 cycles either way), which was
+       the re-NAK rule before the loss recovery change. Under the changed
+       rule that second NAK is the copy, 9 or 10 outgoing flits after the
+       first, so the case fails at seed 1 on the changed RTL until it loses
+       the copies as well. All four must come within one interval,
+       RX_RENAKS must move by 4, each flit must be sent exactly twice and B
+       must count no duplicate
      - Re-NAK of several numbers in one interval
      - passes (link_plan)
    * - configure_race
@@ -2523,9 +2529,9 @@ and B NAKs them on seven flits in a row, but the last three of those fall in
 an eight-flit burst of corrupted B flits. The resends of 627 to 630 each
 arrive as B's E, so they renew no NAK, and 631 to 633 wait for the re-NAK
 counter. It NAKs them again 2.55 us after their first NAK, within the one to
-two intervals of 512 cycles that the interface specification allows
-(Protocol, Re-NAK and replay timer). A's 128-flit window is full about 1 us
-after the loss, so A sends idle flits for the rest of the wait, and one such
+two intervals of 512 cycles that the interface specification allowed before
+the loss recovery change (Protocol, Re-NAK and replay timer). A's 128-flit
+window is full about 1 us after the loss, so A sends idle flits for the rest of the wait, and one such
 wait in the 60,000-cycle window costs about 1.5% of goodput. At seed 24 the
 first NAK of 74 is lost alone, and its renewal at the resend of 75 is lost in
 a burst, so 74 waits for the counter as well. In the duplex runs at seeds 6,
@@ -2536,8 +2542,8 @@ longer loop of its run, with a least round trip of 437.7 ns, 420.8 ns and
 settled on the same channel delays as goodput at those seeds and repeats the
 same runs from A to B. Every re-NAK we traced came within two intervals of
 the last NAK sent, so the design follows the specification in these runs,
-and the misses come from the re-NAK wait at the default RENAK_INTERVAL
-against a window that covers about 1 us.
+and the misses come from the re-NAK wait at the default RENAK_INTERVAL of
+512 of that RTL against a window that covers about 1 us.
 
 duplex_latency at seed 4 measured 13 core cycles at A under light traffic on
 one flit of 2,511 (2,492 took 9 and 18 took 11). That flit, B's 831, was the
@@ -3108,10 +3114,14 @@ re-NAK tick meets the mark the priority tree takes one more cycle. E is the
 lowest missing number, so no other NAK can go ahead of it (the interface
 specification, Receiver and reorder buffer). ``renak_progress_a`` covers a
 lost NAK: once a NAK for E has been taken, another is offered within
-2 x renak_interval + 2 cycles. The re-NAK follows one to two intervals after
-the NAK (the interface specification, Re-NAK and replay timer), the due bit
-reaches the head register a cycle later, and the head may be held back one
-more cycle after a pop. The property applies while renak_interval stays the
+2 x renak_interval + 2 cycles. That bound comes from the earlier rule, under
+which the re-NAK followed one to two intervals after the NAK, the due bit
+reached the head register a cycle later, and the head could be held back one
+more cycle after a pop. The interface specification (Re-NAK and replay
+timer) now gives I + 1 to 1.25 I + 3.75 cycles after the last NAK, with I
+the register value plus three flit times, and the latest of these is above
+2 x renak_interval + 2 at small register values, so the property has to be
+brought to the new rule before it judges the changed RTL. The property applies while renak_interval stays the
 same and is below 64.
 
 On the sending side, ``nak_replay_bound_a`` checks that a selective NAK for
@@ -4014,7 +4024,7 @@ from reading the code.
      - In a go-back-N pass the copy after the one that shows a number
        missing renews its NAK a few cycles after the first NAK, before any
        resend could have returned. A resend of that number lost later in the
-       pass then waits for the re-NAK counter, one to two intervals. This
+       pass then waits for the re-NAK counter, one to 1.25 intervals. This
        costs one extra resend per number and stays within the bound. Open
    * - Both recovery timers at zero (design review NS-2)
      - With RENAK_INTERVAL and REPLAY_TIMEOUT both at zero, a resend and its
@@ -4074,7 +4084,8 @@ from reading the code.
    * - window_wrap fills its window at x2 only through the re-NAK phase
      - At x2 A needs 2,064 ns from the lost flit to fill its 128-flit window,
        while the re-NAK may follow the first NAK after one RENAK_INTERVAL
-       (1,422 ns) and the copy that gets through is acked one round trip
+       (1,422 ns at the earlier default of 512, with which seeds 1 and 2
+       were measured, and 556 ns at 200) and the copy that gets through is acked one round trip
        later. The bound that the specification gives alone is then below
        zero, and at seeds 1 and 2 the copy that got through left 340 ns and
        372 ns before the window was full. A seed whose re-NAK comes soon

@@ -27,6 +27,8 @@ int test_lane_loss_remask(Checks& checks, uint64_t seed, bool trace);
 int test_gbn_pass(Checks& checks, uint64_t seed, bool trace, bool lose_renewal, bool renak_off);
 int test_lane_corrupt(Checks& checks, uint64_t seed, bool trace, bool timer_off);
 int test_duplex_goodput(Checks& checks, uint64_t seed, bool trace);
+void no_retrain(LinkPair& pair, Checks& checks, const std::string& name);
+void flit_log(LinkPair& pair, bool wanted);
 int test_duplex_latency(Checks& checks, uint64_t seed, bool trace);
 int test_lane_stall(Checks& checks, uint64_t seed, bool trace, bool long_gap, bool b_idle);
 int test_restart_drop_credit(Checks& checks, uint64_t seed, bool trace);
@@ -550,6 +552,7 @@ bool goodput_run(Checks& checks, uint64_t seed, bool trace, double share, const 
   for (int side = 0; side < kSides; side++) options.channel_delay_ps[side] = delay_ps[side];
   LinkPair pair(checks, options);
   LoopProbe probe(pair);
+  flit_log(pair, !prefix_cycles);
   if (!bring_up(pair, "training, " + name)) return false;
   backlog_traffic(pair);
   for (auto& direction : pair.channel) {
@@ -575,6 +578,7 @@ bool goodput_run(Checks& checks, uint64_t seed, bool trace, double share, const 
   probe.report(checks, "goodput " + name, share > 0);
   for (auto& direction : pair.channel) direction.errors = ErrorConfig();
   pair.drain(300000);
+  no_retrain(pair, checks, "goodput " + name);
   pair.finish();
 
   char text[200];
@@ -589,21 +593,22 @@ bool goodput_run(Checks& checks, uint64_t seed, bool trace, double share, const 
   return true;
 }
 
-// Channel delays for one kind of run, from prefixes of that same run
-RoundTripSetting goodput_delays(Checks& checks, uint64_t seed, double share, const uint64_t start_ps[kSides]) {
-  auto measure = [seed, share](const uint64_t delay_ps[kSides], double* round_trip) {
+// Channel delays of both runs, from prefixes of the error-free run
+RoundTripSetting goodput_delays(Checks& checks, uint64_t seed, const uint64_t start_ps[kSides]) {
+  auto measure = [seed](const uint64_t delay_ps[kSides], double* round_trip) {
     Checks scratch;
     GoodputRun run;
-    bool ok = goodput_run(scratch, seed, false, share, delay_ps, 8000, &run);
+    bool ok = goodput_run(scratch, seed, false, 0.0, delay_ps, 8000, &run);
     *round_trip = run.least_round_trip;
     return ok;
   };
   RoundTripSetting setting = calibrate_round_trip(checks, start_ps, measure);
   char text[200];
   std::snprintf(text, sizeof(text),
-                "%s run: channel delay A->B %.3f ns, B->A %.3f ns, least round trip %.3f ns after %d runs",
-                share > 0 ? "errored" : "error-free", double(setting.delay_ps[0]) / 1000,
-                double(setting.delay_ps[1]) / 1000, setting.round_trip_ns, setting.runs);
+                "both runs: channel delay A->B %.3f ns, B->A %.3f ns, least round trip %.3f ns after %d error-free "
+                "runs",
+                double(setting.delay_ps[0]) / 1000, double(setting.delay_ps[1]) / 1000, setting.round_trip_ns,
+                setting.runs);
   checks.check(setting.found, "round trip calibration", text);
   return setting;
 }
@@ -613,12 +618,11 @@ int test_goodput(Checks& checks, uint64_t seed, bool trace) {
   // 1% of the flits each way, in bursts of 1 to 8 flits
   const double share = 0.01;
   const uint64_t start_ps[kSides] = {35 * kLanePeriod, 35 * kLanePeriod};
-  RoundTripSetting clean_setting = goodput_delays(checks, seed, 0.0, start_ps);
-  RoundTripSetting errored_setting = goodput_delays(checks, seed, share, clean_setting.delay_ps);
+  RoundTripSetting setting = goodput_delays(checks, seed, start_ps);
 
   GoodputRun clean, errored;
-  goodput_run(checks, seed, trace, 0.0, clean_setting.delay_ps, 0, &clean);
-  goodput_run(checks, seed, trace, share, errored_setting.delay_ps, 0, &errored);
+  goodput_run(checks, seed, trace, 0.0, setting.delay_ps, 0, &clean);
+  goodput_run(checks, seed, trace, share, setting.delay_ps, 0, &errored);
   double ratio = clean.slots ? 100.0 * double(errored.slots) / double(clean.slots) : 0.0;
   double damaged = errored.flits ? 100.0 * double(errored.corrupted) / double(errored.flits) : 0.0;
   char text[220];

@@ -2,12 +2,18 @@
 
 #include <algorithm>
 #include <cstdio>
+#include <cstdlib>
 #include <map>
 
 #include "case_tests.h"
 #include "loop_probe.h"
+#include "register_map.h"
 
 namespace tb {
+
+void flit_log(LinkPair& pair, bool wanted);
+void no_retrain(LinkPair& pair, Checks& checks, const std::string& name);
+
 namespace {
 
 using namespace cases;
@@ -98,6 +104,7 @@ bool duplex_run(Checks& checks, uint64_t seed, bool trace, double share, const u
     probe_flit(info, corrupted, received);
     trips.observe(info);
   };
+  flit_log(pair, !prefix_cycles);
   if (!bring_up(pair, "training, " + name)) return false;
 
   backlog_both(pair);
@@ -135,6 +142,7 @@ bool duplex_run(Checks& checks, uint64_t seed, bool trace, double share, const u
   pair.flit_observer = nullptr;
   probe.finish();
   probe.report(checks, "duplex " + name, share > 0);
+  no_retrain(pair, checks, "duplex " + name);
   pair.finish();
 
   // Both directions carry a full load, so each side's own round trip must be
@@ -163,11 +171,12 @@ bool duplex_run(Checks& checks, uint64_t seed, bool trace, double share, const u
   return true;
 }
 
-// Channel delays that put the shorter of the two least round trips at 401 to
-// 406 ns. A side's round trip follows the delay of the direction that brings
-// its acks back one for one, and the other delay only in flit-time steps, so
-// each step after the first moves the return delay of the shorter side.
-RoundTripSetting duplex_delays(Checks& checks, uint64_t seed, double share, const uint64_t start_ps[kSides]) {
+// Channel delays of both runs that put the shorter of the two least round
+// trips of the error-free run at 401 to 406 ns. A side's round trip follows
+// the delay of the direction that brings its acks back one for one, and the
+// other delay only in flit-time steps, so each step after the first moves the
+// return delay of the shorter side.
+RoundTripSetting duplex_delays(Checks& checks, uint64_t seed, const uint64_t start_ps[kSides]) {
   constexpr double kTarget = 402000, kLow = 401000, kHigh = 406000;
   constexpr int kMaxRuns = 8;
   RoundTripSetting setting;
@@ -176,7 +185,7 @@ RoundTripSetting duplex_delays(Checks& checks, uint64_t seed, double share, cons
     Checks scratch;
     scratch.quiet_passes = true;
     DuplexRun run;
-    bool ok = duplex_run(scratch, seed, false, share, delay, 8000, &run);
+    bool ok = duplex_run(scratch, seed, false, 0.0, delay, 8000, &run);
     setting.runs++;
     int shorter = run.least_round_trip[1] < run.least_round_trip[0] ? 1 : 0;
     double round_trip = double(run.least_round_trip[shorter]);
@@ -205,9 +214,9 @@ RoundTripSetting duplex_delays(Checks& checks, uint64_t seed, double share, cons
 
   char text[200];
   std::snprintf(text, sizeof(text),
-                "%s run: channel delay A->B %.3f ns, B->A %.3f ns, shorter least round trip %.3f ns after %d runs",
-                share > 0 ? "errored" : "error-free", double(delay[0]) / 1000, double(delay[1]) / 1000,
-                setting.round_trip_ns, setting.runs);
+                "both runs: channel delay A->B %.3f ns, B->A %.3f ns, shorter least round trip %.3f ns after %d "
+                "error-free runs",
+                double(delay[0]) / 1000, double(delay[1]) / 1000, setting.round_trip_ns, setting.runs);
   checks.check(setting.found, "round trip calibration", text);
   return setting;
 }
@@ -245,6 +254,39 @@ LatencyFigures latency_window(LinkPair& pair, int side, uint64_t cycles) {
 
 }  // namespace
 
+// With TB_DEBUG set, every flit of a full run is printed as it leaves: sender,
+// times of its first and last lane word and of its arrival (ps), kind, seq,
+// ack, NAK (- for none, g for go-back-N) and whether the channel failed it
+void flit_log(LinkPair& pair, bool wanted) {
+  if (!wanted || !std::getenv("TB_DEBUG")) return;
+  auto inner = pair.flit_observer;
+  pair.flit_observer = [inner](const FlitInfo& info, bool corrupted, uint64_t received) {
+    if (inner) inner(info, corrupted, received);
+    const cll_ref::Lcw& lcw = info.lcw;
+    const char* kind = info.is_new ? "new" : info.is_replay ? "replay" : lcw.is_data ? "data" : "idle";
+    std::string nak = "-";
+    if (lcw.nak_seq != lcw.ack) nak = std::to_string(lcw.nak_seq) + (lcw.nak_gbn ? "g" : "");
+    std::printf("     flit %s %llu %llu %llu %s %u ack %u nak %s%s\n", info.side ? "B" : "A",
+                (unsigned long long)info.first_time, (unsigned long long)info.time, (unsigned long long)received,
+                kind, lcw.seq, lcw.ack, nak.c_str(), corrupted ? " failed" : "");
+  };
+}
+
+// A goodput run must not stop for a training, so no retrain may start in it,
+// from the replay limit or any other cause
+void no_retrain(LinkPair& pair, Checks& checks, const std::string& name) {
+  for (int side = 0; side < kSides; side++) {
+    uint32_t limit = 0, retrains = 0;
+    bool ok =
+        read_count(pair, side, regs::kTxReplayLimit, &limit) && read_count(pair, side, regs::kRetrains, &retrains);
+    std::string text = name + ", " + side_name(side) + ": " +
+                       (ok ? "TX_REPLAY_LIMIT " + std::to_string(limit) + ", LT_RETRAINS " + std::to_string(retrains)
+                           : std::string("counters not readable")) +
+                       ", both expected 0";
+    checks.check(ok && limit == 0 && retrains == 0, "no retrain", text);
+  }
+}
+
 int test_duplex_goodput(Checks& checks, uint64_t seed, bool trace) {
   PairOptions shown = options(seed, false, "duplex_goodput");
   for (int side = 0; side < kSides; side++) {
@@ -256,13 +298,12 @@ int test_duplex_goodput(Checks& checks, uint64_t seed, bool trace) {
   // 1% of the flits each way, in bursts of 1 to 8 flits
   const double share = 0.01;
   const uint64_t start_ps[kSides] = {35 * kLanePeriod, 35 * kLanePeriod};
-  RoundTripSetting clean_setting = duplex_delays(checks, seed, 0.0, start_ps);
-  RoundTripSetting errored_setting = duplex_delays(checks, seed, share, clean_setting.delay_ps);
-  if (!clean_setting.found || !errored_setting.found) return 1;
+  RoundTripSetting setting = duplex_delays(checks, seed, start_ps);
+  if (!setting.found) return 1;
 
   DuplexRun clean, errored;
-  if (!duplex_run(checks, seed, trace, 0.0, clean_setting.delay_ps, 0, &clean)) return 1;
-  if (!duplex_run(checks, seed, trace, share, errored_setting.delay_ps, 0, &errored)) return 1;
+  if (!duplex_run(checks, seed, trace, 0.0, setting.delay_ps, 0, &clean)) return 1;
+  if (!duplex_run(checks, seed, trace, share, setting.delay_ps, 0, &errored)) return 1;
 
   for (int sender = 0; sender < kSides; sender++) {
     std::string direction = direction_name(sender);

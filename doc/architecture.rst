@@ -813,6 +813,51 @@ the timer nor the replay count and frees no entry. It is not a protocol
 error, since it is normal operation, and like every selective NAK it is
 counted in TX_NAKS_RECEIVED.
 
+Traced goodput misses
+---------------------
+
+We traced two goodput runs of the design before the loss recovery change,
+link_goodput and link_goodput_s4 of ``make test``, with the testbench's flit
+log. With ``TB_DEBUG`` set, the goodput tests print every flit at both
+transmit ports with its kind, sequence number, ack and NAK, when it reaches
+the partner and whether the channel failed it.
+
+At seed 1 goodput was 96.25% of error-free. In the 60,000-cycle window A
+sent 20,053 new data flits, 202 replays and 578 idle flits, against 20,833
+new data flits in the error-free run, so the replays cost about 1% and two
+stalls of a full window the rest. In the first, A's flits 853 to 857 were
+lost in one burst. B NAKed them on five flits in a row, and the fifth, with
+the NAK of 857, was the first of two corrupted flits from B. The replays of
+853 to 856 arrived, but none is above 857, so none renewed its NAK, and 857
+waited for the re-NAK, which B sent 2.68 us after the first NAK. A's window
+was full 1.06 us after the loss, and A sent 331 idle flits before the ack
+of the replay came back, 3.66 us after the loss. The second stall is the
+same case. A's flits 388 to 390 were lost, the NAKs of 389 and 390 rode in
+the first two flits of a seven-flit corrupted burst from B, the replay of
+388 renewed neither, and the re-NAKs came 1.98 us after the first NAKs, so
+A sent 247 idle flits. Both waits are within the one to two RENAK_INTERVAL
+periods (512 cycles, 1.42 us) that the re-NAK allows. The 98.87% measured
+before the release's changes to link training and to the harness came from
+another draw of the error bursts, because those changes moved the runs of
+every seed.
+
+At seed 4 goodput was 98.86%, but the errored run's least round trip was
+410 ns. The test then searched the channel delays for each run on its own.
+At the error-free run's delays (133.783 ns from A to B and 135.566 ns back,
+least round trip 402.000 ns) the first 8,000 cycles of the errored run
+measured 410.000 ns, so the search moved the delays. It then alternated
+between 394 and 410 ns, stopped after its six trials, and the full run went
+ahead at 129.783 and 143.566 ns, where it measured 410 ns again. At the
+error-free run's delays the errored run's acks leave one flit time later at
+both ends for the whole run. The least ack turnaround is 48 ns at B and 44
+ns at A, against 40 and 36 ns without errors. The shift starts with the
+first recovery, when A's flits 0 to 3 are lost as the backlog starts and
+acked at 2.99 us, and idle flits from A in later stalls do not end it. The
+replay turnaround at A stays at 52 ns, as at seed 1, so the transmit queue
+holds no extra flit, and the extra flit time lies between the arrival of a
+flit and its ack at the control fill. We have not found which stage holds
+it.
+
 Parameters and scaling
 ======================
 

@@ -11,7 +11,7 @@ export OBJCACHE ?= ccache
 export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
 endif
 
-.PHONY: all ci ci-tests ci-mutants lint elab test formal coverage model mutants synth pnr netlist clean
+.PHONY: all ci ci-tests ci-mutants lint elab test soak formal coverage model mutants synth pnr netlist clean
 
 all: lint elab test
 
@@ -39,6 +39,10 @@ elab:
 # COVERAGE=1 also records the link tests' coverage for make coverage
 test:
 	@CLL_COVERAGE=$(if $(COVERAGE),$(BUILD)/coverage/data) bash scripts/test.sh $(BUILD)
+
+# The seed soak of the random top-level tests, outside CI
+soak:
+	@TEST_LIST=dv/soak.list KNOWN_FAILURES=dv/soak_known_failures.list bash scripts/test.sh $(BUILD)/soak
 
 formal:
 	@bash scripts/formal.sh $(BUILD)/formal

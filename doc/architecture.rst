@@ -816,9 +816,9 @@ counted in TX_NAKS_RECEIVED.
 Traced goodput misses
 ---------------------
 
-We traced two goodput runs of the design before the loss recovery change,
-link_goodput and link_goodput_s4 of ``make test``, with the testbench's flit
-log. With ``TB_DEBUG`` set, the goodput tests print every flit at both
+We traced two goodput runs of the design before the NAK copy and the resend
+filter, link_goodput and link_goodput_s4 of ``make test``, with the
+testbench's flit log. With ``TB_DEBUG`` set, the goodput tests print every flit at both
 transmit ports with its kind, sequence number, ack and NAK, when it reaches
 the partner and whether the channel failed it.
 

@@ -113,54 +113,24 @@ lane cycles each way. At full width it gave least round trips of 447.5 to
 
 The goodput test sets the delay so that the round trip is the
 specification's 400 ns, because the design's own share of the round trip
-changes as the design changes. Before each of its two runs it repeats the
-first 8,000 core cycles of that run at a trial delay, reads the least round
-trip and moves the delay, starting from 35 lane cycles. The first step splits
-the error between both directions. Later steps move the B to A delay alone,
-because the round trip follows it one for one, while a change of the A to B
-delay moves B's ack across its own flit boundaries in steps of 8 ns. The
-search aims at 402 ns and stops between 401 and 406 ns. The delay is a whole
-number of picoseconds, so it need not be a whole number of lane cycles. The
-shortened run draws the same random numbers as the full one, so the full run
-can only find a lower minimum. The full run then fails unless its least round
-trip lies between 400 and 408 ns, one flit time above the required figure.
-
-The delay is found for each run because the design's turnaround can settle
-one flit time apart in the two runs of one seed. In the last ``make test``
-run (link_goodput and link_goodput_s2 to link_goodput_s5) both runs of every
-seed settled on the same delays:
-
-.. list-table::
-   :header-rows: 1
-   :widths: 10 36 27 27
-
-   * - Seed
-     - Channel delay A->B and B->A (ns)
-     - Least round trip, error-free run (ns)
-     - Least round trip, errored run (ns)
-   * - 1
-     - 133.230, 134.461
-     - 402.000
-     - 402.000
-   * - 2
-     - 134.849, 129.699
-     - 402.000
-     - 402.000
-   * - 3
-     - 146.699, 146.699
-     - 403.301
-     - 403.301
-   * - 4
-     - 135.783, 131.566
-     - 402.000
-     - 402.000
-   * - 5
-     - 140.000, 140.000
-     - 402.550
-     - 402.550
-
-That run gives 82 s of wall time for link_goodput and 33 to 39 s for each of
-the other seeds, with the default harness build shared between them.
+changes as the design changes. Before its two runs it repeats the first
+8,000 core cycles of the error-free run at a trial delay, reads the least
+round trip and moves the delay, starting from 35 lane cycles. The first step
+splits the error between both directions. Later steps move the B to A delay
+alone, because the round trip follows it one for one, while a change of the
+A to B delay moves B's ack across its own flit boundaries in steps of 8 ns.
+The search aims at 402 ns and stops between 401 and 406 ns. The delay is a
+whole number of picoseconds, so it need not be a whole number of lane
+cycles. The shortened run draws the same random numbers as the full one, so
+the full run can only find a lower minimum. The error-free and the errored
+run then use the same delays and lane skew, and each fails unless its least
+round trip lies between 400 and 408 ns, one flit time above the required
+figure. An errored run whose acks settle a flit time later than the
+error-free run's therefore fails, as at seed 4 on the design before the NAK
+copy and the resend filter (see Traced goodput misses in the architecture
+document). After each run both ends must read 0 in TX_REPLAY_LIMIT and
+LT_RETRAINS, because a retrain would stop the link in the middle of the
+measurement.
 
 Traffic generators drive all slave ports with messages of 16 to 256 bytes.
 Depending on the test they add random TVALID gaps, null slots inside messages,
@@ -625,7 +595,7 @@ Top-level tests
 
 Top-level tests run in the two-instance harness at x4 with the default build
 unless the table says otherwise. ``make test`` runs every written test at
-seed 1, goodput also at seeds 2 to 5, and the failing seeds of the
+seed 1, goodput also at seeds 2 to 5, and six seeds that failed in the
 `Seed soak`_ in link_soak entries of their own. The first tests of the table run in
 the entries link, link_resets, link_reorder_overflow and link_goodput to
 link_goodput_s5. The later ones run in link_cases and link_fresh_retry in the
@@ -711,21 +681,24 @@ repeated on this version and are not given here.
      - passes (link, link_unequal)
    * - goodput
      - Backlog in both directions, once with no errors and once with 1% of
-       flits uncorrectable in bursts of 1 to 8 flits, each at the channel
-       delay that puts its least round trip at 400 to 408 ns. Slots delivered
-       at B over 60,000 cycles, against the error-free run. The recovery loop
-       is measured at the PHY ports (see `Recovery loop`_)
+       flits uncorrectable in bursts of 1 to 8 flits, both at the channel
+       delays and lane skew that put the error-free run's least round trip at
+       401 to 406 ns, and each run's least round trip must be 400 to 408 ns.
+       Slots delivered at B over 60,000 cycles, against the error-free run.
+       No retrain in either run. The recovery loop is measured at the PHY
+       ports (see `Recovery loop`_)
      - Re-NAK. Window full
      - passes at seeds 1 to 5 (link_goodput, link_goodput_s2 to
        link_goodput_s5). Fails at seeds 22 and 24 of the seed soak
        (link_soak_goodput_s22 and link_soak_goodput_s24, known failures, see
        `Seed soak`_)
    * - duplex_goodput
-     - The goodput stimulus and error model, judged in both directions. Each
-       run's channel delays are searched as in goodput, but each step after
-       the first moves the return delay of the side whose least round trip
-       is shorter, and the run fails unless both sides' least round trips
-       are at least 400 ns and the shorter one is at most 408 ns. Slots
+     - The goodput stimulus and error model, judged in both directions. The
+       channel delays of both runs are searched on the error-free run as in
+       goodput, but each step after the first moves the return delay of the
+       side whose least round trip is shorter, and each run fails unless
+       both sides' least round trips are at least 400 ns and the shorter one
+       is at most 408 ns. No retrain in either run. Slots
        delivered at A and at B over 60,000 cycles, each at least 97% of the
        error-free run, and slot fill of new data flits of at least 97% each
        way in the error-free run. Scoreboard, wire monitor and recovery loop
@@ -2451,7 +2424,10 @@ Seed soak
 
 The random top-level tests of the default build were also run at seeds that
 ``make test`` does not use, each as ``bash dv/tb/run.sh <test> <seed>`` with
-the channel, error and skew models of the test unchanged. Two runs went at a
+the channel, error and skew models of the test unchanged. ``make soak`` runs
+these sweeps, with goodput and duplex_goodput at seeds 2 to 40, outside CI
+from ``dv/soak.list``, and its expected failures are listed in
+``dv/soak_known_failures.list``. Two runs went at a
 time, and the wall times below are those of one run with the harness already
 built, except the first reorder_overflow run, which took 145 s because it
 built the REORDER_DEPTH 32 harness.
@@ -2509,9 +2485,10 @@ built the REORDER_DEPTH 32 harness.
      - none
      - 2 to 26
 
-Every failing seed was run again and failed with the same figures. Each has
-an entry of its own in ``make test`` (link_soak_goodput_s22 and so on) and is
-listed in ``dv/known_failures.list``. No run lost, repeated or corrupted a
+Every failing seed was run again and failed with the same figures. The six
+that pass on the release RTL keep an entry of their own in ``make test``
+(link_soak_goodput_s22 and so on), and duplex_goodput at seeds 16, 20 and 28
+are known failures of ``make soak``. No run lost, repeated or corrupted a
 message, and every scoreboard, wire, reset and assertion check passed in all
 of them. The failures are the goodput and latency targets.
 
@@ -3925,10 +3902,10 @@ Known issues and weaknesses
 
 ``dv/mutants/survivors.list`` is empty, and ``dv/known_failures.list``
 holds link_goodput and link_goodput_s4, which failed in the release's CI run
-after passing before, the three link_soak entries of the `Seed soak`_ that
-still fail on the release RTL (duplex_goodput at seeds 16, 20 and 28) and
-link_lane_training_ready. The other six link_soak entries failed in the
-soak and pass on the release RTL. The rows below are known from the runs above or
+after passing before, and link_lane_training_ready. The soak entries that
+still fail on the release RTL (duplex_goodput at seeds 16, 20 and 28) are in
+``dv/soak_known_failures.list``. The six link_soak entries that stay in
+``make test`` failed in the soak and pass on the release RTL. The rows below are known from the runs above or
 from reading the code.
 
 .. list-table::
@@ -4088,12 +4065,12 @@ from reading the code.
        window could only fill with partly filled flits, which the test does
        not make. window_wrap itself takes no stale replay as old, although
        other tests do (see `Coverage`_)
-   * - The goodput round trip is set per run
-     - The error-free and the errored run of one seed can run at channel
-       delays a few ns apart, because the design's turnaround settles
-       differently in them. Each run's least round trip is checked against
-       400 to 408 ns, and a run whose turnaround shortens after its first
-       8,000 cycles would fail that check rather than pass unnoticed
+   * - The goodput round trip is set on the error-free run
+     - Both runs of a seed use the delays found on the error-free run's
+       first 8,000 cycles. An errored run whose acks settle a flit time
+       later measures 8 ns more and fails its round trip check, and a run
+       whose turnaround shortens after its first 8,000 cycles fails it too
+       rather than passing unnoticed
    * - The NAK wire check is looser than the specification
      - It counts a flit as failed whenever the channel model put an error
        into it, takes a good idle into account 500 ns after it arrives, and

@@ -1,10 +1,12 @@
 #!/usr/bin/env bash
-# Runs every test in dv/tests.list; tests named in dv/known_failures.list may fail without failing the run
+# Runs every test in a list (dv/tests.list unless TEST_LIST names another); tests
+# named in its known-failure list (KNOWN_FAILURES) may fail without failing the run
 set -euo pipefail
 cd "$(dirname "$0")/.."
 build=${1:-build}
 jobs=${TEST_JOBS:-$(( ($(nproc) + 1) / 2 ))}
 list=${TEST_LIST:-dv/tests.list}
+known_list=${KNOWN_FAILURES:-dv/known_failures.list}
 mkdir -p "$build/logs" "$build/results"
 rm -f "$build/results/"*
 
@@ -44,7 +46,7 @@ grep -v '^#' "$list" | awk 'NF' |
   printf '%s\0%s\0' "$name" "$command"
 done | xargs -0 -n 2 -P "$jobs" bash -c 'run_one "$0" "$1" "$2"' "$build"
 
-mapfile -t known < <(grep -v '^#' dv/known_failures.list | awk 'NF {print $1}')
+mapfile -t known < <(grep -v '^#' "$known_list" | awk 'NF {print $1}')
 is_known() {
   local entry
   for entry in "${known[@]}"; do
@@ -85,6 +87,6 @@ done < "$list"
 # The list that ran marks the coverage data complete
 [[ -z $CLL_COVERAGE ]] || cp "$list" "$CLL_COVERAGE/tests.list"
 
-echo "known failures, listed in dv/known_failures.list and not counted below: $known_failed"
+echo "known failures, listed in $known_list and not counted below: $known_failed"
 echo "$passed passed, $failed failed"
 [[ $failed -eq 0 ]]

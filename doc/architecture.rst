@@ -853,8 +853,8 @@ same case. A's flits 388 to 390 were lost, the NAKs of 389 and 390 rode in
 the first two flits of a seven-flit corrupted burst from B, the replay of
 388 renewed neither, and the re-NAKs came 1.98 us after the first NAKs, so
 A sent 247 idle flits. Both waits are within the one to two RENAK_INTERVAL
-periods (512 cycles, 1.42 us) that the earlier re-NAK allowed. The NAK copy
-covers exactly this case. The 98.87% measured
+periods (512 cycles, 1.42 us) that the earlier re-NAK allowed. In both the
+copies of the lost NAKs would have left in good B flits. The 98.87% measured
 before the release's changes to link training and to the harness came from
 another draw of the error bursts, because those changes moved the runs of
 every seed.

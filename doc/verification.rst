@@ -688,10 +688,11 @@ repeated on this version and are not given here.
        No retrain in either run. The recovery loop is measured at the PHY
        ports (see `Recovery loop`_)
      - Re-NAK. Window full
-     - passes at seeds 1 to 5 (link_goodput, link_goodput_s2 to
-       link_goodput_s5). Fails at seeds 22 and 24 of the seed soak
-       (link_soak_goodput_s22 and link_soak_goodput_s24, known failures, see
-       `Seed soak`_)
+     - passes at seeds 1, 2, 3 and 5 (link_goodput, link_goodput_s2,
+       link_goodput_s3, link_goodput_s5) and at seeds 22 and 24
+       (link_soak_goodput_s22, link_soak_goodput_s24). Fails its round trip
+       check at seed 4 (link_goodput_s4, a known failure) and at seeds 8,
+       18, 21 and 31 of ``make soak`` (see `Seed soak`_)
    * - duplex_goodput
      - The goodput stimulus and error model, judged in both directions. The
        channel delays of both runs are searched on the error-free run as in
@@ -705,18 +706,18 @@ repeated on this version and are not given here.
        in both directions
      - None
      - passes at seeds 1 to 3 (link_duplex, link_duplex_s2,
-       link_duplex_s3, run apart from the rest of make test). Fails at
-       seeds 6, 16, 20, 22, 24 and 28 of the seed soak (link_soak_duplex_goodput
-       entries, known failures, see `Seed soak`_)
+       link_duplex_s3, run apart from the rest of make test) and at seeds 6,
+       22 and 24 (link_soak_duplex_goodput entries). Fails its round trip
+       check at seeds 4 and 34 of ``make soak`` (see `Seed soak`_)
    * - duplex_latency
      - Latency as in latency, measured at A with light traffic both ways,
        and then at A and at B with every channel backlogged both ways. Each
        of the three figures is held to 12 cycles at MAX_LANES 4
      - None
      - passes at seeds 1 to 3 (link_duplex, link_duplex_s2,
-       link_duplex_s3, run apart from the rest of make test). Fails at
-       seed 4 of the seed soak (link_soak_duplex_latency_s4, a known
-       failure, see `Seed soak`_)
+       link_duplex_s3, run apart from the rest of make test) and at seed 4
+       (link_soak_duplex_latency_s4), which failed in the seed soak (see
+       `Seed soak`_)
    * - lost_tail
      - Light traffic with gaps of up to 400 cycles, and one in ten new data
        flits from A lost, so that many losses are followed only by idle
@@ -2427,7 +2428,12 @@ The random top-level tests of the default build were also run at seeds that
 the channel, error and skew models of the test unchanged. ``make soak`` runs
 these sweeps, with goodput and duplex_goodput at seeds 2 to 40, outside CI
 from ``dv/soak.list``, and its expected failures are listed in
-``dv/soak_known_failures.list``. Two runs went at a
+``dv/soak_known_failures.list``. On the design with the NAK copy and the
+resend filter, goodput and duplex_goodput at seeds 1 to 40 gave 97.90% to
+99.22% and 97.77% to 99.18%, and only the round trip check failed (see
+`Known issues and weaknesses`_). The other sweeps of the list have not been
+run on that design. The table below and the rest of this section are from
+the soak of the design before it. Two runs went at a
 time, and the wall times below are those of one run with the harness already
 built, except the first reorder_overflow run, which took 145 s because it
 built the REORDER_DEPTH 32 harness.
@@ -2488,7 +2494,7 @@ built the REORDER_DEPTH 32 harness.
 Every failing seed was run again and failed with the same figures. The six
 that pass on the release RTL keep an entry of their own in ``make test``
 (link_soak_goodput_s22 and so on), and duplex_goodput at seeds 16, 20 and 28
-are known failures of ``make soak``. No run lost, repeated or corrupted a
+run in ``make soak`` alone. No run lost, repeated or corrupted a
 message, and every scoreboard, wire, reset and assertion check passed in all
 of them. The failures are the goodput and latency targets.
 
@@ -3901,12 +3907,13 @@ Known issues and weaknesses
 ===========================
 
 ``dv/mutants/survivors.list`` is empty, and ``dv/known_failures.list``
-holds link_goodput and link_goodput_s4, which failed in the release's CI run
-after passing before, and link_lane_training_ready. The soak entries that
-still fail on the release RTL (duplex_goodput at seeds 16, 20 and 28) are in
-``dv/soak_known_failures.list``. The six link_soak entries that stay in
-``make test`` failed in the soak and pass on the release RTL. The rows below are known from the runs above or
-from reading the code.
+holds link_goodput_s4 and link_lane_training_ready.
+``dv/soak_known_failures.list`` holds the seven soak entries that fail their
+round trip check on the design with the NAK copy (goodput at seeds 4, 8,
+18, 21 and 31, duplex_goodput at seeds 4 and 34). The six link_soak entries
+that stay in ``make test`` failed in the soak and pass on the release RTL
+and on that design. The rows below are known from the runs above or from
+reading the code.
 
 .. list-table::
    :header-rows: 1
@@ -3914,17 +3921,29 @@ from reading the code.
 
    * - Issue
      - Reason and status
-   * - The goodput target is missed at some seeds
-     - goodput misses 97% at seeds 22 and 24 (96.63% and 96.44%) and
-       duplex_goodput at seeds 6, 16, 20, 22, 24 and 28 (95.29% to 96.91%). In
-       each traced case the first NAKs of lost flits were lost in a burst of
-       corrupted flits going the other way, and the flits waited 2.1 to
-       2.7 us for the re-NAK counter while the 128-flit window stood full
-       (see `Seed soak`_). Known failures, open
+   * - Acks leave a flit time later after the first recovery
+     - In the errored goodput and duplex_goodput runs of every seed from 1 to
+       40 the acks of both ends leave one flit time later than in the
+       error-free run at the same channel delays, from the first recovery to
+       the end of the run (see Traced goodput misses in the architecture
+       document). The least round trip of a run is 8 ns longer where no flit
+       was acked before it, so goodput at seeds 4, 8, 18, 21 and 31 and
+       duplex_goodput at seeds 4 and 34 fail their round trip check. At the
+       other seeds the check passes on the flits acked before the first
+       recovery, so the errored run is measured at a round trip 8 ns above
+       the error-free run's for most of its window. The stage that holds the
+       flit is not known. Known failures, open
+   * - The goodput target was missed at some seeds before the NAK copy
+     - goodput missed 97% at seeds 1, 22 and 24 and duplex_goodput at seeds
+       6, 16, 20, 22, 24 and 28, because first NAKs lost in a burst of
+       corrupted flits waited 2 to 2.7 us for the re-NAK while the window
+       stood full (see `Seed soak`_). On the design with the NAK copy and the
+       resend filter every one of them reaches 97%
    * - The receive latency reaches 13 cycles at x4 behind port queuing
      - duplex_latency at seed 4 measured 13 core cycles on one flit whose
        message waited behind seven words of two earlier messages of its
-       channel at the master port (see `Seed soak`_). Known failure, open
+       channel at the master port (see `Seed soak`_). It passes on the
+       release RTL and on the design with the NAK copy
    * - lane_disable set in configure after the side has chosen costs a
        training failure and the cap (disable_in_configure_ready)
      - At seed 1 a retrain is requested at A under traffic with

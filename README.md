@@ -146,7 +146,7 @@ PHY receive port, is 400 to 408 ns.
 | Target | Required | Result | Make target (entry, test) |
 |---|---|---|---|
 | Payload slots filled under backlog, 16 to 256-byte messages over four channels | at least 97% | 100.00% in all four traffic phases, both directions | `make test` (link, fill) |
-| Goodput with 1% of flits uncorrectable in bursts of 1 to 8, 400 ns round trip, against error-free | at least 97% | 96.25% (missed), 99.03%, 98.73%, 98.86% and 99.00% at seeds 1 to 5. Seed 4 fails its round trip check (410 ns, see Known issues). Seeds 1 and 4 are known failures | `make test` (link_goodput and link_goodput_s2 to s5, goodput) |
+| Goodput with 1% of flits uncorrectable in bursts of 1 to 8, 400 ns round trip, against error-free | at least 97% | 98.89%, 98.91%, 98.79%, 98.77% and 98.99% at seeds 1 to 5 on the design with the NAK copy. Seed 4 fails its round trip check (410 ns, see Known issues) and is a known failure. Each entry's command was run alone, not `make test` as a whole | `make test` (link_goodput and link_goodput_s2 to s5, goodput) |
 | Corrupted payloads accepted over 200,000 flits with random and burst symbol errors | zero | 0 | `make test` (fec_soak) |
 | Last lane word of a clean flit to its first message word | at most 12 core cycles | at most 12, mean 9.02, over 2,512 flits | `make test` (link, latency) |
 | Setup slack at 360 MHz core and 250 MHz lane clock, ASAP7 slow corner, before placement | no negative slack | core +711.6 ps, lane +2,331.6 ps (599,220 cells, 151 macros, 121,489 um^2) | `make synth` |
@@ -157,7 +157,8 @@ PHY receive port, is 400 to 408 ns.
 | The same at the 400 ns round trip | x2 99.98% and 100.01%, x4 100.00% and 100.01%, x8 100.00% and 100.00% | `make test` (link_lanes2_rate_rt400, link_rate_rt400, link_lanes8_rate_rt400, rate_rt400) |
 | Setup slack at MAX_LANES 8 of every unit whose width grows with MAX_LANES, synthesized alone, before placement | every one meets the core and lane clocks, the least margins +380.3 ps (decode section) and +452.5 ps (sequencer) | `bash syn/run.sh synth DIR UNIT` with `CLL_DEFINES="-D CLL_MAX_LANES=8"`, the flow of `make synth` (`syn/README.md`, Units) |
 | Receive latency at MAX_LANES 8 (the target is stated at x4) | at most 13 core cycles, mean 9.02, over 2,571 flits | `make test` (link_lanes8_rate, latency) |
-| Both directions loaded at once: goodput with 1% of flits uncorrectable in bursts (A to B / B to A, the shorter of the two round trips at 400 to 408 ns), slot fill, receive latency | goodput 97.94%/98.90%, 98.84%/97.71% and 98.54%/98.05% at seeds 1 to 3, fill 100.00% both ways, latency at most 12 cycles at A under light traffic and at most 9 at A and B under backlog. Goodput missed in one direction at seeds 16, 20 and 28 (96.47%, 96.70% and 96.85%), known failures | `make test` (link_duplex and link_duplex_s2 to s3, the link_soak_duplex entries, duplex_goodput, duplex_latency) |
+| Both directions loaded at once: goodput with 1% of flits uncorrectable in bursts (A to B / B to A, the shorter of the two round trips at 400 to 408 ns), slot fill, receive latency | goodput 98.71%/98.90%, 98.89%/98.89% and 98.08%/98.46% at seeds 1 to 3 on the design with the NAK copy, fill 100.00% both ways, latency at most 12 cycles at A under light traffic and at most 9 at A and B under backlog (release RTL) | `make test` (link_duplex and link_duplex_s2 to s3, the link_soak_duplex entries, duplex_goodput, duplex_latency) |
+| Seed soak: goodput and duplex_goodput at seeds 2 to 40, with the other seed sweeps of `dv/soak.list` | on the design with the NAK copy, goodput 97.90% to 99.22% and duplex_goodput 97.77% to 99.18% at seeds 1 to 40; seven runs fail only their round trip check and are known failures. Those entries were run one by one with their commands, three at a time, and `make soak` as a whole has not been run. The other sweeps were run before the release's changes and not since | `make soak` |
 | Mean time from a loss to the ack that frees its replay entry, against the 128-flit window | 117.2 to 127.6 flit times over seeds 1 to 5, both directions | `make test` (link_goodput to link_goodput_s5) |
 | Selective NAKs of one missing flit while a go-back-N passes a REORDER_DEPTH 32 receiver, against the specification's bound of 2 + floor(T / renak_interval) | 2 (bound 2) with its resend lost, 3 over 2,976 ns (bound 4) with a NAK lost as well, and at most 2 for any number in the errors test | `make test` (link_gbn, link_unequal) |
 | RTL line and branch coverage, test plan cover points | 98.65% of lines and branches (1,171 of 1,187, 26 excluded, in the default and REORDER_DEPTH 32 builds), 43 of 43 cover points over 266 test runs of every link entry, failing runs left out | `make test COVERAGE=1`, then `make coverage` |
@@ -219,24 +220,19 @@ Not run, or run only in part:
 
 ## Known issues
 
-- The goodput target is not met at every seed. On the release RTL goodput at
-  seed 1 gives 96.25% of error-free (98.87% before this release's changes to
-  the link training and to the harness's PHY model and port checks, which
-  moved the runs of every seed). The run was not traced. At seed 4 goodput
-  reaches 98.86%, but the errored run's least round trip is 410 ns, outside
-  the 400 to 408 ns the test sets, which was not analysed. A seed soak of the
-  random top-level tests at the default build (seeds 2 to 40, the
-  verification plan's Seed soak, run before those changes) lost, repeated
-  or corrupted no message, but gave goodput below 97% at eight seeds (95.29%
-  to 96.91%). In each traced case the first NAKs of lost flits were lost in
-  a burst of corrupted flits going the other way, and the flits waited 2.1
-  to 2.7 us for the re-NAK counter at the default RENAK_INTERVAL while the
-  128-flit window stood full. The design follows the specification's re-NAK
-  rules in those runs, so the rules or the interval need to change. On the
-  release RTL duplex_goodput still misses at seeds 16, 20 and 28, and the
-  other soak entries pass, including duplex_latency at seed 4, which had
-  measured 13 core cycles on one flit queued at its master port. The
-  failing runs are `make test` entries listed in `dv/known_failures.list`.
+- On the design with the NAK copy and the resend filter, goodput and
+  duplex_goodput reach 97% at every seed from 1 to 40, where earlier designs
+  missed at seeds 1, 22 and 24 and duplex_goodput at 6, 16, 20, 22, 24 and
+  28 (first NAKs lost in a burst of corrupted flits waited for the re-NAK
+  while the window stood full). Both runs of a seed now use the same channel
+  delays, and in every errored run the acks of both ends leave one flit time
+  later than error-free from the first recovery on. Where no flit was acked
+  before it, the errored run's least round trip is 410 to 411 ns against the
+  400 to 408 ns required, so goodput at seeds 4, 8, 18, 21 and 31 and
+  duplex_goodput at seeds 4 and 34 fail that check. They are listed in
+  `dv/known_failures.list` (link_goodput_s4) and
+  `dv/soak_known_failures.list`. The stage that holds the extra flit time is
+  not known (architecture, Traced goodput misses).
 - Mutants m10 (de-striper), m16 (the sequencer leaves its stage A abort flag
   clear at a partner restart) and m32 (the transmit lane adapter never marks
   a flit torn) survive every test and are proved equivalent in use by

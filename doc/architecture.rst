@@ -877,8 +877,9 @@ flit and its ack at the control fill. We have not found which stage holds
 it.
 
 The design with the NAK copy and the resend filter shows the same shift in
-the errored run of every seed we ran (goodput and duplex_goodput at seeds 1
-to 40). At seed 1, for example, the least round trip is 402 ns over the 244
+the errored runs of goodput and duplex_goodput at seeds 1 to 40, at both
+ends except at seeds 10 and 33, where one end keeps its error-free
+turnaround. At seed 1, for example, the least round trip is 402 ns over the 244
 flits acked before the first recovery and 410 ns after it, so the test's
 least round trip catches the shift only where no flit is acked before it.
 That happened at seeds 4, 8, 18, 21 and 31 of goodput and 4 and 34 of

@@ -3922,11 +3922,11 @@ reading the code.
    * - Issue
      - Reason and status
    * - Acks leave a flit time later after the first recovery
-     - In the errored goodput and duplex_goodput runs of every seed from 1 to
-       40 the acks of both ends leave one flit time later than in the
-       error-free run at the same channel delays, from the first recovery to
-       the end of the run (see Traced goodput misses in the architecture
-       document). The least round trip of a run is 8 ns longer where no flit
+     - In the errored goodput and duplex_goodput runs of seeds 1 to 40 the
+       acks leave one flit time later than in the error-free run at the same
+       channel delays, at both ends except at seeds 10 and 33 (one end), and
+       where we followed it over time, from the first recovery to the end of
+       the run (see Traced goodput misses in the architecture document). The least round trip of a run is 8 ns longer where no flit
        was acked before it, so goodput at seeds 4, 8, 18, 21 and 31 and
        duplex_goodput at seeds 4 and 34 fail their round trip check. At the
        other seeds the check passes on the flits acked before the first

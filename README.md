@@ -225,8 +225,9 @@ Not run, or run only in part:
   missed at seeds 1, 22 and 24 and duplex_goodput at 6, 16, 20, 22, 24 and
   28 (first NAKs lost in a burst of corrupted flits waited for the re-NAK
   while the window stood full). Both runs of a seed now use the same channel
-  delays, and in every errored run the acks of both ends leave one flit time
-  later than error-free from the first recovery on. Where no flit was acked
+  delays, and in the errored runs the acks leave one flit time later than
+  error-free from the first recovery on (at both ends at every seed but 10
+  and 33). Where no flit was acked
   before it, the errored run's least round trip is 410 to 411 ns against the
   400 to 408 ns required, so goodput at seeds 4, 8, 18, 21 and 31 and
   duplex_goodput at seeds 4 and 34 fail that check. They are listed in

@@ -113,54 +113,24 @@ lane cycles each way. At full width it gave least round trips of 447.5 to
 
 The goodput test sets the delay so that the round trip is the
 specification's 400 ns, because the design's own share of the round trip
-changes as the design changes. Before each of its two runs it repeats the
-first 8,000 core cycles of that run at a trial delay, reads the least round
-trip and moves the delay, starting from 35 lane cycles. The first step splits
-the error between both directions. Later steps move the B to A delay alone,
-because the round trip follows it one for one, while a change of the A to B
-delay moves B's ack across its own flit boundaries in steps of 8 ns. The
-search aims at 402 ns and stops between 401 and 406 ns. The delay is a whole
-number of picoseconds, so it need not be a whole number of lane cycles. The
-shortened run draws the same random numbers as the full one, so the full run
-can only find a lower minimum. The full run then fails unless its least round
-trip lies between 400 and 408 ns, one flit time above the required figure.
-
-The delay is found for each run because the design's turnaround can settle
-one flit time apart in the two runs of one seed. In the last ``make test``
-run (link_goodput and link_goodput_s2 to link_goodput_s5) both runs of every
-seed settled on the same delays:
-
-.. list-table::
-   :header-rows: 1
-   :widths: 10 36 27 27
-
-   * - Seed
-     - Channel delay A->B and B->A (ns)
-     - Least round trip, error-free run (ns)
-     - Least round trip, errored run (ns)
-   * - 1
-     - 133.230, 134.461
-     - 402.000
-     - 402.000
-   * - 2
-     - 134.849, 129.699
-     - 402.000
-     - 402.000
-   * - 3
-     - 146.699, 146.699
-     - 403.301
-     - 403.301
-   * - 4
-     - 135.783, 131.566
-     - 402.000
-     - 402.000
-   * - 5
-     - 140.000, 140.000
-     - 402.550
-     - 402.550
-
-That run gives 82 s of wall time for link_goodput and 33 to 39 s for each of
-the other seeds, with the default harness build shared between them.
+changes as the design changes. Before its two runs it repeats the first
+8,000 core cycles of the error-free run at a trial delay, reads the least
+round trip and moves the delay, starting from 35 lane cycles. The first step
+splits the error between both directions. Later steps move the B to A delay
+alone, because the round trip follows it one for one, while a change of the
+A to B delay moves B's ack across its own flit boundaries in steps of 8 ns.
+The search aims at 402 ns and stops between 401 and 406 ns. The delay is a
+whole number of picoseconds, so it need not be a whole number of lane
+cycles. The shortened run draws the same random numbers as the full one, so
+the full run can only find a lower minimum. The error-free and the errored
+run then use the same delays and lane skew, and each fails unless its least
+round trip lies between 400 and 408 ns, one flit time above the required
+figure. An errored run whose acks settle a flit time later than the
+error-free run's therefore fails, as at seed 4 on the design before the NAK
+copy and the resend filter (see Traced goodput misses in the architecture
+document). After each run both ends must read 0 in TX_REPLAY_LIMIT and
+LT_RETRAINS, because a retrain would stop the link in the middle of the
+measurement.
 
 Traffic generators drive all slave ports with messages of 16 to 256 bytes.
 Depending on the test they add random TVALID gaps, null slots inside messages,
@@ -626,7 +596,7 @@ Top-level tests
 
 Top-level tests run in the two-instance harness at x4 with the default build
 unless the table says otherwise. ``make test`` runs every written test at
-seed 1, goodput also at seeds 2 to 5, and the failing seeds of the
+seed 1, goodput also at seeds 2 to 5, and six seeds that failed in the
 `Seed soak`_ in link_soak entries of their own. The first tests of the table run in
 the entries link, link_resets, link_reorder_overflow and link_goodput to
 link_goodput_s5. The later ones run in link_cases and link_fresh_retry in the
@@ -712,39 +682,43 @@ repeated on this version and are not given here.
      - passes (link, link_unequal)
    * - goodput
      - Backlog in both directions, once with no errors and once with 1% of
-       flits uncorrectable in bursts of 1 to 8 flits, each at the channel
-       delay that puts its least round trip at 400 to 408 ns. Slots delivered
-       at B over 60,000 cycles, against the error-free run. The recovery loop
-       is measured at the PHY ports (see `Recovery loop`_)
+       flits uncorrectable in bursts of 1 to 8 flits, both at the channel
+       delays and lane skew that put the error-free run's least round trip at
+       401 to 406 ns, and each run's least round trip must be 400 to 408 ns.
+       Slots delivered at B over 60,000 cycles, against the error-free run.
+       No retrain in either run. The recovery loop is measured at the PHY
+       ports (see `Recovery loop`_)
      - Re-NAK. Window full
-     - passes at seeds 1 to 5 (link_goodput, link_goodput_s2 to
-       link_goodput_s5). Fails at seeds 22 and 24 of the seed soak
-       (link_soak_goodput_s22 and link_soak_goodput_s24, known failures, see
-       `Seed soak`_)
+     - passes at seeds 1, 2, 3 and 5 (link_goodput, link_goodput_s2,
+       link_goodput_s3, link_goodput_s5) and at seeds 22 and 24
+       (link_soak_goodput_s22, link_soak_goodput_s24). Fails its round trip
+       check at seed 4 (link_goodput_s4, a known failure) and at seeds 8,
+       18, 21 and 31 of ``make soak`` (see `Seed soak`_)
    * - duplex_goodput
-     - The goodput stimulus and error model, judged in both directions. Each
-       run's channel delays are searched as in goodput, but each step after
-       the first moves the return delay of the side whose least round trip
-       is shorter, and the run fails unless both sides' least round trips
-       are at least 400 ns and the shorter one is at most 408 ns. Slots
+     - The goodput stimulus and error model, judged in both directions. The
+       channel delays of both runs are searched on the error-free run as in
+       goodput, but each step after the first moves the return delay of the
+       side whose least round trip is shorter, and each run fails unless
+       both sides' least round trips are at least 400 ns and the shorter one
+       is at most 408 ns. No retrain in either run. Slots
        delivered at A and at B over 60,000 cycles, each at least 97% of the
        error-free run, and slot fill of new data flits of at least 97% each
        way in the error-free run. Scoreboard, wire monitor and recovery loop
        in both directions
      - None
      - passes at seeds 1 to 3 (link_duplex, link_duplex_s2,
-       link_duplex_s3, run apart from the rest of make test). Fails at
-       seeds 6, 16, 20, 22, 24 and 28 of the seed soak (link_soak_duplex_goodput
-       entries, known failures, see `Seed soak`_)
+       link_duplex_s3, run apart from the rest of make test) and at seeds 6,
+       22 and 24 (link_soak_duplex_goodput entries). Fails its round trip
+       check at seeds 4 and 34 of ``make soak`` (see `Seed soak`_)
    * - duplex_latency
      - Latency as in latency, measured at A with light traffic both ways,
        and then at A and at B with every channel backlogged both ways. Each
        of the three figures is held to 12 cycles at MAX_LANES 4
      - None
      - passes at seeds 1 to 3 (link_duplex, link_duplex_s2,
-       link_duplex_s3, run apart from the rest of make test). Fails at
-       seed 4 of the seed soak (link_soak_duplex_latency_s4, a known
-       failure, see `Seed soak`_)
+       link_duplex_s3, run apart from the rest of make test) and at seed 4
+       (link_soak_duplex_latency_s4), which failed in the seed soak (see
+       `Seed soak`_)
    * - lost_tail
      - Light traffic with gaps of up to 400 cycles, and one in ten new data
        flits from A lost, so that many losses are followed only by idle
@@ -2457,7 +2431,15 @@ Seed soak
 
 The random top-level tests of the default build were also run at seeds that
 ``make test`` does not use, each as ``bash dv/tb/run.sh <test> <seed>`` with
-the channel, error and skew models of the test unchanged. Two runs went at a
+the channel, error and skew models of the test unchanged. ``make soak`` runs
+these sweeps, with goodput and duplex_goodput at seeds 2 to 40, outside CI
+from ``dv/soak.list``, and its expected failures are listed in
+``dv/soak_known_failures.list``. On the design with the NAK copy and the
+resend filter, goodput and duplex_goodput at seeds 1 to 40 gave 97.90% to
+99.22% and 97.77% to 99.18%, and only the round trip check failed (see
+`Known issues and weaknesses`_). The other sweeps of the list have not been
+run on that design. The table below and the rest of this section are from
+the soak of the design before it. Two runs went at a
 time, and the wall times below are those of one run with the harness already
 built, except the first reorder_overflow run, which took 145 s because it
 built the REORDER_DEPTH 32 harness.
@@ -2515,9 +2497,10 @@ built the REORDER_DEPTH 32 harness.
      - none
      - 2 to 26
 
-Every failing seed was run again and failed with the same figures. Each has
-an entry of its own in ``make test`` (link_soak_goodput_s22 and so on) and is
-listed in ``dv/known_failures.list``. No run lost, repeated or corrupted a
+Every failing seed was run again and failed with the same figures. The six
+that pass on the release RTL keep an entry of their own in ``make test``
+(link_soak_goodput_s22 and so on), and duplex_goodput at seeds 16, 20 and 28
+run in ``make soak`` alone. No run lost, repeated or corrupted a
 message, and every scoreboard, wire, reset and assertion check passed in all
 of them. The failures are the goodput and latency targets.
 
@@ -3934,12 +3917,13 @@ Known issues and weaknesses
 ===========================
 
 ``dv/mutants/survivors.list`` is empty, and ``dv/known_failures.list``
-holds link_goodput and link_goodput_s4, which failed in the release's CI run
-after passing before, the three link_soak entries of the `Seed soak`_ that
-still fail on the release RTL (duplex_goodput at seeds 16, 20 and 28) and
-link_lane_training_ready. The other six link_soak entries failed in the
-soak and pass on the release RTL. The rows below are known from the runs above or
-from reading the code.
+holds link_goodput_s4 and link_lane_training_ready.
+``dv/soak_known_failures.list`` holds the seven soak entries that fail their
+round trip check on the design with the NAK copy (goodput at seeds 4, 8,
+18, 21 and 31, duplex_goodput at seeds 4 and 34). The six link_soak entries
+that stay in ``make test`` failed in the soak and pass on the release RTL
+and on that design. The rows below are known from the runs above or from
+reading the code.
 
 .. list-table::
    :header-rows: 1
@@ -3947,17 +3931,29 @@ from reading the code.
 
    * - Issue
      - Reason and status
-   * - The goodput target is missed at some seeds
-     - goodput misses 97% at seeds 22 and 24 (96.63% and 96.44%) and
-       duplex_goodput at seeds 6, 16, 20, 22, 24 and 28 (95.29% to 96.91%). In
-       each traced case the first NAKs of lost flits were lost in a burst of
-       corrupted flits going the other way, and the flits waited 2.1 to
-       2.7 us for the re-NAK counter while the 128-flit window stood full
-       (see `Seed soak`_). Known failures, open
+   * - Acks leave a flit time later after the first recovery
+     - In the errored goodput and duplex_goodput runs of seeds 1 to 40 the
+       acks leave one flit time later than in the error-free run at the same
+       channel delays, at both ends except at seeds 10 and 33 (one end), and
+       where we followed it over time, from the first recovery to the end of
+       the run (see Traced goodput misses in the architecture document). The least round trip of a run is 8 ns longer where no flit
+       was acked before it, so goodput at seeds 4, 8, 18, 21 and 31 and
+       duplex_goodput at seeds 4 and 34 fail their round trip check. At the
+       other seeds the check passes on the flits acked before the first
+       recovery, so the errored run is measured at a round trip 8 ns above
+       the error-free run's for most of its window. The stage that holds the
+       flit is not known. Known failures, open
+   * - The goodput target was missed at some seeds before the NAK copy
+     - goodput missed 97% at seeds 1, 22 and 24 and duplex_goodput at seeds
+       6, 16, 20, 22, 24 and 28, because first NAKs lost in a burst of
+       corrupted flits waited 2 to 2.7 us for the re-NAK while the window
+       stood full (see `Seed soak`_). On the design with the NAK copy and the
+       resend filter every one of them reaches 97%
    * - The receive latency reaches 13 cycles at x4 behind port queuing
      - duplex_latency at seed 4 measured 13 core cycles on one flit whose
        message waited behind seven words of two earlier messages of its
-       channel at the master port (see `Seed soak`_). Known failure, open
+       channel at the master port (see `Seed soak`_). It passes on the
+       release RTL and on the design with the NAK copy
    * - lane_disable set in configure after the side has chosen costs a
        training failure and the cap (disable_in_configure_ready)
      - At seed 1 a retrain is requested at A under traffic with
@@ -4099,12 +4095,12 @@ from reading the code.
        window could only fill with partly filled flits, which the test does
        not make. window_wrap itself takes no stale replay as old, although
        other tests do (see `Coverage`_)
-   * - The goodput round trip is set per run
-     - The error-free and the errored run of one seed can run at channel
-       delays a few ns apart, because the design's turnaround settles
-       differently in them. Each run's least round trip is checked against
-       400 to 408 ns, and a run whose turnaround shortens after its first
-       8,000 cycles would fail that check rather than pass unnoticed
+   * - The goodput round trip is set on the error-free run
+     - Both runs of a seed use the delays found on the error-free run's
+       first 8,000 cycles. An errored run whose acks settle a flit time
+       later measures 8 ns more and fails its round trip check, and a run
+       whose turnaround shortens after its first 8,000 cycles fails it too
+       rather than passing unnoticed
    * - The NAK wire check is looser than the specification
      - It counts a flit as failed whenever the channel model put an error
        into it, takes a good idle into account 500 ns after it arrives, and

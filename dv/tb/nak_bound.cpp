@@ -7,6 +7,13 @@
 
 namespace tb {
 
+uint64_t three_flit_cycles(int width) {
+  uint64_t flit_ps = uint64_t(cll_ref::kSegments / std::max(width, 1)) * kLanePeriod;
+  return (3 * flit_ps + kCorePeriod - 1) / kCorePeriod;
+}
+
+uint64_t renak_cycles(uint64_t renak_interval, int width) { return renak_interval + three_flit_cycles(width); }
+
 NakBound::NakBound(LinkPair& pair, int receiver, uint64_t renak_interval)
     : pair_(pair), receiver_(receiver), interval_(renak_interval) {
   for (int side = 0; side < kSides; side++) trainings_[side] = pair.monitor[side].trainings;
@@ -63,6 +70,7 @@ void NakBound::observe(const FlitInfo& info, bool corrupted, uint64_t received) 
     Record record;
     record.seq = lcw.nak_seq;
     record.first = info.time;
+    record.width = pair_.monitor[receiver_].width();
     found = open_.emplace(lcw.nak_seq, record).first;
   }
   Record& record = found->second;
@@ -81,14 +89,14 @@ void NakBound::observe(const FlitInfo& info, bool corrupted, uint64_t received) 
   }
 }
 
-// Selective NAKs: the first, one renewal by a resend, and re-NAKs at least one
-// interval apart, the first of them at least one interval after the first NAK.
-// Go-back-N NAKs naming the same E: the record of the last one lapses no sooner
-// than one interval after it was sent, and never with re-NAK off.
+// Selective NAKs: the first, its copy, one renewal by a resend, and re-NAKs at
+// least I apart, the first of them at least I after the NAK before it. Go-back-N
+// NAKs naming the same E: the record of the last one lapses no sooner than I
+// after it was sent, and never with re-NAK off.
 void NakBound::judge(Record* record) const {
-  const uint64_t interval_ps = interval_ * kCorePeriod;
+  const uint64_t interval_ps = interval_ ? renak_cycles(interval_, record->width) * kCorePeriod : 0;
   const uint64_t slack_ps = kSlackCycles * kCorePeriod;
-  record->selective_bound = 2;
+  record->selective_bound = 3;
   record->gbn_bound = 1;
   if (interval_ps) {
     if (record->selective)
@@ -104,9 +112,9 @@ std::string NakBound::describe(const Record& record) const {
   double gbn_span = record.gbn ? double(record.last_gbn - record.first_gbn) / 1000.0 : 0.0;
   std::snprintf(text, sizeof(text),
                 "number %u: %d selective NAKs over %.1f ns (bound %d), %d go-back-N NAKs over %.1f ns (bound %d), "
-                "renak_interval %llu",
+                "renak_interval %llu, x%d",
                 record.seq, record.selective, span, record.selective_bound, record.gbn, gbn_span, record.gbn_bound,
-                (unsigned long long)interval_);
+                (unsigned long long)interval_, record.width);
   return text;
 }
 

@@ -12,10 +12,16 @@
 
 namespace tb {
 
+// Three flit times of a width in core cycles, rounded up, and the re-NAK
+// interval I, which adds them to the RENAK_INTERVAL register value
+uint64_t three_flit_cycles(int width);
+uint64_t renak_cycles(uint64_t renak_interval, int width);
+
 class NakBound {
  public:
   // The receiver is the side whose transmit flits carry the NAKs, about the
-  // partner's sequence numbers. renak_interval is the receiver's register value.
+  // partner's sequence numbers. renak_interval is the receiver's register
+  // value, and each record takes I at the width trained when it opened.
   NakBound(LinkPair& pair, int receiver, uint64_t renak_interval);
 
   // Every flit at either transmit port, in wire order
@@ -28,6 +34,7 @@ class NakBound {
     uint64_t first = 0;            // ps, first NAK of either kind
     uint64_t last_selective = 0;   // ps
     uint64_t first_gbn = 0, last_gbn = 0;
+    int width = 0;
     int selective = 0, gbn = 0;
     int selective_bound = 0, gbn_bound = 0;
     bool ok = true;

@@ -155,7 +155,7 @@ build() {
 
 IFS=, read -r -a tests <<<"$test_name"
 default=
-if [[ $test_name == all || ! $test_name =~ ^(reorder_overflow|regs_top_reorder)$ ]]; then
+if [[ $test_name == all || ! $test_name =~ ^(reorder_overflow|regs_top_reorder|burst_naks_lost_overflow)$ ]]; then
   default=$(build "${params[@]}") || { echo "0 passed, 1 failed"; exit 1; }
 fi
 [[ $test_name == all ]] && mapfile -t tests < <("$default" --list)
@@ -167,7 +167,7 @@ for test in "${tests[@]}"; do
   binary=$default
   # Reorder overflow needs a receiver smaller than the sender's window, so
   # without one in the configuration both ends get REORDER_DEPTH 32
-  if [[ ($test == reorder_overflow || $test == regs_top_reorder) && " ${params[*]} ${params_b[*]} " != *" REORDER_DEPTH="* ]]; then
+  if [[ $test =~ ^(reorder_overflow|regs_top_reorder|burst_naks_lost_overflow)$ && " ${params[*]} ${params_b[*]} " != *" REORDER_DEPTH="* ]]; then
     binary=$(build "${params[@]}" REORDER_DEPTH=32) || {
       echo "0 passed, 1 failed"
       status=1

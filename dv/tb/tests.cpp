@@ -43,6 +43,7 @@ int test_disable_in_lock(Checks& checks, uint64_t seed, bool trace);
 int test_disable_in_configure(Checks& checks, uint64_t seed, bool trace);
 int test_disable_in_configure_ready(Checks& checks, uint64_t seed, bool trace);
 int test_reset_ack_withheld(Checks& checks, uint64_t seed, bool trace);
+int test_recovery(Checks& checks, uint64_t seed, bool trace, const std::string& name);
 namespace {
 
 constexpr uint64_t kTrainCycles = 300000;  // core cycles allowed for one training
@@ -934,6 +935,17 @@ const std::vector<TestEntry>& registry() {
       {"ack_behind_resume", test_ack_behind_resume},
       {"lane_loss_sweep", test_lane_loss_sweep},
       {"lane_loss_remask", test_lane_loss_remask},
+      {"lost_first_nak", [](Checks& c, uint64_t s, bool t) { return test_recovery(c, s, t, "lost_first_nak"); }},
+      {"lost_copy", [](Checks& c, uint64_t s, bool t) { return test_recovery(c, s, t, "lost_copy"); }},
+      {"lost_both", [](Checks& c, uint64_t s, bool t) { return test_recovery(c, s, t, "lost_both"); }},
+      {"resend_lost_again", [](Checks& c, uint64_t s, bool t) { return test_recovery(c, s, t, "resend_lost_again"); }},
+      {"burst_naks_lost", [](Checks& c, uint64_t s, bool t) { return test_recovery(c, s, t, "burst_naks_lost"); }},
+      {"burst_naks_lost_overflow", [](Checks& c, uint64_t s, bool t) { return test_recovery(c, s, t, "burst_naks_lost_overflow"); }},
+      {"lost_nak_x2", [](Checks& c, uint64_t s, bool t) { return test_recovery(c, s, t, "lost_nak_x2"); }},
+      {"lost_nak_x1", [](Checks& c, uint64_t s, bool t) { return test_recovery(c, s, t, "lost_nak_x1"); }},
+      {"copy_filtered", [](Checks& c, uint64_t s, bool t) { return test_recovery(c, s, t, "copy_filtered"); }},
+      {"renewal_not_filtered", [](Checks& c, uint64_t s, bool t) { return test_recovery(c, s, t, "renewal_not_filtered"); }},
+      {"renak_not_filtered", [](Checks& c, uint64_t s, bool t) { return test_recovery(c, s, t, "renak_not_filtered"); }},
       {"regs_top", test_regs_top},
       {"regs_top_down", test_regs_top_down},
       {"regs_top_skew", test_regs_top_skew},

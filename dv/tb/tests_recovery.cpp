@@ -21,10 +21,15 @@ using cll_ref::seq_add;
 using cll_ref::seq_diff;
 using namespace cases;
 
-// NAK copy and resend filter, in flits of the trained width
+// NAK copy, in outgoing flits from the first NAK. A later NAK within two
+// more flits is still taken for the copy, so a late copy fails its check
+// instead of passing for a re-NAK.
 constexpr uint64_t kCopySpacing = 9;
 constexpr uint64_t kCopyLatest = 10;
-constexpr uint64_t kFilterSlots = 12;
+constexpr uint64_t kCopyWindow = kCopyLatest + 2;
+
+// Resend filter window in issue slots
+uint64_t filter_slots(int width) { return width >= 8 ? 20 : width == 4 ? 16 : width == 2 ? 14 : 12; }
 
 constexpr uint64_t kWarmupCycles = 4000;  // also the prefix of each calibration run
 constexpr uint64_t kSettleCycles = 1500;
@@ -177,7 +182,7 @@ class Recovery {
       } else {
         size_t index = named->selective.size();
         // The copy is the next NAK of the number within the filter window
-        bool copy = index == 1 && flit - named->selective[0].flit <= kFilterSlots;
+        bool copy = index == 1 && flit - named->selective[0].flit <= kCopyWindow;
         lose = (index == 0 && named->lose_first_nak) || (copy && named->lose_copy);
         named->selective.push_back({flit, info.first_time, arrival, false, lose});
       }
@@ -208,11 +213,12 @@ struct Timing {
   uint64_t interval = 0;        // I in core cycles
   uint64_t quarter = 0;         // ceil(I / 4)
 
-  uint64_t renak_earliest_ps() const { return (interval + 1 - std::min(interval + 1, kSlackCycles)) * kCorePeriod; }
-  // Due at 5 quarters at the latest, then out on the next flit after the NAK hold,
-  // behind any lower due numbers and copies
+  // Due 4Q + 1 to 5Q cycles after the last NAK and at the NAK output 2 cycles
+  // later, then out on the next flit after the one-cycle hold, behind any
+  // lower due numbers and copies
+  uint64_t renak_earliest_ps() const { return (4 * quarter + 3 - kSlackCycles) * kCorePeriod; }
   uint64_t renak_latest_ps(int ahead) const {
-    return (5 * quarter + 1 + kSlackCycles) * kCorePeriod + uint64_t(ahead + 1) * flit_ps;
+    return (5 * quarter + 3 + kSlackCycles) * kCorePeriod + uint64_t(ahead + 1) * flit_ps;
   }
 };
 
@@ -220,17 +226,17 @@ struct Timing {
 // that reaches A while the flit is unacknowledged asks for one resend, except
 // a copy whose first NAK got through, because the resend for the first left
 // within the filter window. A later NAK that reaches A close to a resend or
-// to the freeing ack may go either way, because the filter looks back 12
+// to the freeing ack may go either way, because the filter looks back W
 // issue slots from the moment the NAK is taken. A go-back-N NAK naming the flit or an
 // earlier one may add one resend, and so may each timer expiry.
-void expected_copies(const Target& target, uint64_t flit_ps, uint64_t go_back, uint64_t timeouts, int* low,
-                     int* high) {
+void expected_copies(const Target& target, int width, uint64_t go_back, uint64_t timeouts, int* low, int* high) {
   *low = *high = 1;
-  const uint64_t window = (kFilterSlots + 4) * flit_ps;
+  const uint64_t flit_ps = flit_time_ps(width);
+  const uint64_t window = (filter_slots(width) + 4) * flit_ps;
   for (size_t i = 0; i < target.selective.size(); i++) {
     const NakSeen& nak = target.selective[i];
     if (nak.lost) continue;
-    bool copy = i == 1 && nak.flit - target.selective[0].flit <= kFilterSlots;
+    bool copy = i == 1 && nak.flit - target.selective[0].flit <= kCopyWindow;
     if (i == 0 || (copy && target.selective[0].lost)) {
       (*low)++;
       (*high)++;
@@ -431,6 +437,13 @@ int run_case(Checks& checks, uint64_t seed, bool trace, const CaseSpec& spec) {
     return 0;
   }
 
+  std::string resent;
+  const uint64_t case_start = recovery.targets[first].copies[0].time;
+  for (const Arrival& resend : recovery.resends)
+    if (resend.arrival > case_start && resent.size() < 400)
+      resent += text_of(" %u (%.0f)", resend.seq, cycles_of(resend.arrival - case_start));
+  checks.note("resends from A reaching B, with core cycles from the first loss:" + resent);
+
   // Flit times of the extra steps over a reference loss
   const uint64_t flit = timing.flit_ps;
   const uint64_t slack = 2 * flit + kSlackCycles * kCorePeriod;
@@ -438,6 +451,7 @@ int run_case(Checks& checks, uint64_t seed, bool trace, const CaseSpec& spec) {
   const uint64_t renak_latest = timing.renak_latest_ps(ahead);
   const uint64_t copy_latest = kCopyLatest * flit;
 
+  uint64_t deadline = 0;  // ps, latest freeing ack of the targets so far
   for (int k = 0; k < spec.targets; k++) {
     const Target& target = recovery.targets[first + size_t(k)];
     std::string label = text_of("flit %u", target.seq);
@@ -445,7 +459,7 @@ int run_case(Checks& checks, uint64_t seed, bool trace, const CaseSpec& spec) {
 
     // Copy of the first NAK, 9 or 10 outgoing flits after it
     uint64_t spacing = target.selective.size() >= 2 ? target.selective[1].flit - target.selective[0].flit : 0;
-    bool has_copy = spacing && spacing <= kFilterSlots;
+    bool has_copy = spacing && spacing <= kCopyWindow;
     std::string copy_text = spacing ? text_of("second NAK %llu outgoing flits after the first (9 or 10)",
                                               (unsigned long long)spacing)
                                     : text_of("%zu selective NAKs of the flit", target.selective.size());
@@ -457,7 +471,7 @@ int run_case(Checks& checks, uint64_t seed, bool trace, const CaseSpec& spec) {
     for (const Arrival& gbn : recovery.gbn_arrivals)
       if (gbn.arrival > loss && gbn.arrival < target.freed && seq_diff(target.seq, gbn.seq) < kSeqHalf) go_back++;
     int low = 0, high = 0;
-    expected_copies(target, flit, go_back, timeouts, &low, &high);
+    expected_copies(target, timing.width, go_back, timeouts, &low, &high);
     int copies = int(target.copies.size());
     std::string copies_text = text_of("%d copies sent (expected %d to %d), %zu selective and %zu go-back-N NAKs of it "
                                       "on B's wire, %zu of them lost",
@@ -479,18 +493,20 @@ int run_case(Checks& checks, uint64_t seed, bool trace, const CaseSpec& spec) {
       const NakSeen& previous = target.selective[i - 1];
       uint64_t gap = nak.time - previous.time;
       uint64_t cause = 0;
+      unsigned cause_seq = 0;
       for (const Arrival& resend : recovery.resends) {
         int ahead_by = seq_diff(resend.seq, target.seq);
         if (ahead_by > 0 && ahead_by < kSeqHalf && resend.arrival > previous.time && resend.arrival < nak.time) {
           cause = resend.arrival;
+          cause_seq = resend.seq;
           break;
         }
       }
       if (!renewals && cause && gap < timing.renak_earliest_ps()) {
         renewals++;
         renewal_cause = cause;
-        std::printf("MEASURED %s: %s renewal %.1f core cycles after a resend of a higher number reached B\n",
-                    name.c_str(), label.c_str(), cycles_of(nak.time - cause));
+        std::printf("MEASURED %s: %s renewal %.1f core cycles after the resend of flit %u reached B\n", name.c_str(),
+                    label.c_str(), cycles_of(nak.time - cause), cause_seq);
         continue;
       }
       renaks++;
@@ -545,20 +561,31 @@ int run_case(Checks& checks, uint64_t seed, bool trace, const CaseSpec& spec) {
         }
         break;
     }
-    uint64_t bound = reference.loop_ps + extra + slack;
+    // The ack is cumulative, so a flit is not freed before the lost flits ahead of it
+    const uint64_t own = reference.loop_ps + extra + slack;
+    deadline = std::max(deadline, loss + own);
+    uint64_t bound = deadline - loss;
     uint64_t loop = target.freed - loss;
-    std::string loop_text = text_of("loss to freeing ack %.1f ns, %.1f core cycles, %.1f flit times (bound %.1f ns: %s "
-                                    "%.1f ns + %.1f ns + slack %.1f ns)",
+    std::string loop_text = text_of("loss to freeing ack %.1f ns, %.1f core cycles, %.1f flit times (bound %.1f ns%s, "
+                                    "own bound %s %.1f ns + %.1f ns + slack %.1f ns)",
                                     ns_of(loop), cycles_of(loop), double(loop) / double(flit), ns_of(bound),
-                                    basis.c_str(), ns_of(reference.loop_ps), ns_of(extra), ns_of(slack));
+                                    bound > own ? " from a lost flit ahead of it" : "", basis.c_str(),
+                                    ns_of(reference.loop_ps), ns_of(extra), ns_of(slack));
     std::printf("MEASURED %s: %s %s\n", name.c_str(), label.c_str(), loop_text.c_str());
     checks.check(loop <= bound, "loss to freeing ack " + label, loop_text);
 
     // Case rules
     if (spec.kind == Kind::kCopyFiltered || spec.kind == Kind::kLostFirstNak || spec.kind == Kind::kLostCopy)
       checks.check(copies == 2, "one resend " + label, copies_text);
-    if (spec.kind == Kind::kLostBoth || spec.kind == Kind::kResendLostAgain)
+    // With the first NAK and its copy lost nothing but the counter can NAK
+    // the flit again. A lost resend is a failed flit at B, whose NAK of the
+    // front can bring a resend of a higher number and with it a renewal, so
+    // either may come first there.
+    if (spec.kind == Kind::kLostBoth || spec.kind == Kind::kRenak)
       checks.check(renaks >= 1, "re-NAK " + label, text_of("%d re-NAKs from the counter", renaks));
+    if (spec.kind == Kind::kResendLostAgain)
+      checks.check(renaks + renewals >= 1, "NAKed again " + label,
+                   text_of("%d re-NAKs from the counter, %d renewals", renaks, renewals));
     if (spec.kind == Kind::kRenewal && k == 0) {
       // The resend of the next flit is the one that renews
       uint64_t next_resend = 0;

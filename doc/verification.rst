@@ -1734,6 +1734,141 @@ Contention table that stay inside the receiver are left out here.
        checks detect ending and a new detect beginning while the request
        waits. link_enable going low while it waits is not tested at the top
 
+Loss recovery tests
+-------------------
+
+These cases check the NAK copy, the resend filter and the re-NAK interval of
+the interface specification (Protocol, sections NAK order and copy, Resend
+filter, and Re-NAK and replay timer) at the top level, with every register at
+its reset value. They are in ``dv/tb/tests_recovery.cpp``. Each case first
+sets the channel delays so that the least round trip at the full width of
+the build is 400 to 408 ns, as goodput does, from runs of its own first 4,000
+cycles of backlog in both directions, and fails if the full run's least round
+trip is outside that range. It then loses three single new flits of A, one at
+a time with nothing else lost, and takes the longest loss to freeing ack and
+the longest loss to first resend of these as its reference. Only then are the
+case's own losses placed. The channel model loses chosen A data flits on the
+way out and the B flits that carry chosen NAKs on the way back, which the
+wire monitor finds by their nak_seq and nak_gbn fields. Traffic is backlogged
+on every channel both ways, so B sends a flit every flit time.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 48 30
+
+   * - Case
+     - Losses
+     - Own checks
+   * - copy_filtered
+     - One new flit X
+     - Exactly one resend of X. TX_NAKS_RECEIVED at A counts the filtered
+       copy
+   * - lost_first_nak
+     - X, and the B flit carrying the first NAK of X
+     - Exactly one resend, for the copy
+   * - lost_copy
+     - X, and the B flit carrying the copy
+     - Exactly one resend
+   * - lost_both
+     - X, the first NAK and the copy
+     - A re-NAK from the counter
+   * - resend_lost_again
+     - X and its first resend
+     - X NAKed again, by the counter or by a renewal. The lost resend is a
+       failed flit at B, whose NAK of the front can bring a resend of a
+       higher number and with it a renewal
+   * - burst_naks_lost
+     - Eight new flits in a row and the first NAK of each
+     - Per flit as lost_first_nak
+   * - burst_naks_lost_overflow
+     - As burst_naks_lost, with REORDER_DEPTH 32, so that B's reorder buffer
+       overflows while the eight are missing
+     - B counts a reorder overflow and sends a go-back-N NAK of the first
+       lost flit
+   * - lost_nak_x2, lost_nak_x1
+     - As lost_first_nak after B's receive lanes are lost until the link
+       trains at x2, or at x1 (one lane, then two more at MAX_LANES 4), as
+       in degrade
+     - Width of both ends in STATUS and on the wire
+   * - renewal_not_filtered
+     - X and X+1, and the first resend of X
+     - The resend of X+1 renews the NAK of X before the counter could, and
+       A resends X again for it
+   * - renak_not_filtered
+     - X and its first three resends
+     - At least one re-NAK from the counter, and every renewal and re-NAK
+       that reaches A is followed by a resend of X before the next NAK of X
+       arrives
+
+Every case checks the following for each of its lost flits. I is
+RENAK_INTERVAL plus three flit times of the trained width, Q is ceil(I / 4),
+and times on B's wire are given 8 cycles of slack each way, as in the NAK
+count check, for the lane FIFO crossing.
+
+- The second selective NAK of the flit leaves 9 or 10 outgoing flits of B
+  after the first. A NAK up to 12 flits after the first is taken for the
+  copy, so a late copy fails this check rather than pass for a re-NAK.
+- The copies of the flit on A's wire equal one plus the NAKs that A must act
+  on: the first NAK if it arrived, the copy only if the first was lost, and
+  every later NAK that arrived while the flit was unacknowledged. A later NAK
+  that arrives within W + 4 flit times after a resend of the flit (W is the
+  resend filter window of the width), or within 4 flit times before the
+  freeing ack, may go either way, and so may one copy for each go-back-N NAK
+  of the flit or an earlier one and for each replay timeout.
+- A NAK after the copy that follows a resend of a higher number to B, and
+  comes sooner than the counter could, is the renewal, taken once. Every
+  other one is a re-NAK and must follow the NAK before it by 4Q + 3 to 5Q +
+  3 cycles plus one flit time, or nine flit times in the burst cases where up
+  to eight lower numbers can go first. The 3 cycles are the 2 cycles from
+  the fifth tick to the NAK output and the one-cycle hold.
+- The flit reaches B no later than that latest re-NAK time plus 13 cycles
+  after its last NAK, so no re-NAK was missed. The 13 cycles allow a re-NAK
+  that falls due while the flit is in B's receive path, taken as the 12
+  cycles that a clean flit may need to its first message word.
+- The loss to freeing ack, from the first lane word of the lost flit at A's
+  port to the arrival at A of the first good flit whose ack covers it, is at
+  most the reference plus the extra steps below and a slack of two flit
+  times and 8 cycles. The ack is cumulative, so a flit also gets the bound of
+  any lost flit ahead of it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Case
+     - Extra over the reference
+   * - copy_filtered, lost_copy
+     - None
+   * - lost_first_nak, burst_naks_lost, burst_naks_lost_overflow,
+       lost_nak_x2, lost_nak_x1
+     - 10 flit times, the latest copy
+   * - lost_both, resend_lost_again
+     - 10 flit times and one latest re-NAK wait (5Q + 3 cycles and a flit
+       time)
+   * - renak_not_filtered
+     - 10 flit times and three latest re-NAK waits
+   * - renewal_not_filtered
+     - For X, the reference loss to first resend and one flit time, the
+       time for the resend of X+1 to reach B after the lost resend of X
+
+The specification fixes the round trip but not the turnarounds inside each
+end, so the bound does not start from 2 x 400 ns. It starts from the loop of
+a plain loss in the same run at the same width and channel, and adds what
+the specification's rules add to it. The reference loops are printed as
+MEASURED lines with the least round trip of the run.
+
+Each case also requires no replay timeout at A, no transmit protocol error,
+no retrain, the NAK count bound for every number B NAKs in the run, and the
+scoreboard after a drain. With the copy, the NAK count check of the harness
+allows 3 + floor(T / I) selective NAKs per record, and 1 + floor(Tg / I)
+go-back-N NAKs, with I taken at the width trained when the record opened.
+
+The cases run in link_recovery (default build, all eleven, with
+burst_naks_lost_overflow in a REORDER_DEPTH 32 build that ``run.sh`` picks
+as for reorder_overflow) and link_lanes2_recovery (MAX_LANES 2, all but
+lost_nak_x2, because x2 is the full width there, so lost_nak_x1 loses one
+lane).
+
 Builds
 ------
 

@@ -524,9 +524,10 @@ int run_case(Checks& checks, uint64_t seed, bool trace, const CaseSpec& spec) {
     if (last && target.stored > last->time) {
       uint64_t quiet = target.stored - last->time;
       uint64_t allowed = renak_latest + 13 * kCorePeriod;
-      checks.check(quiet <= allowed, "no re-NAK missed " + label,
-                   text_of("flit reached B %.1f core cycles after its last NAK (at most %.1f)", cycles_of(quiet),
-                           cycles_of(allowed)));
+      std::string text = text_of("%d re-NAKs, flit reached B %.1f core cycles after its last NAK (at most %.1f)", renaks,
+                                 cycles_of(quiet), cycles_of(allowed));
+      std::printf("MEASURED %s: %s %s\n", name.c_str(), label.c_str(), text.c_str());
+      checks.check(quiet <= allowed, "no re-NAK missed " + label, text);
     }
 
     // Loss to freeing ack against a reference loss. A lost first NAK adds the
@@ -577,6 +578,15 @@ int run_case(Checks& checks, uint64_t seed, bool trace, const CaseSpec& spec) {
     // Case rules
     if (spec.kind == Kind::kCopyFiltered || spec.kind == Kind::kLostFirstNak || spec.kind == Kind::kLostCopy)
       checks.check(copies == 2, "one resend " + label, copies_text);
+    if (spec.kind == Kind::kCopyFiltered && has_copy && copies >= 2) {
+      // The copy must reach A after the resend left, so that only the filter can drop it
+      const NakSeen& copy = target.selective[1];
+      const Copy& resend = target.copies[1];
+      double after = copy.arrival > resend.time ? cycles_of(copy.arrival - resend.time) : -cycles_of(resend.time - copy.arrival);
+      std::string text = text_of("copy reached A %.1f core cycles after the resend left A's port", after);
+      std::printf("MEASURED %s: %s %s\n", name.c_str(), label.c_str(), text.c_str());
+      checks.check(!copy.lost && copy.arrival > resend.time, "copy after the resend " + label, text);
+    }
     // With the first NAK and its copy lost nothing but the counter can NAK
     // the flit again. A lost resend is a failed flit at B, whose NAK of the
     // front can bring a resend of a higher number and with it a renewal, so

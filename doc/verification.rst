@@ -1869,8 +1869,76 @@ as for reorder_overflow) and link_lanes2_recovery (MAX_LANES 2, all but
 lost_nak_x2, because x2 is the full width there, so lost_nak_x1 loses one
 lane).
 
-Builds
-------
+The table gives seed 1 in both entries, each run alone, first on the RTL
+before the loss recovery change (RENAK_INTERVAL 512, no copy and no filter)
+and then on the RTL with it (RENAK_INTERVAL 200). Figures are at x4 and, after
+the slash, at x2 in link_lanes2_recovery. The reference loop was 972 ns at x4
+and 964 ns at x2, and the least round trip 402 ns in both.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 36 44
+
+   * - Case
+     - Before the change
+     - With the change
+   * - copy_filtered
+     - Fails, no copy
+     - Passes. Copy 9 flits after the first, 2 copies of X, 980 ns. The copy
+       reached A 7.2 cycles after the resend left A's port
+   * - lost_first_nak
+     - Fails. No copy (the next NAK came 326 / 158 flits later), re-NAK 939
+       / 910 cycles after the first NAK, loss to freeing ack 3,580 / 3,492 ns
+       against 1,090 / 1,178 ns
+     - Passes. Copy 9 flits after the first, 1,052 / 1,108 ns
+   * - lost_copy
+     - Fails, no copy
+     - Passes, 980 / 964 ns
+   * - lost_both
+     - Fails. No copy, re-NAK 939 / 910 cycles, 3,580 / 3,492 ns against
+       2,948 / 3,072 ns
+     - Passes. Re-NAK 233.3 / 224.6 cycles after the copy (allowed 207 to
+       279 / 215 to 292), 1,700 / 1,732 ns
+   * - resend_lost_again
+     - Fails, no copy. The renewal came first, through a resend of the NAK
+       front
+     - Passes. Re-NAK 233.3 / 224.6 cycles after the copy, then a renewal,
+       4 copies of X as the NAKs ask, 1,700 / 1,732 ns
+   * - burst_naks_lost
+     - Fails (24 checks). No copies, re-NAKs 939 / 910 cycles, 3,580 /
+       3,492 ns
+     - Passes. Every copy 9 flits after its first NAK, 1,060 to 1,068 /
+       1,124 ns against 1,090 / 1,178 ns
+   * - burst_naks_lost_overflow
+     - Fails (16 checks). No copies, recovered by the go-back-N of the
+       overflow in 1,212 / 1,460 ns
+     - Passes. Copies 9 flits after their first NAKs, 3 copies of each flit
+       (the go-back-N adds one), 1,060 to 1,068 / 1,124 ns
+   * - lost_nak_x2
+     - Fails. Next NAK 148 flits later, re-NAK 852 cycles, 3,360 ns against
+       1,206 ns
+     - Passes, 1,136 ns (reference 992 ns)
+   * - lost_nak_x1
+     - Fails. Next NAK 49 / 58 flits later, 2,684 / 2,924 ns against 1,522 /
+       1,474 ns
+     - Passes, 1,404 / 1,356 ns (reference 1,116 / 1,068 ns)
+   * - renewal_not_filtered
+     - Fails, no copies
+     - Passes. Renewal 24.5 / 30.2 cycles after the resend of X+1 reached B,
+       answered by a third copy of X, 1,516 / 1,508 ns against 1,538 / 1,546
+       ns
+   * - renak_not_filtered
+     - Fails. No copy, a re-NAK 1,025 cycles after the NAK before it, and a
+       replay timeout
+     - Passes. Re-NAKs 233.3 and 262.1 / 224.6 and 247.7 cycles after the
+       NAK before them and a renewal, each answered by a resend, 2,724 /
+       2,660 ns
+
+The eleven cases of link_recovery also pass at seeds 2 and 3, run outside
+``make test`` on the same version. link_recovery took 58 s with its harness
+builds up to date, and link_lanes2_recovery 8 min 41 s including its two
+harness builds on a loaded machine.
+
 
 Each shipped build other than the default runs three tests in its own
 ``make test`` entry, at seed 1: clean_x4 (mixed traffic with random TREADY on

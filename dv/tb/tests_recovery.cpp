@@ -17,7 +17,6 @@ namespace tb {
 namespace {
 
 using cll_ref::kSeqHalf;
-using cll_ref::seq_add;
 using cll_ref::seq_diff;
 using namespace cases;
 
@@ -94,8 +93,6 @@ struct Target {
   uint64_t stored = 0;  // ps, first good copy taken at B
   int lose_resends = 0;
   bool lose_first_nak = false, lose_copy = false;
-
-  bool missing_at(uint64_t time) const { return !stored || time < stored; }
 };
 
 // A go-back-N NAK reaching A, or a resend of A reaching B
@@ -107,10 +104,9 @@ struct Arrival {
 // Wire view of A's lost flits and B's NAKs of them, and the losses placed on both
 class Recovery {
  public:
-  Recovery(LinkPair& pair_in, Checks& checks_in) : pair(pair_in), checks(checks_in) {}
+  explicit Recovery(LinkPair& pair_in) : pair(pair_in) {}
 
   LinkPair& pair;
-  Checks& checks;
   std::deque<Target> targets;
   std::vector<Arrival> gbn_arrivals;  // every good go-back-N NAK from B, at A
   std::vector<Arrival> resends;       // every good resend from A, at B
@@ -132,7 +128,6 @@ class Recovery {
     pending_resends_ = lose_resends;
     return first;
   }
-  bool armed() const { return pending_ > 0; }
 
   bool freed(size_t first, size_t count) const {
     if (targets.size() < first + count) return false;
@@ -181,7 +176,7 @@ class Recovery {
         named->gbn.push_back({flit, info.first_time, arrival, true, false});
       } else {
         size_t index = named->selective.size();
-        // The copy is the next NAK of the number within the filter window
+        // The copy is the next NAK of the number within kCopyWindow flits
         bool copy = index == 1 && flit - named->selective[0].flit <= kCopyWindow;
         lose = (index == 0 && named->lose_first_nak) || (copy && named->lose_copy);
         named->selective.push_back({flit, info.first_time, arrival, false, lose});
@@ -225,10 +220,11 @@ struct Timing {
 // Expected copies of a target on A's wire, as a range. Each selective NAK
 // that reaches A while the flit is unacknowledged asks for one resend, except
 // a copy whose first NAK got through, because the resend for the first left
-// within the filter window. A later NAK that reaches A close to a resend or
-// to the freeing ack may go either way, because the filter looks back W
-// issue slots from the moment the NAK is taken. A go-back-N NAK naming the flit or an
-// earlier one may add one resend, and so may each timer expiry.
+// within the filter window. A later NAK that reaches A within W + 4 flit
+// times after a resend, or just before the freeing ack, may go either way,
+// since the filter looks back W issue slots from the cycle the NAK is taken.
+// A go-back-N NAK naming the flit or an earlier one may add one resend, and
+// so may each timer expiry.
 void expected_copies(const Target& target, int width, uint64_t go_back, uint64_t timeouts, int* low, int* high) {
   *low = *high = 1;
   const uint64_t flit_ps = flit_time_ps(width);
@@ -393,7 +389,8 @@ int run_case(Checks& checks, uint64_t seed, bool trace, const CaseSpec& spec) {
   timing.width = pair.monitor[1].width();
   timing.flit_ps = flit_time_ps(timing.width);
   uint32_t renak = 0, timeout = 0;
-  bool readable = read_reg(pair, 1, CLL_REG_RENAK_INTERVAL, &renak) && read_reg(pair, 0, CLL_REG_REPLAY_TIMEOUT, &timeout);
+  bool readable = read_reg(pair, 1, CLL_REG_RENAK_INTERVAL, &renak) &&
+                  read_reg(pair, 0, CLL_REG_REPLAY_TIMEOUT, &timeout);
   timing.renak_interval = renak;
   timing.interval = renak_cycles(renak, timing.width);
   timing.quarter = (timing.interval + 3) / 4;
@@ -402,7 +399,7 @@ int run_case(Checks& checks, uint64_t seed, bool trace, const CaseSpec& spec) {
                        (unsigned long long)timing.interval, timing.width, timeout));
 
   NakBound naks(pair, 1, renak);
-  Recovery recovery(pair, checks);
+  Recovery recovery(pair);
   recovery.install(&naks);
   const uint64_t trainings[kSides] = {pair.monitor[0].trainings, pair.monitor[1].trainings};
 
@@ -524,8 +521,8 @@ int run_case(Checks& checks, uint64_t seed, bool trace, const CaseSpec& spec) {
     if (last && target.stored > last->time) {
       uint64_t quiet = target.stored - last->time;
       uint64_t allowed = renak_latest + 13 * kCorePeriod;
-      std::string text = text_of("%d re-NAKs, flit reached B %.1f core cycles after its last NAK (at most %.1f)", renaks,
-                                 cycles_of(quiet), cycles_of(allowed));
+      std::string text = text_of("%d re-NAKs, flit reached B %.1f core cycles after its last NAK (at most %.1f)",
+                                 renaks, cycles_of(quiet), cycles_of(allowed));
       std::printf("MEASURED %s: %s %s\n", name.c_str(), label.c_str(), text.c_str());
       checks.check(quiet <= allowed, "no re-NAK missed " + label, text);
     }
@@ -582,7 +579,8 @@ int run_case(Checks& checks, uint64_t seed, bool trace, const CaseSpec& spec) {
       // The copy must reach A after the resend left, so that only the filter can drop it
       const NakSeen& copy = target.selective[1];
       const Copy& resend = target.copies[1];
-      double after = copy.arrival > resend.time ? cycles_of(copy.arrival - resend.time) : -cycles_of(resend.time - copy.arrival);
+      double after = copy.arrival > resend.time ? cycles_of(copy.arrival - resend.time)
+                                                : -cycles_of(resend.time - copy.arrival);
       std::string text = text_of("copy reached A %.1f core cycles after the resend left A's port", after);
       std::printf("MEASURED %s: %s %s\n", name.c_str(), label.c_str(), text.c_str());
       checks.check(!copy.lost && copy.arrival > resend.time, "copy after the resend " + label, text);
@@ -603,7 +601,8 @@ int run_case(Checks& checks, uint64_t seed, bool trace, const CaseSpec& spec) {
       for (size_t c = 1; c < next.copies.size() && !next_resend; c++)
         if (!next.copies[c].lost) next_resend = next.copies[c].arrival;
       checks.check(renewals == 1 && next_resend && renewal_cause == next_resend, "renewal " + label,
-                   text_of("%d renewals, the first on a resend reaching B at %.1f ns, the next flit's resend at %.1f ns",
+                   text_of("%d renewals, the first on a resend reaching B at %.1f ns, the next flit's resend at "
+                           "%.1f ns",
                            renewals, ns_of(renewal_cause), ns_of(next_resend)));
     }
     bool acted = true;
@@ -651,7 +650,8 @@ int run_case(Checks& checks, uint64_t seed, bool trace, const CaseSpec& spec) {
   }
   checks.note(text_of("B counted %u re-NAKs during the case", after.renaks - before.renaks));
   checks.check(pair.monitor[0].trainings == trainings[0] && pair.monitor[1].trainings == trainings[1], "no retrain",
-               text_of("%llu trainings during the case", (unsigned long long)(pair.monitor[0].trainings - trainings[0])));
+               text_of("%llu trainings during the case",
+                       (unsigned long long)(pair.monitor[0].trainings - trainings[0])));
 
   pair.drain(300000);
   pair.flit_observer = nullptr;

@@ -1761,8 +1761,9 @@ on every channel both ways, so B sends a flit every flit time.
      - Own checks
    * - copy_filtered
      - One new flit X
-     - Exactly one resend of X. TX_NAKS_RECEIVED at A counts the filtered
-       copy
+     - Exactly one resend of X, with the copy reaching A after that resend
+       left, so that only the filter can drop it. TX_NAKS_RECEIVED at A
+       counts the filtered copy
    * - lost_first_nak
      - X, and the B flit carrying the first NAK of X
      - Exactly one resend, for the copy

@@ -1936,9 +1936,9 @@ and 964 ns at x2, and the least round trip 402 ns in both.
        2,660 ns
 
 The eleven cases of link_recovery also pass at seeds 2 and 3, run outside
-``make test`` on the same version. link_recovery took 58 s with its harness
-builds up to date, and link_lanes2_recovery 8 min 41 s including its two
-harness builds on a loaded machine.
+``make test`` on the same version. With their harness builds up to date,
+link_recovery took 58 s and link_lanes2_recovery 34 s, and each took about
+6 minutes with its two harness builds on a loaded machine.
 
 
 Each shipped build other than the default runs three tests in its own

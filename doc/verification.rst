@@ -1714,8 +1714,212 @@ Contention table that stay inside the receiver are left out here.
        checks detect ending and a new detect beginning while the request
        waits. link_enable going low while it waits is not tested at the top
 
-Builds
-------
+Loss recovery tests
+-------------------
+
+These cases check the NAK copy, the resend filter and the re-NAK interval of
+the interface specification (Protocol, sections NAK order and copy, Resend
+filter, and Re-NAK and replay timer) at the top level, with every register at
+its reset value. They are in ``dv/tb/tests_recovery.cpp``. Each case first
+sets the channel delays so that the least round trip at the full width of
+the build is 400 to 408 ns, as goodput does, from runs of its own first 4,000
+cycles of backlog in both directions, and fails if the full run's least round
+trip is outside that range. It then loses three single new flits of A, one at
+a time with nothing else lost, and takes the longest loss to freeing ack and
+the longest loss to first resend of these as its reference. Only then are the
+case's own losses placed. The channel model loses chosen A data flits on the
+way out and the B flits that carry chosen NAKs on the way back, which the
+wire monitor finds by their nak_seq and nak_gbn fields. Traffic is backlogged
+on every channel both ways, so B sends a flit every flit time.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 48 30
+
+   * - Case
+     - Losses
+     - Own checks
+   * - copy_filtered
+     - One new flit X
+     - Exactly one resend of X, with the copy reaching A after that resend
+       left, so that only the filter can drop it. TX_NAKS_RECEIVED at A
+       counts the filtered copy
+   * - lost_first_nak
+     - X, and the B flit carrying the first NAK of X
+     - Exactly one resend, for the copy
+   * - lost_copy
+     - X, and the B flit carrying the copy
+     - Exactly one resend
+   * - lost_both
+     - X, the first NAK and the copy
+     - A re-NAK from the counter
+   * - resend_lost_again
+     - X and its first resend
+     - X NAKed again, by the counter or by a renewal. The lost resend is a
+       failed flit at B, whose NAK of the front can bring a resend of a
+       higher number and with it a renewal
+   * - burst_naks_lost
+     - Eight new flits in a row and the first NAK of each
+     - Per flit as lost_first_nak
+   * - burst_naks_lost_overflow
+     - As burst_naks_lost, with REORDER_DEPTH 32, so that B's reorder buffer
+       overflows while the eight are missing
+     - B counts a reorder overflow and sends a go-back-N NAK of the first
+       lost flit
+   * - lost_nak_x2, lost_nak_x1
+     - As lost_first_nak after B's receive lanes are lost until the link
+       trains at x2, or at x1 (one lane, then two more at MAX_LANES 4), as
+       in degrade
+     - Width of both ends in STATUS and on the wire
+   * - renewal_not_filtered
+     - X and X+1, and the first resend of X
+     - The resend of X+1 renews the NAK of X before the counter could, and
+       A resends X again for it
+   * - renak_not_filtered
+     - X and its first three resends
+     - At least one re-NAK from the counter, and every renewal and re-NAK
+       that reaches A is followed by a resend of X before the next NAK of X
+       arrives
+
+Every case checks the following for each of its lost flits. I is
+RENAK_INTERVAL plus three flit times of the trained width, Q is ceil(I / 4),
+and times on B's wire are given 8 cycles of slack each way, as in the NAK
+count check, for the lane FIFO crossing.
+
+- The second selective NAK of the flit leaves 9 or 10 outgoing flits of B
+  after the first. A NAK up to 12 flits after the first is taken for the
+  copy, so a late copy fails this check rather than pass for a re-NAK.
+- The copies of the flit on A's wire equal one plus the NAKs that A must act
+  on: the first NAK if it arrived, the copy only if the first was lost, and
+  every later NAK that arrived while the flit was unacknowledged. A later NAK
+  that arrives within W + 4 flit times after a resend of the flit (W is the
+  resend filter window of the width), or within 4 flit times before the
+  freeing ack, may go either way, and so may one copy for each go-back-N NAK
+  of the flit or an earlier one and for each replay timeout.
+- A NAK after the copy that follows a resend of a higher number to B, and
+  comes sooner than the counter could, is the renewal, taken once. Every
+  other one is a re-NAK and must follow the NAK before it by 4Q + 3 to 5Q +
+  3 cycles plus one flit time, or nine flit times in the burst cases where up
+  to eight lower numbers can go first. The 3 cycles are the 2 cycles from
+  the fifth tick to the NAK output and the one-cycle hold.
+- The flit reaches B no later than that latest re-NAK time plus 13 cycles
+  after its last NAK, so no re-NAK was missed. The 13 cycles allow a re-NAK
+  that falls due while the flit is in B's receive path, taken as the 12
+  cycles that a clean flit may need to its first message word.
+- The loss to freeing ack, from the first lane word of the lost flit at A's
+  port to the arrival at A of the first good flit whose ack covers it, is at
+  most the reference plus the extra steps below and a slack of two flit
+  times and 8 cycles. The ack is cumulative, so a flit also gets the bound of
+  any lost flit ahead of it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Case
+     - Extra over the reference
+   * - copy_filtered, lost_copy
+     - None
+   * - lost_first_nak, burst_naks_lost, burst_naks_lost_overflow,
+       lost_nak_x2, lost_nak_x1
+     - 10 flit times, the latest copy
+   * - lost_both, resend_lost_again
+     - 10 flit times and one latest re-NAK wait (5Q + 3 cycles and a flit
+       time)
+   * - renak_not_filtered
+     - 10 flit times and three latest re-NAK waits
+   * - renewal_not_filtered
+     - For X, the reference loss to first resend and one flit time, the
+       time for the resend of X+1 to reach B after the lost resend of X
+
+The specification fixes the round trip but not the turnarounds inside each
+end, so the bound does not start from 2 x 400 ns. It starts from the loop of
+a plain loss in the same run at the same width and channel, and adds what
+the specification's rules add to it. The reference loops are printed as
+MEASURED lines with the least round trip of the run.
+
+Each case also requires no replay timeout at A, no transmit protocol error,
+no retrain, the NAK count bound for every number B NAKs in the run, and the
+scoreboard after a drain. With the copy, the NAK count check of the harness
+allows 3 + floor(T / I) selective NAKs per record, and 1 + floor(Tg / I)
+go-back-N NAKs, with I taken at the width trained when the record opened.
+
+The cases run in link_recovery (default build, all eleven, with
+burst_naks_lost_overflow in a REORDER_DEPTH 32 build that ``run.sh`` picks
+as for reorder_overflow) and link_lanes2_recovery (MAX_LANES 2, all but
+lost_nak_x2, because x2 is the full width there, so lost_nak_x1 loses one
+lane).
+
+The table gives seed 1 in both entries, each run alone, first on the RTL
+before the loss recovery change (RENAK_INTERVAL 512, no copy and no filter)
+and then on the RTL with it (RENAK_INTERVAL 200). Figures are at x4 and, after
+the slash, at x2 in link_lanes2_recovery. The reference loop was 972 ns at x4
+and 964 ns at x2, and the least round trip 402 ns in both.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 36 44
+
+   * - Case
+     - Before the change
+     - With the change
+   * - copy_filtered
+     - Fails, no copy
+     - Passes. Copy 9 flits after the first, 2 copies of X, 980 ns. The copy
+       reached A 7.2 cycles after the resend left A's port
+   * - lost_first_nak
+     - Fails. No copy (the next NAK came 326 / 158 flits later), re-NAK 939
+       / 910 cycles after the first NAK, loss to freeing ack 3,580 / 3,492 ns
+       against 1,090 / 1,178 ns
+     - Passes. Copy 9 flits after the first, 1,052 / 1,108 ns
+   * - lost_copy
+     - Fails, no copy
+     - Passes, 980 / 964 ns
+   * - lost_both
+     - Fails. No copy, re-NAK 939 / 910 cycles, 3,580 / 3,492 ns against
+       2,948 / 3,072 ns
+     - Passes. Re-NAK 233.3 / 224.6 cycles after the copy (allowed 207 to
+       279 / 215 to 292), 1,700 / 1,732 ns
+   * - resend_lost_again
+     - Fails, no copy. The renewal came first, through a resend of the NAK
+       front
+     - Passes. Re-NAK 233.3 / 224.6 cycles after the copy, then a renewal,
+       4 copies of X as the NAKs ask, 1,700 / 1,732 ns
+   * - burst_naks_lost
+     - Fails (24 checks). No copies, re-NAKs 939 / 910 cycles, 3,580 /
+       3,492 ns
+     - Passes. Every copy 9 flits after its first NAK, 1,060 to 1,068 /
+       1,124 ns against 1,090 / 1,178 ns
+   * - burst_naks_lost_overflow
+     - Fails (16 checks). No copies, recovered by the go-back-N of the
+       overflow in 1,212 / 1,460 ns
+     - Passes. Copies 9 flits after their first NAKs, 3 copies of each flit
+       (the go-back-N adds one), 1,060 to 1,068 / 1,124 ns
+   * - lost_nak_x2
+     - Fails. Next NAK 148 flits later, re-NAK 852 cycles, 3,360 ns against
+       1,206 ns
+     - Passes, 1,136 ns (reference 992 ns)
+   * - lost_nak_x1
+     - Fails. Next NAK 49 / 58 flits later, 2,684 / 2,924 ns against 1,522 /
+       1,474 ns
+     - Passes, 1,404 / 1,356 ns (reference 1,116 / 1,068 ns)
+   * - renewal_not_filtered
+     - Fails, no copies
+     - Passes. Renewal 24.5 / 30.2 cycles after the resend of X+1 reached B,
+       answered by a third copy of X, 1,516 / 1,508 ns against 1,538 / 1,546
+       ns
+   * - renak_not_filtered
+     - Fails. No copy, a re-NAK 1,025 cycles after the NAK before it, and a
+       replay timeout
+     - Passes. Re-NAKs 233.3 and 262.1 / 224.6 and 247.7 cycles after the
+       NAK before them and a renewal, each answered by a resend, 2,724 /
+       2,660 ns
+
+The eleven cases of link_recovery also pass at seeds 2 and 3, run outside
+``make test`` on the same version. With their harness builds up to date,
+link_recovery took 58 s and link_lanes2_recovery 34 s, and each took about
+6 minutes with its two harness builds on a loaded machine.
+
 
 Each shipped build other than the default runs three tests in its own
 ``make test`` entry, at seed 1: clean_x4 (mixed traffic with random TREADY on

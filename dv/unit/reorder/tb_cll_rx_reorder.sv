@@ -28,6 +28,7 @@ module tb_cll_rx_reorder
   logic nak_valid;
   cll_nak_t nak;
   logic nak_pop;
+  logic flit_sent;
   cll_ro_events_t events;
 
   cll_rx_reorder #(
@@ -48,6 +49,7 @@ module tb_cll_rx_reorder
       .nak_valid_o(nak_valid),
       .nak_o      (nak),
       .nak_pop_i  (nak_pop),
+      .flit_sent_i(flit_sent),
       .events_o   (events)
   );
 
@@ -56,9 +58,13 @@ module tb_cll_rx_reorder
   longint unsigned cycle = 0;
   always @(posedge clk) cycle <= cycle + 1;
 
+  // +max_errors=N shows more than the first 19 errors
+  int unsigned max_errors = 20;
+  initial void'($value$plusargs("max_errors=%d", max_errors));
+
   task automatic fail(input string msg);
     errors++;
-    if (errors < 20) $display("ERROR @%0d: %s", cycle, msg);
+    if (errors < max_errors) $display("ERROR @%0d: %s", cycle, msg);
   endtask
 
   function automatic logic [31:0] pattern(input int unsigned abs_seq, input int unsigned word);
@@ -150,9 +156,23 @@ module tb_cll_rx_reorder
     int unsigned abs_seq;
     bit gbn;
     longint unsigned at;
+    int unsigned flit;
   } nak_rec_t;
-  nak_rec_t nak_log  [$];  // every NAK popped, for directed checks
+  typedef nak_rec_t nak_list_t[$];
+  nak_rec_t nak_log[$];  // every NAK popped, for directed checks
   nak_rec_t nak_inbox[$];  // NAKs that reach the sender model
+
+  // Outgoing flits. In flit mode one leaves every out_period cycles (up to
+  // out_period_max when that is larger) while out_count is below out_limit. Each
+  // strobes flit_sent and takes the NAK on offer, as the control fill does.
+  // Otherwise a NAK is taken whenever the pop period allows and no flit is
+  // strobed, so no copy ever ripens.
+  bit out_flit_mode = 1'b0;
+  int unsigned out_period = 1;
+  int unsigned out_period_max = 0;
+  int unsigned out_limit = 0;
+  int unsigned out_count = 0;
+  int unsigned out_timer = 0;
 
   function automatic int unsigned to_abs(input logic [SEQ_W-1:0] seq, input int unsigned near);
     int unsigned near_seq;
@@ -165,16 +185,33 @@ module tb_cll_rx_reorder
 
   // Decided on the falling edge so the NAK logged is the one the engine pops
   always @(negedge clk) begin
+    bit take;
     nak_pop = 1'b0;
+    flit_sent = 1'b0;
+    take = 1'b0;
     if (rst_n) begin
-      if (pop_timer != 0) pop_timer--;
-      if (nak_valid && !nak_pop && pop_timer == 0) begin
+      if (out_flit_mode) begin
+        if (out_timer != 0) out_timer--;
+        if (out_timer == 0 && out_count < out_limit) begin
+          flit_sent = 1'b1;
+          take = nak_valid;
+          out_timer = (out_period_max > out_period) ? $urandom_range(out_period_max, out_period) :
+              out_period;
+        end
+      end else begin
+        if (pop_timer != 0) pop_timer--;
+        if (nak_valid && pop_timer == 0) begin
+          take = 1'b1;
+          pop_timer = pop_period - 1;
+        end
+      end
+      if (take) begin
         nak_rec_t rec;
         nak_pop = 1'b1;
-        pop_timer = pop_period - 1;
         rec.abs_seq = to_abs(nak.seq, model_expected);
         rec.gbn = nak.gbn;
         rec.at = cycle;
+        rec.flit = out_count;
         nak_log.push_back(rec);
         if (nak.gbn) begin
           if (nak.seq != expected) fail("go-back-N NAK is not for E");
@@ -195,6 +232,7 @@ module tb_cll_rx_reorder
         end
         if ($urandom_range(99) >= nak_drop_percent) nak_inbox.push_back(rec);
       end
+      if (flit_sent) out_count++;
     end
   end
 
@@ -316,6 +354,12 @@ module tb_cll_rx_reorder
     nak_drop_percent = 0;
     gap_percent = 0;
     pop_period = 2;
+    out_flit_mode = 1'b0;
+    out_period = 1;
+    out_period_max = 0;
+    out_limit = 0;
+    out_count = 0;
+    out_timer = 0;
     count_overflow = 0;
     count_duplicate = 0;
     count_renak = 0;
@@ -1010,6 +1054,761 @@ module tb_cll_rx_reorder
     finish_test("renak_order_wrap", e0);
   endtask
 
+  // Loss recovery figures of the specification: the NAK copy, its queue, and
+  // the line rate and core clock that set three flit times
+  localparam int unsigned COPY_SPACING = 9;
+  localparam int unsigned COPY_LATEST = 10;
+  localparam int unsigned COPY_DEPTH = 8;
+  localparam int unsigned LANE_GBPS = 64;
+  localparam int unsigned CORE_MHZ = 360;
+  localparam int unsigned FULL_WIDTH_LOG2 = $clog2(MAX_LANES);
+
+  // Three flits over the trained width in core cycles, rounded up
+  function automatic int unsigned three_flit_times(input int unsigned width_log2);
+    int unsigned lanes = 1 << width_log2;
+    return (3 * FLIT_BITS * CORE_MHZ + 1000 * LANE_GBPS * lanes - 1) / (1000 * LANE_GBPS * lanes);
+  endfunction
+
+  // Quarter tick Q: a quarter of the re-NAK interval I, rounded up
+  function automatic int unsigned quarter_tick(input int unsigned interval,
+                                               input int unsigned width_log2);
+    return (interval + three_flit_times(width_log2) + 3) / 4;
+  endfunction
+
+  function automatic nak_list_t naks_of(input int unsigned abs_seq, input bit gbn);
+    nak_list_t list;
+    foreach (nak_log[i])
+    if (nak_log[i].abs_seq == abs_seq && nak_log[i].gbn == gbn) list.push_back(nak_log[i]);
+    return list;
+  endfunction
+
+  // Outgoing flit and cycle of the first NAK of a number
+  function automatic int unsigned first_flit(input int unsigned abs_seq, input bit gbn);
+    foreach (nak_log[i])
+    if (nak_log[i].abs_seq == abs_seq && nak_log[i].gbn == gbn) return nak_log[i].flit;
+    return 0;
+  endfunction
+
+  function automatic longint unsigned first_at(input int unsigned abs_seq, input bit gbn);
+    foreach (nak_log[i])
+    if (nak_log[i].abs_seq == abs_seq && nak_log[i].gbn == gbn) return nak_log[i].at;
+    return 0;
+  endfunction
+
+  function automatic bit copy_in_place(input nak_rec_t first, input nak_rec_t copy);
+    return copy.flit >= first.flit + COPY_SPACING && copy.flit <= first.flit + COPY_LATEST;
+  endfunction
+
+  task automatic start_out_flits(input int unsigned period, input int unsigned period_max);
+    out_flit_mode = 1'b1;
+    out_period = period;
+    out_period_max = period_max;
+    out_timer = 0;
+    out_limit = '1;
+  endtask
+
+  task automatic wait_out(input int unsigned count);
+    if (out_limit < count) begin
+      fail($sformatf("waiting for outgoing flit %0d past the limit %0d", count, out_limit));
+      return;
+    end
+    while (out_count < count) @(negedge clk);
+  endtask
+
+  task automatic wait_naks(input int unsigned abs_seq, input bit gbn, input int unsigned count,
+                           input int unsigned limit);
+    int unsigned waited = 0;
+    while (nak_count(
+        abs_seq, gbn
+    ) < count && waited < limit) begin
+      @(negedge clk);
+      waited++;
+    end
+  endtask
+
+  task automatic wait_renaks(input int unsigned count, input int unsigned limit);
+    int unsigned waited = 0;
+    while (count_renak < count && waited < limit) begin
+      @(negedge clk);
+      waited++;
+    end
+    // The event may trail its NAK by a cycle
+    idle_cycles(3);
+  endtask
+
+  // First NAK and its copy of one number, or a failure
+  task automatic first_and_copy(input string label, input int unsigned abs_seq,
+                                output nak_rec_t first, output nak_rec_t copy, output bit ok);
+    nak_list_t pops;
+    ok = 1'b0;
+    wait_naks(abs_seq, 1'b0, 2, 400);
+    pops = naks_of(abs_seq, 1'b0);
+    if (pops.size() < 2) begin
+      fail($sformatf(
+           "%s: %0d NAKs of %0d, expected the first and its copy", label, pops.size(), abs_seq));
+      return;
+    end
+    first = pops[0];
+    copy  = pops[1];
+    if (!copy_in_place(first, copy)) begin
+      fail($sformatf(
+           "%s: copy of %0d on outgoing flit %0d after the first",
+           label,
+           abs_seq,
+           copy.flit - first.flit
+           ));
+      return;
+    end
+    ok = 1'b1;
+  endtask
+
+  // Flits out at one period; gap 10 to 12 found by a good flit, then a failed
+  // flit NAKed at once. Each first NAK goes out once more on the ninth or tenth
+  // outgoing flit after it, counted in flits and not in time.
+  task automatic copy_spacing_run(input int unsigned period, input int unsigned period_max,
+                                  input int unsigned interval);
+    int unsigned renaks_before;
+    reset_all();
+    cfg.renak_interval   = 16'(interval);
+    link_ctrl.width_log2 = WIDTH_LOG_W'(FULL_WIDTH_LOG2);
+    start_out_flits(period, period_max);
+    for (int unsigned i = 0; i < 10; i++) send_data(i);
+    send_data(13);
+    wait_naks(12, 1'b0, 1, 8 * (period_max > period ? period_max : period) + 100);
+    if (nak_count(12, 0) == 0) begin
+      fail("gap 10 to 12 not NAKed");
+    end else begin
+      wait_out(first_flit(12, 1'b0) + COPY_LATEST + 3);
+      for (int unsigned x = 10; x <= 12; x++) begin
+        nak_list_t pops = naks_of(x, 1'b0);
+        if (pops.size() != 2) begin
+          fail(
+              $sformatf(
+              "period %0d: %0d NAKs of %0d, expected the first and one copy", period, pops.size(), x
+              ));
+        end else if (!copy_in_place(pops[0], pops[1])) begin
+          fail($sformatf(
+               "period %0d: copy of %0d on outgoing flit %0d after the first",
+               period,
+               x,
+               pops[1].flit - pops[0].flit
+               ));
+        end
+      end
+    end
+    if (count_renak != 0) fail($sformatf("period %0d: copy counted as a re-NAK", period));
+    for (int unsigned i = 10; i < 13; i++) send_data(i);
+    wait_released(14, 100);
+
+    // The NAK of a failed flit is a first NAK too
+    for (int unsigned i = 14; i < 17; i++) send_data(i);
+    send_bad(17);
+    renaks_before = count_renak;
+    wait_naks(17, 1'b0, 1, 8 * (period_max > period ? period_max : period) + 100);
+    if (nak_count(17, 0) == 0) begin
+      fail("failed flit 17 not NAKed");
+    end else begin
+      nak_list_t pops;
+      wait_out(first_flit(17, 1'b0) + COPY_LATEST + 3);
+      pops = naks_of(17, 1'b0);
+      if (pops.size() != 2 || !copy_in_place(pops[0], pops[1]))
+        fail($sformatf("period %0d: NAK of failed flit 17 not copied once in place", period));
+    end
+    if (count_renak != renaks_before) fail("copy of an early NAK counted as a re-NAK");
+    send_data(17);
+    wait_released(18, 100);
+    begin
+      int unsigned naks_before = nak_log.size();
+      wait_out(out_count + 2 * COPY_LATEST);
+      if (nak_log.size() != naks_before) fail("NAK after every flit arrived");
+    end
+  endtask
+
+  task automatic test_copy_spacing();
+    int unsigned e0 = errors;
+    copy_spacing_run(1, 0, RENAK_INTERVAL);
+    copy_spacing_run(2, 0, RENAK_INTERVAL);
+    copy_spacing_run(3, 0, RENAK_INTERVAL);
+    copy_spacing_run(1, 6, RENAK_INTERVAL);
+    // Sparse flits with the re-NAK off, so only the flit count can ripen a copy
+    copy_spacing_run(50, 0, 0);
+    finish_test("copy_spacing", e0);
+  endtask
+
+  // Nine numbers NAKed on nine flits in a row: the first eight fill the copy
+  // queue and the ninth push is dropped, so that number gets no copy
+  task automatic test_copy_full();
+    int unsigned e0 = errors;
+    int unsigned first_flits[COPY_DEPTH+1];
+    bit ok = 1'b1;
+    reset_all();
+    link_ctrl.width_log2 = WIDTH_LOG_W'(FULL_WIDTH_LOG2);
+    start_out_flits(2, 0);
+    for (int unsigned i = 0; i < 10; i++) send_data(i);
+    send_data(10 + COPY_DEPTH + 1);
+    wait_naks(10 + COPY_DEPTH, 1'b0, 1, 200);
+    for (int unsigned k = 0; k <= COPY_DEPTH; k++) begin
+      if (nak_count(10 + k, 0) == 0) begin
+        fail($sformatf("gap number %0d not NAKed", 10 + k));
+        ok = 1'b0;
+      end else begin
+        first_flits[k] = first_flit(10 + k, 1'b0);
+      end
+    end
+    if (ok) begin
+      if (first_flits[COPY_DEPTH] - first_flits[0] != COPY_DEPTH)
+        fail($sformatf(
+             "nine first NAKs spread over %0d flits at one flit per two cycles",
+             first_flits[COPY_DEPTH] - first_flits[0] + 1
+             ));
+      wait_out(first_flits[COPY_DEPTH] + 2 * COPY_LATEST);
+      for (int unsigned k = 0; k < COPY_DEPTH; k++) begin
+        nak_list_t pops = naks_of(10 + k, 1'b0);
+        if (pops.size() != 2 || !copy_in_place(pops[0], pops[1]))
+          fail($sformatf(
+               "number %0d of a full queue not copied once in place (%0d NAKs)", 10 + k, pops.size()
+               ));
+      end
+      if (nak_count(10 + COPY_DEPTH, 0) != 1)
+        fail($sformatf(
+             "push into a full copy queue not dropped: %0d NAKs of %0d",
+             nak_count(
+                 10 + COPY_DEPTH, 0
+             ),
+             10 + COPY_DEPTH
+             ));
+    end
+    for (int unsigned i = 10; i <= 10 + COPY_DEPTH; i++) send_data(i);
+    wait_released(11 + COPY_DEPTH, 200);
+    finish_test("copy_full", e0);
+  endtask
+
+  // A copy is dropped unsent once its number no longer waits on its NAK
+  task automatic test_copy_withheld();
+    int unsigned e0 = errors;
+    int unsigned flit0;
+    int unsigned renaks_before;
+    int unsigned q;
+    reset_all();
+    link_ctrl.width_log2 = WIDTH_LOG_W'(FULL_WIDTH_LOG2);
+    start_out_flits(2, 0);
+
+    // Stored
+    for (int unsigned i = 0; i < 10; i++) send_data(i);
+    send_data(11);
+    wait_naks(10, 1'b0, 1, 100);
+    flit0 = out_count;
+    wait_out(flit0 + 3);
+    send_data(10);
+    wait_out(flit0 + COPY_LATEST + 4);
+    if (nak_count(10, 0) != 1)
+      fail($sformatf("%0d NAKs of 10 after it was stored", nak_count(10, 0)));
+    wait_released(12, 100);
+
+    // Passed straight to the unpacker after the NAK of its failed copy
+    for (int unsigned i = 12; i < 15; i++) send_data(i);
+    wait_released(15, 100);
+    send_bad(15);
+    wait_naks(15, 1'b0, 1, 100);
+    flit0 = out_count;
+    wait_out(flit0 + 3);
+    send_data(15);
+    wait_out(flit0 + COPY_LATEST + 4);
+    if (nak_count(15, 0) != 1) fail($sformatf("%0d NAKs of 15 after it passed", nak_count(15, 0)));
+    wait_released(16, 100);
+
+    // NAK state cleared: a failed idle NAKs 16 before it is sent, the next good
+    // idle forgets it
+    send_idle(16);
+    send_bad(16);
+    wait_naks(16, 1'b0, 1, 100);
+    flit0 = out_count;
+    send_idle(16);
+    wait_out(flit0 + COPY_LATEST + 4);
+    if (nak_count(16, 0) != 1)
+      fail($sformatf("%0d NAKs of 16 after its NAK state was cleared", nak_count(16, 0)));
+
+    // Due again before the copy ripens: one flit every 50 cycles, so the re-NAK
+    // comes first. Every later NAK of 18 must then be a counted re-NAK.
+    q = quarter_tick(RENAK_INTERVAL, FULL_WIDTH_LOG2);
+    out_period = 50;
+    renaks_before = count_renak;
+    send_data(16);
+    send_data(17);
+    send_data(19);
+    wait_naks(18, 1'b0, 1, 200);
+    if (nak_count(18, 0) == 0) begin
+      fail("gap 18 not NAKed");
+    end else begin
+      nak_list_t pops;
+      wait_out(first_flit(18, 1'b0) + COPY_LATEST + 3);
+      idle_cycles(3);
+      pops = naks_of(18, 1'b0);
+      if (pops.size() < 2) fail("18 not NAKed again once due");
+      if (count_renak - renaks_before != pops.size() - 1)
+        fail($sformatf(
+             "%0d NAKs of 18 and %0d re-NAK events: a copy left after the number was due",
+             pops.size(),
+             count_renak - renaks_before
+             ));
+      for (int unsigned j = 1; j < pops.size(); j++) begin
+        if (pops[j].at - pops[j-1].at < 4 * q + 1 || pops[j].at - pops[j-1].at > 5 * q + 49)
+          fail(
+              $sformatf(
+              "re-NAK of 18 %0d cycles after the NAK before it, Q %0d", pops[j].at - pops[j-1].at, q
+              ));
+      end
+    end
+    out_period = 2;
+    send_data(18);
+    wait_released(20, 200);
+    finish_test("copy_withheld", e0);
+  endtask
+
+  // A waiting go-back-N NAK goes before a ripe copy, and a ripe copy before the
+  // lowest due number. The outgoing flits stop after flit 8 of the first NAK of
+  // 10 while the window fills with 15 missing, and an overflow queues a
+  // go-back-N NAK. Flits 9, 10 and 11 must then carry the go-back-N NAK, the
+  // copy of 10 at its latest flit, and the first NAK of 15.
+  task automatic test_copy_priority();
+    int unsigned e0 = errors;
+    int unsigned flit0;
+    reset_all();
+    cfg.renak_interval   = '0;
+    link_ctrl.width_log2 = WIDTH_LOG_W'(FULL_WIDTH_LOG2);
+    start_out_flits(2, 0);
+    for (int unsigned i = 0; i < 10; i++) send_data(i);
+    wait_released(10, 100);
+    send_data(11);
+    wait_naks(10, 1'b0, 1, 100);
+    if (nak_count(10, 0) == 0) begin
+      fail("gap 10 not NAKed");
+    end else begin
+      flit0 = first_flit(10, 1'b0);
+      out_limit = flit0 + COPY_SPACING;
+      wait_out(flit0 + COPY_SPACING);
+      for (int unsigned i = 12; i < 10 + REORDER_DEPTH; i++) if (i != 15) send_data(i);
+      send_data(10 + REORDER_DEPTH);
+      idle_cycles(4);
+      if (nak_log.size() != 1)
+        fail($sformatf("%0d NAKs while the flits were stopped", nak_log.size()));
+      out_limit = flit0 + COPY_LATEST + 2;
+      wait_out(flit0 + COPY_LATEST + 2);
+      idle_cycles(2);
+      if (nak_log.size() != 4) begin
+        fail($sformatf("%0d NAKs on flits 9 to 11 of 10's first NAK, expected 3", nak_log.size() - 1
+             ));
+      end else begin
+        if (!(nak_log[1].gbn && nak_log[1].abs_seq == 10 && nak_log[1].flit == flit0 + 9))
+          fail("flit 9 does not carry the go-back-N NAK");
+        if (!(!nak_log[2].gbn && nak_log[2].abs_seq == 10 && nak_log[2].flit == flit0 + 10))
+          fail("flit 10 does not carry the copy of 10");
+        if (!(!nak_log[3].gbn && nak_log[3].abs_seq == 15 && nak_log[3].flit == flit0 + 11))
+          fail("flit 11 does not carry the first NAK of 15");
+      end
+      out_limit = '1;
+      wait_out(flit0 + 11 + COPY_LATEST + 2);
+      begin
+        nak_list_t pops = naks_of(15, 1'b0);
+        if (pops.size() != 2 || !copy_in_place(pops[0], pops[1]))
+          fail("first NAK of 15 not copied once in place");
+      end
+    end
+    // The dropped flit is sent again once the window has moved
+    send_data(10);
+    send_data(15);
+    wait_released(10 + REORDER_DEPTH, 8 * REORDER_DEPTH * BEATS_PER_FLIT + 100);
+    send_data(10 + REORDER_DEPTH);
+    wait_released(11 + REORDER_DEPTH, 100);
+    finish_test("copy_priority", e0);
+  endtask
+
+  // Resume empties the copy queue, and the NAK that the resume makes due is
+  // copied in its turn. A partner restart empties it as well.
+  task automatic test_copy_at_resume();
+    int unsigned e0 = errors;
+    int unsigned flit0;
+    int unsigned resume_flit;
+    reset_all();
+    link_ctrl.width_log2 = WIDTH_LOG_W'(FULL_WIDTH_LOG2);
+    start_out_flits(2, 0);
+    for (int unsigned i = 0; i < 10; i++) send_data(i);
+    send_data(11);
+    wait_naks(10, 1'b0, 1, 100);
+    flit0 = first_flit(10, 1'b0);
+    wait_out(flit0 + 3);
+    link_ctrl.resume = 1'b1;
+    link_ctrl.resume_seq = SEQ_W'(10);
+    resume_flit = out_count;
+    @(negedge clk);
+    link_ctrl.resume = 1'b0;
+    wait_out(flit0 + 3 * COPY_LATEST);
+    begin
+      nak_list_t pops = naks_of(10, 1'b0);
+      if (pops.size() != 3) begin
+        fail(
+            $sformatf(
+            "%0d NAKs of 10 across the resume, expected first, resume NAK and its copy", pops.size()
+            ));
+      end else begin
+        if (pops[1].flit > resume_flit + 1)
+          fail($sformatf("NAK of 10 at resume left %0d flits late", pops[1].flit - resume_flit));
+        if (!copy_in_place(pops[1], pops[2]))
+          fail($sformatf("copy of the resume NAK %0d flits after it", pops[2].flit - pops[1].flit));
+      end
+    end
+    send_data(10);
+    wait_released(12, 100);
+
+    send_data(12);
+    send_data(14);
+    wait_naks(13, 1'b0, 1, 100);
+    wait_out(out_count + 3);
+    link_ctrl.resume = 1'b1;
+    link_ctrl.partner_fresh = 1'b1;
+    @(negedge clk);
+    link_ctrl.resume = 1'b0;
+    link_ctrl.partner_fresh = 1'b0;
+    epoch_base = released_abs;
+    model_expected = released_abs;
+    for (int unsigned i = epoch_base; i < HISTORY; i++) received[i] = 1'b0;
+    nak_log.delete();
+    wait_out(out_count + 3 * COPY_LATEST);
+    if (nak_log.size() != 0) fail($sformatf("%0d NAKs after a partner restart", nak_log.size()));
+    for (int unsigned i = 0; i < 5; i++) send_data(epoch_base + i);
+    wait_released(epoch_base + 5, 100);
+    finish_test("copy_at_resume", e0);
+  endtask
+
+  // The NAKs of one missing number, read from the first: at most one copy on
+  // the ninth or tenth outgoing flit, told apart from re-NAKs by the re-NAK
+  // events, then re-NAKs each 4Q+1 to 5Q cycles after the NAK before it. With a
+  // flit leaving every cycle a re-NAK leaves on the cycle it is due, so every
+  // re-NAK of a run falls on one phase of the quarter tick, whose residue is
+  // kept in tick_residue. The residue of each NAK a re-NAK follows is marked in
+  // covered.
+  int tick_residue;
+  bit covered[];
+
+  task automatic check_renak_train(input string label, input nak_list_t pops,
+                                   input int unsigned renaks, input int unsigned q);
+    int copies;
+    copies = int'(pops.size()) - 1 - int'(renaks);
+    if (pops.size() == 0 || copies < 0 || copies > 1) begin
+      fail($sformatf("%s: %0d NAKs with %0d re-NAK events", label, pops.size(), renaks));
+      return;
+    end
+    if (copies == 1 && !copy_in_place(pops[0], pops[1])) begin
+      fail($sformatf(
+           "%s: uncounted NAK %0d flits after the first", label, pops[1].flit - pops[0].flit));
+      return;
+    end
+    for (int j = 1 + copies; j < pops.size(); j++) begin
+      longint unsigned gap = pops[j].at - pops[j-1].at;
+      int residue = int'(pops[j].at % q);
+      if (gap < 4 * q + 1 || gap > 5 * q) begin
+        fail($sformatf(
+             "%s: re-NAK %0d cycles after the NAK before it, Q %0d allows %0d to %0d",
+             label,
+             gap,
+             q,
+             4 * q + 1,
+             5 * q
+             ));
+      end
+      if (tick_residue < 0) tick_residue = residue;
+      else if (residue != tick_residue)
+        fail($sformatf("%s: re-NAK off the phase of the quarter tick", label));
+      covered[pops[j-1].at%q] = 1'b1;
+    end
+  endtask
+
+  // One missing number after another, its first NAK placed at each of the
+  // first phases of the quarter tick in turn, each followed to its renaks-th
+  // re-NAK with a flit leaving every cycle
+  task automatic renak_sweep(input string label, input int unsigned interval,
+                             input int unsigned width_log2, input int unsigned phases,
+                             input int unsigned renaks);
+    int unsigned q;
+    int unsigned number;
+    int unsigned renaks_before;
+    q = quarter_tick(interval, width_log2);
+    covered = new[q];
+    tick_residue = -1;
+    cfg.renak_interval = 16'(interval);
+    link_ctrl.width_log2 = WIDTH_LOG_W'(width_log2);
+    start_out_flits(1, 0);
+    idle_cycles(2 * q);
+    for (int unsigned k = 0; k < phases; k++) begin
+      number = released_abs;
+      while (cycle % q != k) @(negedge clk);
+      renaks_before = count_renak;
+      send_data(number + 1);
+      wait_renaks(renaks_before + renaks, (renaks + 1) * 5 * q + 100);
+      check_renak_train($sformatf("%s I %0d x%0d", label, interval, 1 << width_log2), naks_of(
+                        number, 1'b0), count_renak - renaks_before, q);
+      send_data(number);
+      wait_released(number + 2, 100);
+    end
+    if (phases == q) begin
+      foreach (covered[r]) begin
+        if (!covered[r]) begin
+          fail($sformatf("%s: re-NAK after a NAK at phase %0d of %0d never seen", label, r, q));
+          break;
+        end
+      end
+    end
+  endtask
+
+  task automatic test_renak_phase();
+    int unsigned e0 = errors;
+    reset_all();
+    renak_sweep("renak_phase", RENAK_INTERVAL, FULL_WIDTH_LOG2, quarter_tick(
+                RENAK_INTERVAL, FULL_WIDTH_LOG2), 1);
+    renak_sweep("renak_phase", RENAK_INTERVAL, 0, quarter_tick(RENAK_INTERVAL, 0), 1);
+    finish_test("renak_phase", e0);
+  endtask
+
+  // Register values 0 to 4 at the full width and at x1: 0 turns the re-NAK
+  // off, 1 to 4 give I = value + three flit times
+  task automatic test_renak_small();
+    int unsigned e0 = errors;
+    int unsigned widths[2] = '{FULL_WIDTH_LOG2, 0};
+    foreach (widths[w]) begin
+      reset_all();
+      link_ctrl.width_log2 = WIDTH_LOG_W'(widths[w]);
+      cfg.renak_interval   = '0;
+      start_out_flits(1, 0);
+      send_data(1);
+      idle_cycles(3000);
+      if (count_renak != 0 || nak_count(0, 0) != 2)
+        fail($sformatf(
+             "re-NAK off at x%0d: %0d NAKs of 0 and %0d re-NAK events",
+             1 << widths[w],
+             nak_count(
+                 0, 0
+             ),
+             count_renak
+             ));
+      check_renak_train("renak_small 0", naks_of(0, 1'b0), 0, 1);
+      send_data(0);
+      wait_released(2, 100);
+      for (int unsigned value = 1; value <= 4; value++) begin
+        renak_sweep("renak_small", value, widths[w], quarter_tick(value, widths[w]), 3);
+      end
+    end
+    finish_test("renak_small", e0);
+  endtask
+
+  task automatic test_renak_max();
+    int unsigned e0 = errors;
+    int unsigned widths[2] = '{0, FULL_WIDTH_LOG2};
+    reset_all();
+    foreach (widths[w]) renak_sweep("renak_max", 65535, widths[w], 1, 1);
+    finish_test("renak_max", e0);
+  endtask
+
+  // A number aging when the register is lowered, raised, or turned off and on,
+  // and across a retrain to x1 and back
+  task automatic test_renak_change();
+    int unsigned e0 = errors;
+    int unsigned number;
+    int unsigned q_low;
+    int unsigned q_high;
+    longint unsigned written_at;
+    nak_rec_t first;
+    nak_rec_t copy;
+    bit ok;
+    nak_list_t pops;
+    reset_all();
+    link_ctrl.width_log2 = WIDTH_LOG_W'(FULL_WIDTH_LOG2);
+    start_out_flits(1, 0);
+    q_low = quarter_tick(40, FULL_WIDTH_LOG2);
+
+    // Lowered: the lower value takes effect at once, so the re-NAK is due at
+    // most 5 quarter ticks of the new value after the write
+    q_high = quarter_tick(2000, FULL_WIDTH_LOG2);
+    cfg.renak_interval = 16'd2000;
+    number = released_abs;
+    send_data(number + 1);
+    first_and_copy("lowered", number, first, copy, ok);
+    if (ok) begin
+      while (cycle < copy.at + 5) @(negedge clk);
+      cfg.renak_interval = 16'd40;
+      written_at = cycle;
+      wait_naks(number, 1'b0, 4, 2 * 5 * q_low + 100);
+      pops = naks_of(number, 1'b0);
+      if (pops.size() < 4) begin
+        fail($sformatf("lowered: %0d NAKs of %0d", pops.size(), number));
+      end else begin
+        if (pops[2].at < copy.at + 4 * q_low + 1 || pops[2].at > written_at + 5 * q_low)
+          fail($sformatf(
+               "lowered: re-NAK %0d cycles after the write, Q %0d", pops[2].at - written_at, q_low
+               ));
+        if (pops[3].at - pops[2].at < 4 * q_low + 1 || pops[3].at - pops[2].at > 5 * q_low)
+          fail($sformatf(
+               "lowered: second re-NAK %0d cycles after the first", pops[3].at - pops[2].at));
+      end
+    end
+    send_data(number);
+    wait_released(number + 2, 100);
+
+    // Raised: the next tick waits for the higher count
+    q_high = quarter_tick(400, FULL_WIDTH_LOG2);
+    number = released_abs;
+    send_data(number + 1);
+    first_and_copy("raised", number, first, copy, ok);
+    if (ok) begin
+      while (cycle < copy.at + 5) @(negedge clk);
+      cfg.renak_interval = 16'd400;
+      written_at = cycle;
+      wait_naks(number, 1'b0, 3, 5 * q_high + 100);
+      pops = naks_of(number, 1'b0);
+      if (pops.size() < 3) begin
+        fail($sformatf("raised: %0d NAKs of %0d", pops.size(), number));
+      end else if (pops[2].at + q_low < written_at + 4 * q_high ||
+                   pops[2].at > written_at + 5 * q_high) begin
+        fail($sformatf(
+             "raised: re-NAK %0d cycles after the write, Q %0d then %0d",
+             pops[2].at - written_at,
+             q_low,
+             q_high
+             ));
+      end
+    end
+    send_data(number);
+    wait_released(number + 2, 100);
+
+    // Off and on again
+    cfg.renak_interval = 16'd40;
+    number = released_abs;
+    send_data(number + 1);
+    first_and_copy("off", number, first, copy, ok);
+    if (ok) begin
+      while (cycle < copy.at + 5) @(negedge clk);
+      cfg.renak_interval = '0;
+      idle_cycles(2000);
+      if (nak_count(number, 0) != 2) fail("re-NAK with the register at 0");
+      cfg.renak_interval = 16'd40;
+      written_at = cycle;
+      wait_naks(number, 1'b0, 3, 5 * q_low + 100);
+      pops = naks_of(number, 1'b0);
+      if (pops.size() < 3 || pops[2].at <= written_at || pops[2].at > written_at + 5 * q_low)
+        fail("no re-NAK within 5 quarter ticks after the register was set again");
+    end
+    send_data(number);
+    wait_released(number + 2, 100);
+
+    // Width changed at a retrain: the resume NAK and its copy, then re-NAKs at
+    // the quarter tick of the new width
+    for (int unsigned step = 0; step < 2; step++) begin
+      int unsigned width_log2 = (step == 0) ? 0 : FULL_WIDTH_LOG2;
+      int unsigned q = quarter_tick(40, width_log2);
+      int unsigned resume_flit;
+      number = released_abs;
+      send_data(number + 1);
+      first_and_copy("width", number, first, copy, ok);
+      out_limit = out_count;
+      link_ctrl.active = 1'b0;
+      idle_cycles(20);
+      link_ctrl.width_log2 = WIDTH_LOG_W'(width_log2);
+      link_ctrl.active = 1'b1;
+      link_ctrl.resume = 1'b1;
+      link_ctrl.resume_seq = SEQ_W'(number - epoch_base);
+      resume_flit = out_count;
+      @(negedge clk);
+      link_ctrl.resume = 1'b0;
+      out_limit = '1;
+      wait_naks(number, 1'b0, 6, 2 * 5 * q + 100);
+      pops = naks_of(number, 1'b0);
+      if (pops.size() < 6) begin
+        fail($sformatf(
+             "x%0d after the retrain: %0d NAKs of %0d", 1 << width_log2, pops.size(), number));
+      end else begin
+        if (pops[2].flit > resume_flit + 1) fail("missing number not NAKed at once at the resume");
+        if (!copy_in_place(pops[2], pops[3])) fail("resume NAK not copied in place");
+        for (int unsigned j = 4; j < 6; j++) begin
+          if (pops[j].at - pops[j-1].at < 4 * q + 1 || pops[j].at - pops[j-1].at > 5 * q)
+            fail($sformatf(
+                 "x%0d: re-NAK %0d cycles after the NAK before it, Q %0d",
+                 1 << width_log2,
+                 pops[j].at - pops[j-1].at,
+                 q
+                 ));
+        end
+      end
+      send_data(number);
+      wait_released(number + 2, 100);
+    end
+    finish_test("renak_change", e0);
+  endtask
+
+  // A go-back-N NAK for one E is sent again only once its record has lapsed,
+  // at the fifth quarter tick after it, while dropped flits keep arriving. With
+  // the re-NAK off the record stands.
+  task automatic gbn_lapse_trial(input int unsigned phase, input int unsigned q,
+                                 input bit expect_lapse);
+    int unsigned number;
+    int unsigned k = 0;
+    longint unsigned gbn_at;
+    nak_list_t gbn;
+    number = released_abs;
+    while (cycle % q != phase) @(negedge clk);
+    for (int unsigned i = number + 1; i < number + REORDER_DEPTH; i++) send_data(i);
+    send_data(number + REORDER_DEPTH);
+    wait_naks(number, 1'b1, 1, 20);
+    if (nak_count(number, 1) == 0) begin
+      fail("reorder overflow queued no go-back-N NAK");
+      return;
+    end
+    gbn_at = first_at(number, 1'b1);
+    while (nak_count(
+        number, 1
+    ) < 2 && cycle < gbn_at + 6 * q + 4 * BEATS_PER_FLIT + 20) begin
+      send_data(number + REORDER_DEPTH + k % 2);
+      k++;
+    end
+    gbn = naks_of(number, 1'b1);
+    if (!expect_lapse) begin
+      if (gbn.size() != 1)
+        fail($sformatf("%0d go-back-N NAKs for one E with the re-NAK off", gbn.size()));
+    end else if (gbn.size() != 2) begin
+      fail($sformatf(
+           "%0d go-back-N NAKs for one E over 6 quarter ticks of dropped flits", gbn.size()));
+    end else if (gbn[1].at - gbn[0].at < 4 * q + 2 ||
+                 gbn[1].at - gbn[0].at > 5 * q + BEATS_PER_FLIT + 2) begin
+      // One dropped flit may start after the lapse, and a selective NAK may hold
+      // the go-back-N NAK back for a cycle
+      fail($sformatf(
+           "second go-back-N NAK %0d cycles after the first, Q %0d allows %0d to %0d",
+           gbn[1].at - gbn[0].at,
+           q,
+           4 * q + 2,
+           5 * q + BEATS_PER_FLIT + 2
+           ));
+    end
+    send_data(number);
+    wait_released(number + REORDER_DEPTH, 8 * REORDER_DEPTH * BEATS_PER_FLIT + 100);
+    send_data(number + REORDER_DEPTH);
+    send_data(number + REORDER_DEPTH + 1);
+    wait_released(number + REORDER_DEPTH + 2, 100);
+  endtask
+
+  task automatic test_gbn_record_lapse();
+    int unsigned e0 = errors;
+    int unsigned q;
+    reset_all();
+    link_ctrl.width_log2 = WIDTH_LOG_W'(FULL_WIDTH_LOG2);
+    start_out_flits(1, 0);
+    q = quarter_tick(40, FULL_WIDTH_LOG2);
+    cfg.renak_interval = 16'd40;
+    for (int unsigned t = 0; t < 4; t++) gbn_lapse_trial(t * q / 4, q, 1'b1);
+    q = quarter_tick(RENAK_INTERVAL, FULL_WIDTH_LOG2);
+    cfg.renak_interval = '0;
+    gbn_lapse_trial(0, q, 1'b0);
+    finish_test("gbn_record_lapse", e0);
+  endtask
+
   int unsigned seed = SEED;
 
   initial begin
@@ -1041,6 +1840,16 @@ module tb_cll_rx_reorder
     test_random("random_lost_naks", 1500, REORDER_DEPTH, 6, 0, 0, 30, 0);
     test_random("random_overflow", 2000,
                 2 * REORDER_DEPTH < SEQ_HALF ? 2 * REORDER_DEPTH : SEQ_HALF - 1, 5, 3, 3, 10, 10);
+    test_copy_spacing();
+    test_copy_full();
+    test_copy_withheld();
+    test_copy_priority();
+    test_copy_at_resume();
+    test_renak_phase();
+    test_renak_small();
+    test_renak_max();
+    test_renak_change();
+    test_gbn_record_lapse();
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "reorder testbench failed");
     $finish;

@@ -29,13 +29,13 @@ module tb_cll_tx_seq
   cll_tx_seq #(
       .REPLAY_DEPTH(REPLAY_DEPTH)
   ) dut (
-      .clk_i              (clk),
-      .rst_ni             (rst_n),
-      .cfg_i              (cfg),
-      .link_ctrl_i        (link_ctrl),
-      .flit_valid_i       (flit_valid),
-      .flit_i             (flit),
-      .flit_ready_o       (flit_ready),
+      .clk_i        (clk),
+      .rst_ni       (rst_n),
+      .cfg_i        (cfg),
+      .link_ctrl_i  (link_ctrl),
+      .flit_valid_i (flit_valid),
+      .flit_i       (flit),
+      .flit_ready_o (flit_ready),
       .fb_valid_i   (fb_valid),
       .fb_i         (fb),
       .lane_room_i  (lane_room),
@@ -80,16 +80,21 @@ module tb_cll_tx_seq
     int unsigned seq;
     int unsigned tag;
     longint unsigned at;
+    int unsigned slot;
   } flit_rec_t;
   flit_rec_t flits[$];
   int unsigned tag_of_seq[SEQ_SPACE];
   int unsigned beat_index = 0;
   int unsigned cur_tag;
+  int unsigned line_flits = 0;  // flits on the line since reset, the slot of each
   // A flush cuts the flit on the line; the units after the mux drop it
   always @(posedge clk) begin
-    if (link_ctrl.flush) begin
+    if (!rst_n) begin
       beat_index = 0;
-    end else if (rst_n && beat_valid) begin
+      line_flits = 0;
+    end else if (link_ctrl.flush) begin
+      beat_index = 0;
+    end else if (beat_valid) begin
       if (beat.first != (beat_index == 0)) fail("first flag out of place");
       if (beat.first) cur_tag = beat.data[31:0];
       if (beat.last != (beat_index == BEATS_PER_FLIT - 1)) fail("last flag out of place");
@@ -101,6 +106,8 @@ module tb_cll_tx_seq
         rec.seq = lcw.seq;
         rec.tag = cur_tag;
         rec.at = cycle;
+        rec.slot = line_flits;
+        line_flits++;
         if (lcw.ack != 0 || lcw.nak_seq != 0 || lcw.nak_gbn || lcw.credit_vc != 0 ||
             lcw.credit != 0)
           fail("feedback fields not left at zero for the control fill");
@@ -201,6 +208,383 @@ module tb_cll_tx_seq
       failed++;
       $display("FAIL %s", name);
     end
+  endtask
+
+  // Resend filter and replay count. Each case starts from reset with a full
+  // window of new flits 0 to REPLAY_DEPTH-1, and lane room given one issue slot
+  // at a time, so that every NAK arrives at a known slot distance from the
+  // resend it follows. Distance k means the resend is the k-th latest slot.
+  localparam int unsigned FILTER_SLOTS = 12;
+  localparam int unsigned LANE_GBPS = 64;
+  localparam int unsigned CORE_MHZ = 360;
+  localparam int unsigned ROUND_TRIP_NS = 400;
+  localparam int unsigned FULL_WIDTH_LOG2 = $clog2(MAX_LANES);
+  // Cycles held beyond the interval by the age counter and its flag
+  localparam int unsigned COUNT_EXTRA = 2;
+
+  int unsigned issued = 0;
+  longint unsigned issue_at[$];
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      issued = 0;
+      issue_at.delete();
+    end else if (issue) begin
+      issued++;
+      issue_at.push_back(cycle);
+    end
+  end
+
+  int unsigned count_nak_rx = 0;
+  int unsigned count_gbn_rx = 0;
+  int unsigned count_proto = 0;
+  int unsigned count_retrain = 0;
+  int unsigned count_timeout = 0;
+  always @(posedge clk) begin
+    if (rst_n) begin
+      count_nak_rx += events.nak_rx;
+      count_gbn_rx += events.gbn_rx;
+      count_proto += events.proto_error;
+      count_retrain += retrain_req;
+      count_timeout += events.replay_timeout;
+    end
+  end
+
+  // Three flits over the trained width in core cycles, rounded up
+  function automatic int unsigned three_flit_times(input int unsigned width_log2);
+    int unsigned lanes = 1 << width_log2;
+    return (3 * FLIT_BITS * CORE_MHZ + 1000 * LANE_GBPS * lanes - 1) / (1000 * LANE_GBPS * lanes);
+  endfunction
+
+  // Lets exactly n more flits issue, then withholds lane room
+  task automatic issue_slots(input int unsigned n);
+    int unsigned target = issued + n;
+    int unsigned waited = 0;
+    while (issued < target && waited < 4 * (n + 4) * BEATS_PER_FLIT) begin
+      lane_room = 1'b1;
+      @(negedge clk);
+      waited++;
+    end
+    lane_room = 1'b0;
+    if (issued != target)
+      fail($sformatf("%0d of %0d flits issued with lane room", issued + n - target, n));
+    // Let the last flit reach the line
+    cycles(BEATS_PER_FLIT + 2);
+  endtask
+
+  task automatic restart(input int unsigned width_log2);
+    rst_n = 1'b0;
+    cfg = '0;
+    link_ctrl = '0;
+    fb_valid = 1'b0;
+    flit_valid = 1'b0;
+    lane_room = 1'b0;
+    cycles(3);
+    rst_n = 1'b1;
+    cycles(2);
+    flits.delete();
+    link_ctrl.active = 1'b1;
+    link_ctrl.width_log2 = WIDTH_LOG_W'(width_log2);
+    flit_valid = 1'b1;
+    issue_slots(REPLAY_DEPTH + 2);
+    if (issued != line_flits) fail("issue pulses and flits on the line differ");
+  endtask
+
+  // The flit of the last slot issued must be a resend of seq
+  task automatic last_slot_resends(input string label, input int unsigned seq,
+                                   output int unsigned slot);
+    slot = 0;
+    if (flits.size() == 0 || !flits[$].is_data || flits[$].seq != seq) begin
+      fail($sformatf("%s: slot after the NAK does not resend %0d", label, seq));
+    end else begin
+      slot = flits[$].slot;
+      if (slot != issued - 1) fail($sformatf("%s: resend not in the last slot", label));
+    end
+  endtask
+
+  // Resends of seq among the flits from index first on
+  function automatic int unsigned resends_of(input int unsigned seq, input int unsigned first);
+    int unsigned n = 0;
+    foreach (flits[i]) if (i >= first && flits[i].is_data && flits[i].seq == seq) n++;
+    return n;
+  endfunction
+
+  // A selective NAK of seq, then its resend in the next slot
+  task automatic nak_and_resend(input string label, input int unsigned seq,
+                                output int unsigned slot);
+    send_fb(1023, seq, 1'b0);
+    cycles(6);
+    issue_slots(1);
+    last_slot_resends(label, seq, slot);
+  endtask
+
+  // A selective NAK of seq that arrives with the resend at slot distance k,
+  // then 20 slots: one resend if it is acted on, none if it is filtered. It is
+  // counted as received and never as a protocol error.
+  task automatic nak_at_distance(input string label, input int unsigned seq,
+                                 input int unsigned slot, input int unsigned k, input bit acted);
+    int unsigned nak_before;
+    int unsigned proto_before;
+    int unsigned first;
+    if (issued - slot > k) begin
+      fail($sformatf("%s: already %0d slots past the resend", label, issued - slot));
+      return;
+    end
+    issue_slots(k - (issued - slot));
+    nak_before = count_nak_rx;
+    proto_before = count_proto;
+    first = flits.size();
+    send_fb(1023, seq, 1'b0);
+    cycles(6);
+    issue_slots(20);
+    if (resends_of(seq, first) != (acted ? 1 : 0))
+      fail($sformatf(
+           "%s: NAK of %0d at slot distance %0d gave %0d resends, expected %0d",
+           label,
+           seq,
+           k,
+           resends_of(
+               seq, first
+           ),
+           acted ? 1 : 0
+           ));
+    if (count_nak_rx - nak_before != 1) fail($sformatf("%s: NAK not counted as received", label));
+    if (count_proto != proto_before) fail($sformatf("%s: NAK counted as a protocol error", label));
+  endtask
+
+  task automatic test_filter_copy();
+    int unsigned e0 = errors;
+    int unsigned slot;
+    int unsigned first;
+    int unsigned distances[4] = '{1, 6, 10, FILTER_SLOTS};
+    int unsigned proto_before = count_proto;
+    int unsigned timeouts_before;
+
+    // Resent for a NAK
+    foreach (distances[d]) begin
+      restart(FULL_WIDTH_LOG2);
+      nak_and_resend("filter_copy", 5, slot);
+      nak_at_distance("filter_copy", 5, slot, distances[d], 1'b0);
+    end
+
+    // Resent by the replay timer
+    restart(FULL_WIDTH_LOG2);
+    cfg.replay_timeout = 16'd200;
+    timeouts_before = count_timeout;
+    while (count_timeout == timeouts_before && issue_at[$] + 400 > cycle) @(negedge clk);
+    if (count_timeout == timeouts_before) fail("filter_copy timer: no replay timeout");
+    cfg.replay_timeout = 16'hFFFF;
+    issue_slots(1);
+    last_slot_resends("filter_copy timer", 0, slot);
+    nak_at_distance("filter_copy timer", 0, slot, 6, 1'b0);
+
+    // Resent by a go-back-N: the filtered NAK of 5 leaves the pass in order
+    restart(FULL_WIDTH_LOG2);
+    send_fb(1023, 2, 1'b1);
+    cycles(6);
+    issue_slots(4);
+    last_slot_resends("filter_copy go-back-N", 5, slot);
+    issue_slots(5);
+    first = flits.size();
+    send_fb(1023, 5, 1'b0);
+    cycles(6);
+    issue_slots(REPLAY_DEPTH);
+    begin
+      int unsigned next = 11;
+      for (int unsigned i = first; i < flits.size(); i++) begin
+        if (flits[i].is_data) begin
+          if (flits[i].seq != next) begin
+            fail($sformatf("filter_copy go-back-N: resent %0d, expected %0d", flits[i].seq, next));
+            break;
+          end
+          next++;
+        end
+      end
+      if (next != REPLAY_DEPTH) fail($sformatf("filter_copy go-back-N stopped at %0d", next));
+    end
+    if (count_proto != proto_before) fail("filter_copy: protocol error counted");
+    check("filter_copy", e0);
+  endtask
+
+  task automatic test_filter_edge();
+    int unsigned e0 = errors;
+    int unsigned slot;
+    for (int unsigned k = FILTER_SLOTS + 1; k <= FILTER_SLOTS + 2; k++) begin
+      restart(FULL_WIDTH_LOG2);
+      nak_and_resend("filter_edge", 5, slot);
+      nak_at_distance("filter_edge", 5, slot, k, 1'b1);
+    end
+    check("filter_edge", e0);
+  endtask
+
+  // A go-back-N NAK of a number just resent starts the go-back-N
+  task automatic test_filter_gbn();
+    int unsigned e0 = errors;
+    int unsigned slot;
+    int unsigned first;
+    int unsigned gbn_before;
+    int unsigned proto_before = count_proto;
+    for (int unsigned k = 1; k <= FILTER_SLOTS; k += FILTER_SLOTS - 1) begin
+      restart(FULL_WIDTH_LOG2);
+      nak_and_resend("filter_gbn", 7, slot);
+      issue_slots(k - 1);
+      first = flits.size();
+      gbn_before = count_gbn_rx;
+      send_fb(1023, 7, 1'b1);
+      cycles(6);
+      issue_slots(REPLAY_DEPTH);
+      begin
+        int unsigned next = 7;
+        for (int unsigned i = first; i < flits.size(); i++) begin
+          if (flits[i].is_data) begin
+            if (flits[i].seq != next) begin
+              fail($sformatf("filter_gbn: resent %0d, expected %0d", flits[i].seq, next));
+              break;
+            end
+            next++;
+          end
+        end
+        if (next != REPLAY_DEPTH)
+          fail($sformatf("filter_gbn: go-back-N at slot distance %0d stopped at %0d", k, next));
+      end
+      if (count_gbn_rx - gbn_before != 1) fail("filter_gbn: go-back-N NAK not counted");
+      if (count_proto != proto_before) fail("filter_gbn: protocol error counted");
+    end
+    check("filter_gbn", e0);
+  endtask
+
+  // Slots in one round trip at the trained width: the specification's round
+  // trip over the flit time, rounded down
+  function automatic int unsigned round_trip_slots(input int unsigned width_log2);
+    return ROUND_TRIP_NS * LANE_GBPS * (1 << width_log2) / FLIT_BITS;
+  endfunction
+
+  // First NAK, its copy filtered, then a renewal a round trip after the resend
+  task automatic test_renewal_kept();
+    int unsigned e0 = errors;
+    int unsigned widths[2] = '{FULL_WIDTH_LOG2, 0};
+    int unsigned slot;
+    foreach (widths[w]) begin
+      restart(widths[w]);
+      nak_and_resend("renewal_kept", 9, slot);
+      nak_at_distance("renewal_kept copy", 9, slot, 10, 1'b0);
+      nak_at_distance("renewal_kept", 9, slot, round_trip_slots(widths[w]), 1'b1);
+    end
+    check("renewal_kept", e0);
+  endtask
+
+  // Re-NAKs a round trip after each resend, after a renewal, are each acted on
+  task automatic test_renak_kept();
+    int unsigned e0 = errors;
+    int unsigned widths[2] = '{FULL_WIDTH_LOG2, 0};
+    int unsigned slot;
+    foreach (widths[w]) begin
+      restart(widths[w]);
+      nak_and_resend("renak_kept", 9, slot);
+      for (int unsigned n = 0; n < 3; n++) begin
+        nak_at_distance("renak_kept", 9, slot, round_trip_slots(widths[w]), 1'b1);
+        for (int unsigned i = 0; i < flits.size(); i++) begin
+          if (flits[i].is_data && flits[i].seq == 9) slot = flits[i].slot;
+        end
+      end
+    end
+    check("renak_kept", e0);
+  endtask
+
+  // Two resends of the oldest flit with replay_limit 1: the second one counts,
+  // and asks for retrain, when it comes at least the count interval after the
+  // first. The NAKs are 14 or more slots apart so that none is filtered.
+  task automatic count_trial(input int unsigned width_log2, input int unsigned interval,
+                             input int unsigned spacing, output longint unsigned measured,
+                             output bit retrained);
+    int unsigned slot_a;
+    int unsigned retrain_before;
+    longint unsigned a_at;
+    restart(width_log2);
+    cfg.renak_interval = 16'(interval);
+    cfg.replay_limit = 8'd1;
+    retrain_before = count_retrain;
+    nak_and_resend("count_interval", 0, slot_a);
+    a_at = issue_at[slot_a];
+    issue_slots(FILTER_SLOTS + 2);
+    if (cycle + 8 > a_at + spacing) begin
+      fail($sformatf("count_interval: spacing %0d too short for the filter", spacing));
+      measured  = 0;
+      retrained = 0;
+      return;
+    end
+    while (cycle + 8 < a_at + spacing) @(negedge clk);
+    send_fb(1023, 0, 1'b0);
+    while (cycle < a_at + spacing) @(negedge clk);
+    issue_slots(1);
+    last_slot_resends("count_interval", 0, slot_a);
+    measured = issue_at[issued-1] - a_at;
+    cycles(10);
+    retrained = count_retrain != retrain_before;
+    if (count_retrain - retrain_before > 1) fail("count_interval: more than one retrain request");
+  endtask
+
+  // A first counted resend A, a second B just short of the interval, then a
+  // third C short of the interval after B but past it after A: C counts
+  task automatic count_from_counted(input int unsigned width_log2, input int unsigned interval,
+                                    input int unsigned threshold);
+    int unsigned slot;
+    int unsigned retrain_before;
+    longint unsigned a_at;
+    restart(width_log2);
+    cfg.renak_interval = 16'(interval);
+    cfg.replay_limit = 8'd1;
+    retrain_before = count_retrain;
+    nak_and_resend("count_interval", 0, slot);
+    a_at = issue_at[slot];
+    issue_slots(FILTER_SLOTS + 2);
+    while (cycle + 8 < a_at + threshold - 1) @(negedge clk);
+    send_fb(1023, 0, 1'b0);
+    while (cycle < a_at + threshold - 1) @(negedge clk);
+    issue_slots(1);
+    last_slot_resends("count_interval", 0, slot);
+    if (issue_at[issued-1] - a_at >= threshold)
+      fail("count_interval: B not placed short of the interval");
+    cycles(4);
+    if (count_retrain != retrain_before) fail("count_interval: B counted inside the interval");
+    issue_slots(FILTER_SLOTS + 2);
+    send_fb(1023, 0, 1'b0);
+    cycles(6);
+    issue_slots(1);
+    last_slot_resends("count_interval", 0, slot);
+    cycles(10);
+    if (count_retrain - retrain_before != 1)
+      fail("count_interval: C past the interval from the last counted resend did not count");
+  endtask
+
+  task automatic test_count_interval();
+    int unsigned e0 = errors;
+    int unsigned widths[2] = '{FULL_WIDTH_LOG2, 0};
+    foreach (widths[w]) begin
+      int unsigned interval = 100;
+      int unsigned threshold = interval + three_flit_times(widths[w]) + COUNT_EXTRA;
+      bit below = 1'b0;
+      bit above = 1'b0;
+      for (int unsigned spacing = threshold - 3; spacing <= threshold + 3; spacing++) begin
+        longint unsigned measured;
+        bit retrained;
+        count_trial(widths[w], interval, spacing, measured, retrained);
+        if (measured != 0) begin
+          if (measured < threshold) below = 1'b1;
+          else above = 1'b1;
+          if (retrained != (measured >= threshold))
+            fail($sformatf(
+                 "count_interval x%0d: resends %0d cycles apart %0s, the interval is %0d",
+                 1 << widths[w],
+                 measured,
+                 retrained ? "counted" : "not counted",
+                 threshold
+                 ));
+        end
+      end
+      if (!below || !above) fail("count_interval: spacings did not straddle the interval");
+      count_from_counted(widths[w], interval, threshold);
+    end
+    check("count_interval", e0);
   endtask
 
   initial begin
@@ -457,6 +841,13 @@ module tb_cll_tx_seq
       fail($sformatf("slot event sum %0d, line %0d", event_slots, seen_slots));
     if (line_new == 0 || line_replay == 0 || line_idle == 0) fail("a flit kind never left");
     check("flit_events", e0);
+
+    test_filter_copy();
+    test_filter_edge();
+    test_filter_gbn();
+    test_renewal_kept();
+    test_renak_kept();
+    test_count_interval();
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "sequencer testbench failed");

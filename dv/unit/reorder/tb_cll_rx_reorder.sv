@@ -138,6 +138,7 @@ module tb_cll_rx_reorder
   int unsigned count_renak = 0;
   int unsigned count_proto = 0;
   int unsigned count_fresh = 0;
+  int unsigned count_nak_sent = 0;
   always @(posedge clk) begin
     if (rst_n) begin
       count_overflow += events.overflow_gbn;
@@ -145,6 +146,7 @@ module tb_cll_rx_reorder
       count_renak += events.renak;
       count_proto += events.proto_error;
       count_fresh += events.fresh_discard;
+      count_nak_sent += events.nak_sent;
     end
   end
 
@@ -173,6 +175,7 @@ module tb_cll_rx_reorder
   int unsigned out_limit = 0;
   int unsigned out_count = 0;
   int unsigned out_timer = 0;
+  longint unsigned out_at[$];  // cycle of each outgoing flit
 
   function automatic int unsigned to_abs(input logic [SEQ_W-1:0] seq, input int unsigned near);
     int unsigned near_seq;
@@ -232,7 +235,10 @@ module tb_cll_rx_reorder
         end
         if ($urandom_range(99) >= nak_drop_percent) nak_inbox.push_back(rec);
       end
-      if (flit_sent) out_count++;
+      if (flit_sent) begin
+        out_at.push_back(cycle);
+        out_count++;
+      end
     end
   end
 
@@ -360,11 +366,13 @@ module tb_cll_rx_reorder
     out_limit = 0;
     out_count = 0;
     out_timer = 0;
+    out_at.delete();
     count_overflow = 0;
     count_duplicate = 0;
     count_renak = 0;
     count_proto = 0;
     count_fresh = 0;
+    count_nak_sent = 0;
     idle_cycles(2);
   endtask
 
@@ -1054,11 +1062,13 @@ module tb_cll_rx_reorder
     finish_test("renak_order_wrap", e0);
   endtask
 
-  // Loss recovery figures of the specification: the NAK copy, its queue, and
-  // the line rate and core clock that set three flit times
+  // Loss recovery figures of the specification: the NAK copy and its queue,
+  // the cycles from the fifth quarter tick to the NAK output, and the line
+  // rate and core clock that set three flit times
   localparam int unsigned COPY_SPACING = 9;
   localparam int unsigned COPY_LATEST = 10;
   localparam int unsigned COPY_DEPTH = 8;
+  localparam int unsigned DUE_TO_OUTPUT = 2;
   localparam int unsigned LANE_GBPS = 64;
   localparam int unsigned CORE_MHZ = 360;
   localparam int unsigned FULL_WIDTH_LOG2 = $clog2(MAX_LANES);
@@ -1073,6 +1083,12 @@ module tb_cll_rx_reorder
   function automatic int unsigned quarter_tick(input int unsigned interval,
                                                input int unsigned width_log2);
     return (interval + three_flit_times(width_log2) + 3) / 4;
+  endfunction
+
+  // Cycles from a NAK to its re-NAK on the output, with a flit leaving every
+  // cycle: the fifth tick comes 4Q+1 to 5Q cycles after the NAK
+  function automatic bit renak_gap_ok(input longint unsigned gap, input int unsigned q);
+    return gap >= 4 * q + 1 + DUE_TO_OUTPUT && gap <= 5 * q + DUE_TO_OUTPUT;
   endfunction
 
   function automatic nak_list_t naks_of(input int unsigned abs_seq, input bit gbn);
@@ -1095,8 +1111,27 @@ module tb_cll_rx_reorder
     return 0;
   endfunction
 
+  // A copy leaves on flit 9 counted from its first NAK's flit, or on flit 10
+  // when flit 9 went to a go-back-N NAK, to the copy of a NAK one flit older,
+  // or came one cycle after a flit that carried a NAK
   function automatic bit copy_in_place(input nak_rec_t first, input nak_rec_t copy);
-    return copy.flit >= first.flit + COPY_SPACING && copy.flit <= first.flit + COPY_LATEST;
+    int unsigned ninth = first.flit + COPY_SPACING;
+    if (copy.flit == ninth) return 1'b1;
+    if (copy.flit != first.flit + COPY_LATEST) return 1'b0;
+    foreach (nak_log[i]) begin
+      if (nak_log[i].flit == ninth) begin
+        if (nak_log[i].gbn) return 1'b1;
+        foreach (nak_log[j]) begin
+          if (nak_log[j].abs_seq == nak_log[i].abs_seq && !nak_log[j].gbn &&
+              nak_log[j].flit + COPY_LATEST == ninth)
+            return 1'b1;
+        end
+      end
+      if (nak_log[i].flit == ninth - 1 && ninth < out_at.size() &&
+          out_at[ninth] == out_at[ninth-1] + 1)
+        return 1'b1;
+    end
+    return 1'b0;
   endfunction
 
   task automatic start_out_flits(input int unsigned period, input int unsigned period_max);
@@ -1162,41 +1197,55 @@ module tb_cll_rx_reorder
     ok = 1'b1;
   endtask
 
+  // Every number from first_number on has its first NAK and exactly one copy
+  task automatic check_copied(input string label, input int unsigned first_number,
+                              input int unsigned count);
+    for (int unsigned x = first_number; x < first_number + count; x++) begin
+      nak_list_t pops = naks_of(x, 1'b0);
+      if (pops.size() != 2) begin
+        fail($sformatf("%s: %0d NAKs of %0d, expected the first and one copy", label, pops.size(), x
+             ));
+      end else if (!copy_in_place(pops[0], pops[1])) begin
+        fail($sformatf(
+             "%s: copy of %0d on outgoing flit %0d after the first",
+             label,
+             x,
+             pops[1].flit - pops[0].flit
+             ));
+      end
+    end
+  endtask
+
   // Flits out at one period; gap 10 to 12 found by a good flit, then a failed
-  // flit NAKed at once. Each first NAK goes out once more on the ninth or tenth
-  // outgoing flit after it, counted in flits and not in time.
+  // flit NAKed at once. Each first NAK goes out once more on the ninth outgoing
+  // flit after it, counted in flits and not in time. Copies count in no
+  // register.
   task automatic copy_spacing_run(input int unsigned period, input int unsigned period_max,
                                   input int unsigned interval);
+    string label = $sformatf(
+        "period %0d to %0d", period, period_max > period ? period_max : period
+    );
+    int unsigned wait_limit = 8 * (period_max > period ? period_max : period) + 100;
     int unsigned renaks_before;
+    int unsigned sent_before;
     reset_all();
     cfg.renak_interval   = 16'(interval);
     link_ctrl.width_log2 = WIDTH_LOG_W'(FULL_WIDTH_LOG2);
     start_out_flits(period, period_max);
     for (int unsigned i = 0; i < 10; i++) send_data(i);
     send_data(13);
-    wait_naks(12, 1'b0, 1, 8 * (period_max > period ? period_max : period) + 100);
+    wait_naks(12, 1'b0, 1, wait_limit);
     if (nak_count(12, 0) == 0) begin
-      fail("gap 10 to 12 not NAKed");
+      fail($sformatf("%s: gap 10 to 12 not NAKed", label));
     end else begin
+      idle_cycles(3);
+      sent_before = count_nak_sent;
       wait_out(first_flit(12, 1'b0) + COPY_LATEST + 3);
-      for (int unsigned x = 10; x <= 12; x++) begin
-        nak_list_t pops = naks_of(x, 1'b0);
-        if (pops.size() != 2) begin
-          fail(
-              $sformatf(
-              "period %0d: %0d NAKs of %0d, expected the first and one copy", period, pops.size(), x
-              ));
-        end else if (!copy_in_place(pops[0], pops[1])) begin
-          fail($sformatf(
-               "period %0d: copy of %0d on outgoing flit %0d after the first",
-               period,
-               x,
-               pops[1].flit - pops[0].flit
-               ));
-        end
-      end
+      idle_cycles(3);
+      check_copied(label, 10, 3);
+      if (count_nak_sent != sent_before) fail($sformatf("%s: copies counted as NAKs sent", label));
     end
-    if (count_renak != 0) fail($sformatf("period %0d: copy counted as a re-NAK", period));
+    if (count_renak != 0) fail($sformatf("%s: copy counted as a re-NAK", label));
     for (int unsigned i = 10; i < 13; i++) send_data(i);
     wait_released(14, 100);
 
@@ -1204,23 +1253,20 @@ module tb_cll_rx_reorder
     for (int unsigned i = 14; i < 17; i++) send_data(i);
     send_bad(17);
     renaks_before = count_renak;
-    wait_naks(17, 1'b0, 1, 8 * (period_max > period ? period_max : period) + 100);
+    wait_naks(17, 1'b0, 1, wait_limit);
     if (nak_count(17, 0) == 0) begin
-      fail("failed flit 17 not NAKed");
+      fail($sformatf("%s: failed flit 17 not NAKed", label));
     end else begin
-      nak_list_t pops;
       wait_out(first_flit(17, 1'b0) + COPY_LATEST + 3);
-      pops = naks_of(17, 1'b0);
-      if (pops.size() != 2 || !copy_in_place(pops[0], pops[1]))
-        fail($sformatf("period %0d: NAK of failed flit 17 not copied once in place", period));
+      check_copied(label, 17, 1);
     end
-    if (count_renak != renaks_before) fail("copy of an early NAK counted as a re-NAK");
+    if (count_renak != renaks_before) fail($sformatf("%s: copy of an early NAK counted", label));
     send_data(17);
     wait_released(18, 100);
     begin
       int unsigned naks_before = nak_log.size();
       wait_out(out_count + 2 * COPY_LATEST);
-      if (nak_log.size() != naks_before) fail("NAK after every flit arrived");
+      if (nak_log.size() != naks_before) fail($sformatf("%s: NAK after every flit arrived", label));
     end
   endtask
 
@@ -1235,51 +1281,41 @@ module tb_cll_rx_reorder
     finish_test("copy_spacing", e0);
   endtask
 
-  // Nine numbers NAKed on nine flits in a row: the first eight fill the copy
-  // queue and the ninth push is dropped, so that number gets no copy
+  // Twelve numbers missing at once, one flit every two cycles. The first
+  // eight NAKs fill the copy queue, so the ninth gets no copy. The eight
+  // copies then go ahead of the first NAKs still due, and the last three
+  // numbers are NAKed and copied after them.
   task automatic test_copy_full();
     int unsigned e0 = errors;
-    int unsigned first_flits[COPY_DEPTH+1];
-    bit ok = 1'b1;
+    int unsigned missing = COPY_DEPTH + 4;
+    int unsigned start;
     reset_all();
     link_ctrl.width_log2 = WIDTH_LOG_W'(FULL_WIDTH_LOG2);
     start_out_flits(2, 0);
     for (int unsigned i = 0; i < 10; i++) send_data(i);
-    send_data(10 + COPY_DEPTH + 1);
-    wait_naks(10 + COPY_DEPTH, 1'b0, 1, 200);
-    for (int unsigned k = 0; k <= COPY_DEPTH; k++) begin
-      if (nak_count(10 + k, 0) == 0) begin
-        fail($sformatf("gap number %0d not NAKed", 10 + k));
-        ok = 1'b0;
-      end else begin
-        first_flits[k] = first_flit(10 + k, 1'b0);
-      end
-    end
-    if (ok) begin
-      if (first_flits[COPY_DEPTH] - first_flits[0] != COPY_DEPTH)
-        fail($sformatf(
-             "nine first NAKs spread over %0d flits at one flit per two cycles",
-             first_flits[COPY_DEPTH] - first_flits[0] + 1
-             ));
-      wait_out(first_flits[COPY_DEPTH] + 2 * COPY_LATEST);
-      for (int unsigned k = 0; k < COPY_DEPTH; k++) begin
-        nak_list_t pops = naks_of(10 + k, 1'b0);
-        if (pops.size() != 2 || !copy_in_place(pops[0], pops[1]))
+    send_data(10 + missing);
+    wait_naks(10, 1'b0, 1, 100);
+    start = first_flit(10, 1'b0);
+    wait_out(start + missing + COPY_DEPTH + COPY_SPACING + 2);
+    idle_cycles(2);
+    for (int unsigned k = 0; k < missing; k++) begin
+      int unsigned flit;
+      nak_list_t   pops = naks_of(10 + k, 1'b0);
+      // First NAK: flits 0 to 8, then 17 on after the eight copies
+      flit = (k <= COPY_DEPTH) ? start + k : start + k + COPY_DEPTH;
+      if (pops.size() == 0 || pops[0].flit != flit) begin
+        fail($sformatf("first NAK of %0d not on outgoing flit %0d", 10 + k, flit - start));
+      end else if (k == COPY_DEPTH) begin
+        if (pops.size() != 1)
           fail($sformatf(
-               "number %0d of a full queue not copied once in place (%0d NAKs)", 10 + k, pops.size()
-               ));
-      end
-      if (nak_count(10 + COPY_DEPTH, 0) != 1)
-        fail($sformatf(
-             "push into a full copy queue not dropped: %0d NAKs of %0d",
-             nak_count(
-                 10 + COPY_DEPTH, 0
-             ),
-             10 + COPY_DEPTH
+               "push into a full copy queue not dropped: %0d NAKs of %0d", pops.size(), 10 + k));
+      end else if (pops.size() != 2 || pops[1].flit != flit + COPY_SPACING) begin
+        fail($sformatf("copy of %0d not on outgoing flit %0d", 10 + k, flit + COPY_SPACING - start
              ));
+      end
     end
-    for (int unsigned i = 10; i <= 10 + COPY_DEPTH; i++) send_data(i);
-    wait_released(11 + COPY_DEPTH, 200);
+    for (int unsigned i = 10; i < 10 + missing; i++) send_data(i);
+    wait_released(11 + missing, 200);
     finish_test("copy_full", e0);
   endtask
 
@@ -1351,12 +1387,11 @@ module tb_cll_rx_reorder
              pops.size(),
              count_renak - renaks_before
              ));
+      // The re-NAK waits up to 49 cycles for a flit
       for (int unsigned j = 1; j < pops.size(); j++) begin
-        if (pops[j].at - pops[j-1].at < 4 * q + 1 || pops[j].at - pops[j-1].at > 5 * q + 49)
-          fail(
-              $sformatf(
-              "re-NAK of 18 %0d cycles after the NAK before it, Q %0d", pops[j].at - pops[j-1].at, q
-              ));
+        longint unsigned gap = pops[j].at - pops[j-1].at;
+        if (gap < 4 * q + 1 + DUE_TO_OUTPUT || gap > 5 * q + DUE_TO_OUTPUT + 49)
+          fail($sformatf("re-NAK of 18 %0d cycles after the NAK before it, Q %0d", gap, q));
       end
     end
     out_period = 2;
@@ -1408,11 +1443,7 @@ module tb_cll_rx_reorder
       end
       out_limit = '1;
       wait_out(flit0 + 11 + COPY_LATEST + 2);
-      begin
-        nak_list_t pops = naks_of(15, 1'b0);
-        if (pops.size() != 2 || !copy_in_place(pops[0], pops[1]))
-          fail("first NAK of 15 not copied once in place");
-      end
+      check_copied("copy_priority", 15, 1);
     end
     // The dropped flit is sent again once the window has moved
     send_data(10);
@@ -1480,13 +1511,12 @@ module tb_cll_rx_reorder
     finish_test("copy_at_resume", e0);
   endtask
 
-  // The NAKs of one missing number, read from the first: at most one copy on
-  // the ninth or tenth outgoing flit, told apart from re-NAKs by the re-NAK
-  // events, then re-NAKs each 4Q+1 to 5Q cycles after the NAK before it. With a
-  // flit leaving every cycle a re-NAK leaves on the cycle it is due, so every
-  // re-NAK of a run falls on one phase of the quarter tick, whose residue is
-  // kept in tick_residue. The residue of each NAK a re-NAK follows is marked in
-  // covered.
+  // The NAKs of one missing number, read from the first: at most one copy,
+  // told apart from re-NAKs by the re-NAK events, then re-NAKs each 4Q+3 to
+  // 5Q+2 cycles after the NAK before it. With a flit leaving every cycle a
+  // re-NAK leaves on the cycle it reaches the output, so every re-NAK of a run
+  // falls on one phase of the quarter tick, whose residue is kept in
+  // tick_residue. The residue of each NAK a re-NAK follows is marked in covered.
   int tick_residue;
   bit covered[];
 
@@ -1506,14 +1536,14 @@ module tb_cll_rx_reorder
     for (int j = 1 + copies; j < pops.size(); j++) begin
       longint unsigned gap = pops[j].at - pops[j-1].at;
       int residue = int'(pops[j].at % q);
-      if (gap < 4 * q + 1 || gap > 5 * q) begin
+      if (!renak_gap_ok(gap, q)) begin
         fail($sformatf(
              "%s: re-NAK %0d cycles after the NAK before it, Q %0d allows %0d to %0d",
              label,
              gap,
              q,
-             4 * q + 1,
-             5 * q
+             4 * q + 1 + DUE_TO_OUTPUT,
+             5 * q + DUE_TO_OUTPUT
              ));
       end
       if (tick_residue < 0) tick_residue = residue;
@@ -1529,6 +1559,7 @@ module tb_cll_rx_reorder
   task automatic renak_sweep(input string label, input int unsigned interval,
                              input int unsigned width_log2, input int unsigned phases,
                              input int unsigned renaks);
+    string run = $sformatf("%s I %0d x%0d", label, interval, 1 << width_log2);
     int unsigned q;
     int unsigned number;
     int unsigned renaks_before;
@@ -1544,16 +1575,15 @@ module tb_cll_rx_reorder
       while (cycle % q != k) @(negedge clk);
       renaks_before = count_renak;
       send_data(number + 1);
-      wait_renaks(renaks_before + renaks, (renaks + 1) * 5 * q + 100);
-      check_renak_train($sformatf("%s I %0d x%0d", label, interval, 1 << width_log2), naks_of(
-                        number, 1'b0), count_renak - renaks_before, q);
+      wait_renaks(renaks_before + renaks, (renaks + 1) * (5 * q + DUE_TO_OUTPUT) + 100);
+      check_renak_train(run, naks_of(number, 1'b0), count_renak - renaks_before, q);
       send_data(number);
       wait_released(number + 2, 100);
     end
     if (phases == q) begin
       foreach (covered[r]) begin
         if (!covered[r]) begin
-          fail($sformatf("%s: re-NAK after a NAK at phase %0d of %0d never seen", label, r, q));
+          fail($sformatf("%s: no re-NAK after a NAK at phase %0d of %0d", run, r, q));
           break;
         end
       end
@@ -1625,8 +1655,8 @@ module tb_cll_rx_reorder
     start_out_flits(1, 0);
     q_low = quarter_tick(40, FULL_WIDTH_LOG2);
 
-    // Lowered: the lower value takes effect at once, so the re-NAK is due at
-    // most 5 quarter ticks of the new value after the write
+    // Lowered: the counter ticks in the next cycle or at the new Q - 1, so the
+    // fifth tick comes within 5 new quarter ticks of the write
     q_high = quarter_tick(2000, FULL_WIDTH_LOG2);
     cfg.renak_interval = 16'd2000;
     number = released_abs;
@@ -1641,11 +1671,15 @@ module tb_cll_rx_reorder
       if (pops.size() < 4) begin
         fail($sformatf("lowered: %0d NAKs of %0d", pops.size(), number));
       end else begin
-        if (pops[2].at < copy.at + 4 * q_low + 1 || pops[2].at > written_at + 5 * q_low)
+        if (pops[2].at < copy.at + 4 * q_low + 1 + DUE_TO_OUTPUT ||
+            pops[2].at > written_at + 5 * q_low + DUE_TO_OUTPUT)
           fail($sformatf(
-               "lowered: re-NAK %0d cycles after the write, Q %0d", pops[2].at - written_at, q_low
+               "lowered: re-NAK %0d cycles after the write, Q %0d then %0d",
+               pops[2].at - written_at,
+               q_high,
+               q_low
                ));
-        if (pops[3].at - pops[2].at < 4 * q_low + 1 || pops[3].at - pops[2].at > 5 * q_low)
+        if (!renak_gap_ok(pops[3].at - pops[2].at, q_low))
           fail($sformatf(
                "lowered: second re-NAK %0d cycles after the first", pops[3].at - pops[2].at));
       end
@@ -1653,7 +1687,8 @@ module tb_cll_rx_reorder
     send_data(number);
     wait_released(number + 2, 100);
 
-    // Raised: the next tick waits for the higher count
+    // Raised: the counter counts on to the new Q - 1, and the ticks already
+    // counted at the old spacing stand
     q_high = quarter_tick(400, FULL_WIDTH_LOG2);
     number = released_abs;
     send_data(number + 1);
@@ -1662,24 +1697,28 @@ module tb_cll_rx_reorder
       while (cycle < copy.at + 5) @(negedge clk);
       cfg.renak_interval = 16'd400;
       written_at = cycle;
-      wait_naks(number, 1'b0, 3, 5 * q_high + 100);
+      wait_naks(number, 1'b0, 4, 2 * 5 * q_high + 100);
       pops = naks_of(number, 1'b0);
-      if (pops.size() < 3) begin
+      if (pops.size() < 4) begin
         fail($sformatf("raised: %0d NAKs of %0d", pops.size(), number));
-      end else if (pops[2].at + q_low < written_at + 4 * q_high ||
-                   pops[2].at > written_at + 5 * q_high) begin
-        fail($sformatf(
-             "raised: re-NAK %0d cycles after the write, Q %0d then %0d",
-             pops[2].at - written_at,
-             q_low,
-             q_high
-             ));
+      end else begin
+        if (pops[2].at + q_low < written_at + 4 * q_high + DUE_TO_OUTPUT ||
+            pops[2].at > written_at + 5 * q_high + DUE_TO_OUTPUT)
+          fail($sformatf(
+               "raised: re-NAK %0d cycles after the write, Q %0d then %0d",
+               pops[2].at - written_at,
+               q_low,
+               q_high
+               ));
+        if (!renak_gap_ok(pops[3].at - pops[2].at, q_high))
+          fail($sformatf("raised: second re-NAK %0d cycles after the first", pops[3].at - pops[2].at
+               ));
       end
     end
     send_data(number);
     wait_released(number + 2, 100);
 
-    // Off and on again
+    // Off and on again: the ages stand still while the register is 0
     cfg.renak_interval = 16'd40;
     number = released_abs;
     send_data(number + 1);
@@ -1693,7 +1732,8 @@ module tb_cll_rx_reorder
       written_at = cycle;
       wait_naks(number, 1'b0, 3, 5 * q_low + 100);
       pops = naks_of(number, 1'b0);
-      if (pops.size() < 3 || pops[2].at <= written_at || pops[2].at > written_at + 5 * q_low)
+      if (pops.size() < 3 || pops[2].at <= written_at + DUE_TO_OUTPUT ||
+          pops[2].at > written_at + 5 * q_low + DUE_TO_OUTPUT)
         fail("no re-NAK within 5 quarter ticks after the register was set again");
     end
     send_data(number);
@@ -1719,7 +1759,7 @@ module tb_cll_rx_reorder
       @(negedge clk);
       link_ctrl.resume = 1'b0;
       out_limit = '1;
-      wait_naks(number, 1'b0, 6, 2 * 5 * q + 100);
+      wait_naks(number, 1'b0, 6, 2 * (5 * q + DUE_TO_OUTPUT) + 100);
       pops = naks_of(number, 1'b0);
       if (pops.size() < 6) begin
         fail($sformatf(
@@ -1728,7 +1768,7 @@ module tb_cll_rx_reorder
         if (pops[2].flit > resume_flit + 1) fail("missing number not NAKed at once at the resume");
         if (!copy_in_place(pops[2], pops[3])) fail("resume NAK not copied in place");
         for (int unsigned j = 4; j < 6; j++) begin
-          if (pops[j].at - pops[j-1].at < 4 * q + 1 || pops[j].at - pops[j-1].at > 5 * q)
+          if (!renak_gap_ok(pops[j].at - pops[j-1].at, q))
             fail($sformatf(
                  "x%0d: re-NAK %0d cycles after the NAK before it, Q %0d",
                  1 << width_log2,
@@ -1777,8 +1817,9 @@ module tb_cll_rx_reorder
            "%0d go-back-N NAKs for one E over 6 quarter ticks of dropped flits", gbn.size()));
     end else if (gbn[1].at - gbn[0].at < 4 * q + 2 ||
                  gbn[1].at - gbn[0].at > 5 * q + BEATS_PER_FLIT + 2) begin
-      // One dropped flit may start after the lapse, and a selective NAK may hold
-      // the go-back-N NAK back for a cycle
+      // The record lapses 4Q+1 to 5Q cycles after the NAK. The next dropped flit
+      // may start up to a flit later, its NAK is offered a cycle after its first
+      // beat, and a selective NAK just before may hold it back a cycle.
       fail($sformatf(
            "second go-back-N NAK %0d cycles after the first, Q %0d allows %0d to %0d",
            gbn[1].at - gbn[0].at,

@@ -52,9 +52,13 @@ module tb_cll_tx_seq
   longint unsigned cycle = 0;
   always @(posedge clk) cycle <= cycle + 1;
 
+  // +max_errors=N shows more than the first 19 errors
+  int unsigned max_errors = 20;
+  initial void'($value$plusargs("max_errors=%d", max_errors));
+
   task automatic fail(input string msg);
     errors++;
-    if (errors < 20) $display("ERROR @%0d: %s", cycle, msg);
+    if (errors < max_errors) $display("ERROR @%0d: %s", cycle, msg);
   endtask
 
   // Packer model: flit k carries tag k in its first payload word
@@ -213,14 +217,19 @@ module tb_cll_tx_seq
   // Resend filter and replay count. Each case starts from reset with a full
   // window of new flits 0 to REPLAY_DEPTH-1, and lane room given one issue slot
   // at a time, so that every NAK arrives at a known slot distance from the
-  // resend it follows. Distance k means the resend is the k-th latest slot.
-  localparam int unsigned FILTER_SLOTS = 12;
+  // resend it follows. Distance k means the resend is the k-th latest slot
+  // issued before the NAK's cycle.
   localparam int unsigned LANE_GBPS = 64;
   localparam int unsigned CORE_MHZ = 360;
-  localparam int unsigned ROUND_TRIP_NS = 400;
   localparam int unsigned FULL_WIDTH_LOG2 = $clog2(MAX_LANES);
+  // The specification's least round trip after a resend: 400 ns from the
+  // sender's transmit port back to its receive port, and 17 cycles more inside
+  // the sender
+  localparam int unsigned ROUND_TRIP_CYCLES = 400 * CORE_MHZ / 1000 + 17;
   // Cycles held beyond the interval by the age counter and its flag
   localparam int unsigned COUNT_EXTRA = 2;
+  // Reset value of RENAK_INTERVAL
+  localparam int unsigned RENAK_RESET = 200;
 
   int unsigned issued = 0;
   longint unsigned issue_at[$];
@@ -249,10 +258,26 @@ module tb_cll_tx_seq
     end
   end
 
+  // Resend filter window W in issue slots, by trained width
+  function automatic int unsigned filter_slots(input int unsigned width_log2);
+    case (width_log2)
+      0: return 12;
+      1: return 14;
+      2: return 16;
+      default: return 20;
+    endcase
+  endfunction
+
   // Three flits over the trained width in core cycles, rounded up
   function automatic int unsigned three_flit_times(input int unsigned width_log2);
     int unsigned lanes = 1 << width_log2;
     return (3 * FLIT_BITS * CORE_MHZ + 1000 * LANE_GBPS * lanes - 1) / (1000 * LANE_GBPS * lanes);
+  endfunction
+
+  // Whole flit times of the trained width in a span of core cycles
+  function automatic int unsigned flit_times(input int unsigned span,
+                                             input int unsigned width_log2);
+    return span * 1000 * LANE_GBPS * (1 << width_log2) / (FLIT_BITS * CORE_MHZ);
   endfunction
 
   // Lets exactly n more flits issue, then withholds lane room
@@ -308,6 +333,30 @@ module tb_cll_tx_seq
     return n;
   endfunction
 
+  // Slot of the latest resend of seq
+  function automatic int unsigned last_resend_slot(input int unsigned seq);
+    int unsigned slot = 0;
+    foreach (flits[i]) if (flits[i].is_data && flits[i].seq == seq) slot = flits[i].slot;
+    return slot;
+  endfunction
+
+  // Data flits from index first on must be from_seq to REPLAY_DEPTH-1 in order
+  task automatic check_pass(input string label, input int unsigned first,
+                            input int unsigned from_seq);
+    int unsigned next = from_seq;
+    for (int unsigned i = first; i < flits.size(); i++) begin
+      if (flits[i].is_data) begin
+        if (flits[i].seq != next) begin
+          fail($sformatf("%s: resent %0d, expected %0d", label, flits[i].seq, next));
+          return;
+        end
+        next++;
+      end
+    end
+    // New flits may follow once a resume has freed entries
+    if (next < REPLAY_DEPTH) fail($sformatf("%s: go-back-N stopped at %0d", label, next));
+  endtask
+
   // A selective NAK of seq, then its resend in the next slot
   task automatic nak_and_resend(input string label, input int unsigned seq,
                                 output int unsigned slot);
@@ -318,10 +367,11 @@ module tb_cll_tx_seq
   endtask
 
   // A selective NAK of seq that arrives with the resend at slot distance k,
-  // then 20 slots: one resend if it is acted on, none if it is filtered. It is
-  // counted as received and never as a protocol error.
+  // then observe slots: one resend if it is acted on, none if it is filtered.
+  // It is counted as received and never as a protocol error.
   task automatic nak_at_distance(input string label, input int unsigned seq,
-                                 input int unsigned slot, input int unsigned k, input bit acted);
+                                 input int unsigned slot, input int unsigned k, input bit acted,
+                                 input int unsigned observe = 20);
     int unsigned nak_before;
     int unsigned proto_before;
     int unsigned first;
@@ -335,7 +385,7 @@ module tb_cll_tx_seq
     first = flits.size();
     send_fb(1023, seq, 1'b0);
     cycles(6);
-    issue_slots(20);
+    issue_slots(observe);
     if (resends_of(seq, first) != (acted ? 1 : 0))
       fail($sformatf(
            "%s: NAK of %0d at slot distance %0d gave %0d resends, expected %0d",
@@ -351,68 +401,103 @@ module tb_cll_tx_seq
     if (count_proto != proto_before) fail($sformatf("%s: NAK counted as a protocol error", label));
   endtask
 
+  // A NAK of a number resent within the window, for a NAK, by the replay timer
+  // or by a go-back-N, is dropped, at every width of the build
   task automatic test_filter_copy();
     int unsigned e0 = errors;
     int unsigned slot;
     int unsigned first;
-    int unsigned distances[4] = '{1, 6, 10, FILTER_SLOTS};
     int unsigned proto_before = count_proto;
     int unsigned timeouts_before;
-
-    // Resent for a NAK
-    foreach (distances[d]) begin
-      restart(FULL_WIDTH_LOG2);
-      nak_and_resend("filter_copy", 5, slot);
-      nak_at_distance("filter_copy", 5, slot, distances[d], 1'b0);
-    end
-
-    // Resent by the replay timer
-    restart(FULL_WIDTH_LOG2);
-    cfg.replay_timeout = 16'd200;
-    timeouts_before = count_timeout;
-    while (count_timeout == timeouts_before && issue_at[$] + 400 > cycle) @(negedge clk);
-    if (count_timeout == timeouts_before) fail("filter_copy timer: no replay timeout");
-    cfg.replay_timeout = 16'hFFFF;
-    issue_slots(1);
-    last_slot_resends("filter_copy timer", 0, slot);
-    nak_at_distance("filter_copy timer", 0, slot, 6, 1'b0);
-
-    // Resent by a go-back-N: the filtered NAK of 5 leaves the pass in order
-    restart(FULL_WIDTH_LOG2);
-    send_fb(1023, 2, 1'b1);
-    cycles(6);
-    issue_slots(4);
-    last_slot_resends("filter_copy go-back-N", 5, slot);
-    issue_slots(5);
-    first = flits.size();
-    send_fb(1023, 5, 1'b0);
-    cycles(6);
-    issue_slots(REPLAY_DEPTH);
-    begin
-      int unsigned next = 11;
-      for (int unsigned i = first; i < flits.size(); i++) begin
-        if (flits[i].is_data) begin
-          if (flits[i].seq != next) begin
-            fail($sformatf("filter_copy go-back-N: resent %0d, expected %0d", flits[i].seq, next));
-            break;
-          end
-          next++;
-        end
+    for (int unsigned width_log2 = 0; width_log2 <= FULL_WIDTH_LOG2; width_log2++) begin
+      string label = $sformatf("filter_copy x%0d", 1 << width_log2);
+      int unsigned distances[4] = '{1, 6, 10, filter_slots(width_log2)};
+      foreach (distances[d]) begin
+        restart(width_log2);
+        nak_and_resend(label, 5, slot);
+        nak_at_distance(label, 5, slot, distances[d], 1'b0);
       end
-      if (next != REPLAY_DEPTH) fail($sformatf("filter_copy go-back-N stopped at %0d", next));
+
+      restart(width_log2);
+      cfg.replay_timeout = 16'd200;
+      timeouts_before = count_timeout;
+      while (count_timeout == timeouts_before && issue_at[$] + 400 > cycle) @(negedge clk);
+      if (count_timeout == timeouts_before) fail($sformatf("%s: no replay timeout", label));
+      cfg.replay_timeout = 16'hFFFF;
+      issue_slots(1);
+      last_slot_resends({label, " timer"}, 0, slot);
+      nak_at_distance({label, " timer"}, 0, slot, filter_slots(width_log2), 1'b0);
+
+      // The filtered NAK of 5 leaves the go-back-N pass in order
+      restart(width_log2);
+      send_fb(1023, 2, 1'b1);
+      cycles(6);
+      issue_slots(4);
+      last_slot_resends({label, " go-back-N"}, 5, slot);
+      issue_slots(5);
+      first = flits.size();
+      send_fb(1023, 5, 1'b0);
+      cycles(6);
+      issue_slots(REPLAY_DEPTH);
+      check_pass({label, " go-back-N"}, first, 11);
     end
     if (count_proto != proto_before) fail("filter_copy: protocol error counted");
     check("filter_copy", e0);
   endtask
 
+  // Just past the window, in the resend's own cycle, and after a resume the NAK
+  // is acted on
   task automatic test_filter_edge();
     int unsigned e0 = errors;
     int unsigned slot;
-    for (int unsigned k = FILTER_SLOTS + 1; k <= FILTER_SLOTS + 2; k++) begin
-      restart(FULL_WIDTH_LOG2);
-      nak_and_resend("filter_edge", 5, slot);
-      nak_at_distance("filter_edge", 5, slot, k, 1'b1);
+    int unsigned first;
+    for (int unsigned width_log2 = 0; width_log2 <= FULL_WIDTH_LOG2; width_log2++) begin
+      string label = $sformatf("filter_edge x%0d", 1 << width_log2);
+      for (int unsigned k = 1; k <= 2; k++) begin
+        restart(width_log2);
+        nak_and_resend(label, 5, slot);
+        nak_at_distance(label, 5, slot, filter_slots(width_log2) + k, 1'b1);
+      end
     end
+
+    // The second NAK arrives in the cycle that issues the resend of the first
+    restart(FULL_WIDTH_LOG2);
+    send_fb(1023, 5, 1'b0);
+    cycles(6);
+    first = flits.size();
+    fb = '0;
+    fb.ack = '1;
+    fb.nak_seq = SEQ_W'(5);
+    fb_valid = 1'b1;
+    lane_room = 1'b1;
+    @(negedge clk);
+    fb_valid  = 1'b0;
+    lane_room = 1'b0;
+    if (issued == 0 || issue_at[$] != cycle - 1)
+      fail("filter_edge: resend not issued with the NAK");
+    cycles(6);
+    issue_slots(20);
+    if (resends_of(5, first) != 2)
+      fail($sformatf(
+           "filter_edge: NAK in the resend's cycle gave %0d resends in all, expected 2",
+           resends_of(
+               5, first
+           )
+           ));
+
+    // Resume empties the record: a NAK of 25 just after the resume is acted on
+    // ahead of the go-back-N from 5, which later resends 25 again
+    restart(FULL_WIDTH_LOG2);
+    nak_and_resend("filter_edge resume", 25, slot);
+    retrain(5, 1'b0);
+    lane_room = 1'b0;
+    send_fb(1023, 25, 1'b0);
+    cycles(6);
+    first = flits.size();
+    issue_slots(1);
+    last_slot_resends("filter_edge resume", 25, slot);
+    issue_slots(REPLAY_DEPTH);
+    check_pass("filter_edge resume", first + 1, 5);
     check("filter_edge", e0);
   endtask
 
@@ -423,68 +508,51 @@ module tb_cll_tx_seq
     int unsigned first;
     int unsigned gbn_before;
     int unsigned proto_before = count_proto;
-    for (int unsigned k = 1; k <= FILTER_SLOTS; k += FILTER_SLOTS - 1) begin
+    int unsigned distances[2] = '{1, filter_slots(FULL_WIDTH_LOG2)};
+    foreach (distances[d]) begin
       restart(FULL_WIDTH_LOG2);
       nak_and_resend("filter_gbn", 7, slot);
-      issue_slots(k - 1);
+      issue_slots(distances[d] - 1);
       first = flits.size();
       gbn_before = count_gbn_rx;
       send_fb(1023, 7, 1'b1);
       cycles(6);
       issue_slots(REPLAY_DEPTH);
-      begin
-        int unsigned next = 7;
-        for (int unsigned i = first; i < flits.size(); i++) begin
-          if (flits[i].is_data) begin
-            if (flits[i].seq != next) begin
-              fail($sformatf("filter_gbn: resent %0d, expected %0d", flits[i].seq, next));
-              break;
-            end
-            next++;
-          end
-        end
-        if (next != REPLAY_DEPTH)
-          fail($sformatf("filter_gbn: go-back-N at slot distance %0d stopped at %0d", k, next));
-      end
+      check_pass($sformatf("filter_gbn at slot distance %0d", distances[d]), first, 7);
       if (count_gbn_rx - gbn_before != 1) fail("filter_gbn: go-back-N NAK not counted");
-      if (count_proto != proto_before) fail("filter_gbn: protocol error counted");
     end
+    if (count_proto != proto_before) fail("filter_gbn: protocol error counted");
     check("filter_gbn", e0);
   endtask
 
-  // Slots in one round trip at the trained width: the specification's round
-  // trip over the flit time, rounded down
-  function automatic int unsigned round_trip_slots(input int unsigned width_log2);
-    return ROUND_TRIP_NS * LANE_GBPS * (1 << width_log2) / FLIT_BITS;
-  endfunction
-
-  // First NAK, its copy filtered, then a renewal a round trip after the resend
+  // First NAK, its copy 10 slots after the resend dropped, then the renewal
+  // one least round trip after the resend, at every width of the build
   task automatic test_renewal_kept();
     int unsigned e0 = errors;
-    int unsigned widths[2] = '{FULL_WIDTH_LOG2, 0};
     int unsigned slot;
-    foreach (widths[w]) begin
-      restart(widths[w]);
-      nak_and_resend("renewal_kept", 9, slot);
-      nak_at_distance("renewal_kept copy", 9, slot, 10, 1'b0);
-      nak_at_distance("renewal_kept", 9, slot, round_trip_slots(widths[w]), 1'b1);
+    for (int unsigned width_log2 = 0; width_log2 <= FULL_WIDTH_LOG2; width_log2++) begin
+      string label = $sformatf("renewal_kept x%0d", 1 << width_log2);
+      restart(width_log2);
+      nak_and_resend(label, 9, slot);
+      nak_at_distance({label, " copy"}, 9, slot, 10, 1'b0, 2);
+      nak_at_distance(label, 9, slot, flit_times(ROUND_TRIP_CYCLES, width_log2), 1'b1);
     end
     check("renewal_kept", e0);
   endtask
 
-  // Re-NAKs a round trip after each resend, after a renewal, are each acted on
+  // After the renewal's resend, re-NAKs one interval I at the reset value of
+  // RENAK_INTERVAL apart are each acted on
   task automatic test_renak_kept();
     int unsigned e0 = errors;
-    int unsigned widths[2] = '{FULL_WIDTH_LOG2, 0};
     int unsigned slot;
-    foreach (widths[w]) begin
-      restart(widths[w]);
-      nak_and_resend("renak_kept", 9, slot);
-      for (int unsigned n = 0; n < 3; n++) begin
-        nak_at_distance("renak_kept", 9, slot, round_trip_slots(widths[w]), 1'b1);
-        for (int unsigned i = 0; i < flits.size(); i++) begin
-          if (flits[i].is_data && flits[i].seq == 9) slot = flits[i].slot;
-        end
+    for (int unsigned width_log2 = 0; width_log2 <= FULL_WIDTH_LOG2; width_log2++) begin
+      string label = $sformatf("renak_kept x%0d", 1 << width_log2);
+      int unsigned interval = RENAK_RESET + three_flit_times(width_log2);
+      restart(width_log2);
+      nak_and_resend(label, 9, slot);
+      nak_at_distance(label, 9, slot, flit_times(ROUND_TRIP_CYCLES, width_log2), 1'b1);
+      for (int unsigned n = 0; n < 2; n++) begin
+        nak_at_distance(label, 9, last_resend_slot(9), flit_times(interval, width_log2), 1'b1);
       end
     end
     check("renak_kept", e0);
@@ -492,7 +560,7 @@ module tb_cll_tx_seq
 
   // Two resends of the oldest flit with replay_limit 1: the second one counts,
   // and asks for retrain, when it comes at least the count interval after the
-  // first. The NAKs are 14 or more slots apart so that none is filtered.
+  // first. The NAKs are more than the window apart so that none is filtered.
   task automatic count_trial(input int unsigned width_log2, input int unsigned interval,
                              input int unsigned spacing, output longint unsigned measured,
                              output bit retrained);
@@ -505,11 +573,11 @@ module tb_cll_tx_seq
     retrain_before = count_retrain;
     nak_and_resend("count_interval", 0, slot_a);
     a_at = issue_at[slot_a];
-    issue_slots(FILTER_SLOTS + 2);
+    issue_slots(filter_slots(width_log2) + 2);
+    measured  = 0;
+    retrained = 0;
     if (cycle + 8 > a_at + spacing) begin
       fail($sformatf("count_interval: spacing %0d too short for the filter", spacing));
-      measured  = 0;
-      retrained = 0;
       return;
     end
     while (cycle + 8 < a_at + spacing) @(negedge clk);
@@ -536,7 +604,7 @@ module tb_cll_tx_seq
     retrain_before = count_retrain;
     nak_and_resend("count_interval", 0, slot);
     a_at = issue_at[slot];
-    issue_slots(FILTER_SLOTS + 2);
+    issue_slots(filter_slots(width_log2) + 2);
     while (cycle + 8 < a_at + threshold - 1) @(negedge clk);
     send_fb(1023, 0, 1'b0);
     while (cycle < a_at + threshold - 1) @(negedge clk);
@@ -546,7 +614,7 @@ module tb_cll_tx_seq
       fail("count_interval: B not placed short of the interval");
     cycles(4);
     if (count_retrain != retrain_before) fail("count_interval: B counted inside the interval");
-    issue_slots(FILTER_SLOTS + 2);
+    issue_slots(filter_slots(width_log2) + 2);
     send_fb(1023, 0, 1'b0);
     cycles(6);
     issue_slots(1);
@@ -564,9 +632,9 @@ module tb_cll_tx_seq
       int unsigned threshold = interval + three_flit_times(widths[w]) + COUNT_EXTRA;
       bit below = 1'b0;
       bit above = 1'b0;
+      longint unsigned measured;
+      bit retrained;
       for (int unsigned spacing = threshold - 3; spacing <= threshold + 3; spacing++) begin
-        longint unsigned measured;
-        bit retrained;
         count_trial(widths[w], interval, spacing, measured, retrained);
         if (measured != 0) begin
           if (measured < threshold) below = 1'b1;
@@ -583,6 +651,13 @@ module tb_cll_tx_seq
       end
       if (!below || !above) fail("count_interval: spacings did not straddle the interval");
       count_from_counted(widths[w], interval, threshold);
+
+      // With renak_interval at 0 every resend counts
+      count_trial(widths[w], 0, 2 * BEATS_PER_FLIT * (filter_slots(widths[w]) + 4), measured,
+                  retrained);
+      if (measured != 0 && !retrained)
+        fail($sformatf(
+             "count_interval x%0d: resend with the interval off not counted", 1 << widths[w]));
     end
     check("count_interval", e0);
   endtask

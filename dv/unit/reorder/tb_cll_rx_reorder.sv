@@ -1587,16 +1587,35 @@ module tb_cll_rx_reorder
     end
   endtask
 
-  // One missing number after another, its first NAK placed at each of the
-  // first phases of the quarter tick in turn, each followed to its renaks-th
-  // re-NAK with a flit leaving every cycle
+  // One missing number, its first NAK held on the output until the cycle count
+  // is at the given residue of Q and then taken by a flit, followed to its
+  // renaks-th re-NAK with a flit leaving every cycle
+  task automatic renak_one(input string run, input int unsigned start, input int unsigned q,
+                           input int unsigned renaks);
+    int unsigned number = released_abs;
+    int unsigned renaks_before;
+    int unsigned waited = 0;
+    out_limit = out_count;
+    renaks_before = count_renak;
+    send_data(number + 1);
+    while (!nak_valid && waited < 20) begin
+      @(negedge clk);
+      waited++;
+    end
+    while (cycle % q != start) @(negedge clk);
+    out_limit = '1;
+    wait_renaks(renaks_before + renaks, (renaks + 1) * (5 * q + DUE_TO_OUTPUT) + 100);
+    check_renak_train(run, naks_of(number, 1'b0), count_renak - renaks_before, q);
+    send_data(number);
+    wait_released(number + 2, 100);
+  endtask
+
+  // The first NAK placed at each phase of the quarter tick in turn
   task automatic renak_sweep(input string label, input int unsigned interval,
                              input int unsigned width_log2, input int unsigned phases,
                              input int unsigned renaks);
     string run = $sformatf("%s I %0d x%0d", label, interval, 1 << width_log2);
     int unsigned q;
-    int unsigned number;
-    int unsigned renaks_before;
     q = quarter_tick(interval, width_log2);
     covered = new[q];
     tick_residue = -1;
@@ -1604,16 +1623,7 @@ module tb_cll_rx_reorder
     link_ctrl.width_log2 = WIDTH_LOG_W'(width_log2);
     start_out_flits(1, 0);
     idle_cycles(2 * q);
-    for (int unsigned k = 0; k < phases; k++) begin
-      number = released_abs;
-      while (cycle % q != k) @(negedge clk);
-      renaks_before = count_renak;
-      send_data(number + 1);
-      wait_renaks(renaks_before + renaks, (renaks + 1) * (5 * q + DUE_TO_OUTPUT) + 100);
-      check_renak_train(run, naks_of(number, 1'b0), count_renak - renaks_before, q);
-      send_data(number);
-      wait_released(number + 2, 100);
-    end
+    for (int unsigned k = 0; k < phases; k++) renak_one(run, k, q, renaks);
     if (phases == q) begin
       foreach (covered[r]) begin
         if (!covered[r]) begin

@@ -665,6 +665,8 @@ module tb_cll_tx_seq
   initial begin
     int unsigned e0;
     int unsigned n;
+    int unsigned burst_gap;
+    int unsigned spaced_gap;
     rst_n = 1'b0;
     cfg = '0;
     link_ctrl = '0;
@@ -836,29 +838,32 @@ module tb_cll_tx_seq
     check("timer_and_replay_limit", e0);
 
     // NAKs of the oldest flit closer together than the re-NAK interval count once
-    // toward the replay limit, and spaced ones count each
+    // toward the replay limit, and spaced ones count each. The NAKs of the burst
+    // come more than the resend filter's window apart, so that each is resent.
     e0 = errors;
     send_fb(10, 10, 1'b0);
     cycles(4 * BEATS_PER_FLIT);
     flits.delete();
     cfg.replay_limit = 8'd2;
     cfg.renak_interval = 16'd300;
+    burst_gap = (filter_slots(link_ctrl.width_log2) + 4) * BEATS_PER_FLIT;
+    spaced_gap = 300 + three_flit_times(link_ctrl.width_log2) + COUNT_EXTRA + 20;
     n = 0;
     fork
       begin
         repeat (6) begin
           send_fb(10, 11, 1'b0);
-          cycles(2 * BEATS_PER_FLIT);
+          cycles(burst_gap);
         end
         if (n != 0) fail($sformatf("%0d retrain requests from one burst of NAKs", n));
-        cycles(320);
+        cycles(spaced_gap);
         send_fb(10, 11, 1'b0);
-        cycles(320);
+        cycles(spaced_gap);
         send_fb(10, 11, 1'b0);
         cycles(4 * BEATS_PER_FLIT);
       end
       begin
-        repeat (6 * (2 * BEATS_PER_FLIT + 1) + 650 + 6 * BEATS_PER_FLIT) begin
+        repeat (6 * (burst_gap + 1) + 2 * (spaced_gap + 1) + 6 * BEATS_PER_FLIT + 8) begin
           @(negedge clk);
           n += retrain_req;
         end

@@ -522,24 +522,30 @@ reorder_d32_l8 and 1 for the others), and tx_seq runs at seed 1.
      - regs
    * - ``dv/unit/reorder``
      - cll_rx_reorder
-     - 24 cases: in_order, pass_latency, dr1_gap_then_replay,
-       nak_list_and_renak (re-NAK inside [interval, 2 x interval + 8]),
-       nak_order_top_entry, tail_loss_idle, overflow_go_back_n,
+     - 34 cases: in_order, pass_latency, dr1_gap_then_replay,
+       nak_list_and_renak (re-NAK from I + 1 to 5Q + 8 cycles after the
+       copy), nak_order_top_entry, tail_loss_idle, overflow_go_back_n,
        duplicates_and_bad_flits, partner_fresh, early_nak_burst,
        gap_nak_next_cycle, early_nak_idle_resync, early_nak_resume,
        early_nak_gated, gbn_once_per_e, resume_renak,
        early_nak_after_resend, full_pull_back, renew_on_replay, renew_once,
-       renak_order_wrap, random_loss_wrap, random_lost_naks and
-       random_overflow. Released order exactly once against a bench model
+       renak_order_wrap, random_loss_wrap, random_lost_naks,
+       random_overflow, and the loss recovery cases copy_spacing,
+       copy_full, copy_withheld, copy_priority, copy_at_resume, renak_phase,
+       renak_small, renak_max, renak_change and gbn_record_lapse. Released
+       order exactly once against a bench model
      - reorder (REORDER_DEPTH 128, MAX_LANES 4), reorder_d32_l8,
        reorder_d256_l2, reorder_d32_l4
    * - ``dv/unit/reorder`` (sequencer)
      - cll_tx_seq
-     - 11 directed cases: window_full_idle_seq,
+     - 18 directed cases: window_full_idle_seq,
        no_bubble_under_backlog, ack_retirement, nak_resend,
        nak_past_next_number, lane_room, go_back_n, timer_and_replay_limit,
-       resume_go_back_n, partner_fresh, flit_events
-     - tx_seq (REPLAY_DEPTH 32, MAX_LANES 4)
+       replay_limit_spacing, resume_go_back_n, partner_fresh, flit_events,
+       and the loss recovery cases filter_copy, filter_edge, filter_gbn,
+       renewal_kept, renak_kept and count_interval
+     - tx_seq (REPLAY_DEPTH 32, MAX_LANES 4), tx_seq_l8 (REPLAY_DEPTH 32,
+       MAX_LANES 8)
    * - ``dv/unit/ref``
      - reference model
      - RS against reedsolo, CRC-64 check value, CRC-32 against zlib, the
@@ -561,13 +567,62 @@ reorder_d32_l8 and 1 for the others), and tx_seq runs at seed 1.
        corrupted payloads accepted
      - fec_soak
 
-Every bench entry above passed in the last full ``make test`` run.
+Every bench entry above passed in the last full ``make test`` run, except
+tx_seq_l8 and the loss recovery cases, which have so far passed only when run
+alone with their bench scripts.
 
-The sequencer bench is the thinnest. It runs at one size only, and its only
-random stimulus is the lane room it withholds in lane_room. NAKs reach it as
-feedback fields written by the bench. The path from the reorder engine's NAK
-output through the transmit control fill is in no bench and is exercised only
-at the top level.
+In the reorder bench the NAK consumer stands for the control fill of the
+reverse direction. Each outgoing flit strobes flit_sent_i and takes the NAK on
+offer, and the bench logs every NAK with the index of its outgoing flit. The
+older cases send a flit in every cycle the consumer is free. The loss
+recovery cases set the flit spacing themselves and judge flits and cycles
+against the rules of the interface specification, with I and Q computed in
+the bench from the register value and three flit times of the width in
+link_ctrl (2048 bits over 64 Gb/s lanes at 360 MHz, rounded up). A copy must
+leave on outgoing flit 9 after its first NAK, or on flit 10 when flit 9 went
+to a go-back-N NAK or an older copy or came one cycle after a NAK. copy_spacing
+checks this for gaps and failed flits at one flit every 1, 2, 3 and 50 cycles
+and at random spacing, and that copies move neither the re-NAK nor the
+NAKs-sent event. In copy_full twelve numbers go missing at once, the ninth
+gets no copy and every NAK must land on the flit the order gives.
+copy_withheld drops the copy of a number that is stored, passed, cleared by
+an idle or due again. copy_priority stops the flits after flit 8 while the
+window overflows, and flits 9 to 11 must then carry the go-back-N NAK, the
+copy and the next first NAK. copy_at_resume checks the queue is emptied at
+resume and at a partner restart.
+
+With a flit in every cycle a re-NAK must leave 4Q + 3 to 5Q + 2 cycles after
+the NAK before it, and all re-NAKs of a run on one phase of the counter.
+renak_phase holds the first NAK until each phase of Q in turn, at
+RENAK_INTERVAL 200 at full width and at x1, and fails when a phase is not
+covered. renak_small runs the values 0 to 4 that way (0 must give the first
+NAK and its copy only) at full width and x1, renak_max runs 65,535, and
+renak_change lowers, raises, clears and sets the register while a number ages
+and retrains to x1 and back, each against the bounds that the rule gives for
+the cycle of the write. gbn_record_lapse requires the second go-back-N NAK for
+one E 4Q + 2 to 5Q + BEATS_PER_FLIT + 2 cycles after the first while dropped
+flits keep arriving, at four phases, and none with the re-NAK off.
+
+The sequencer bench's only random stimulus is the lane room it withholds in
+lane_room. NAKs reach it as feedback fields written by the bench. The path
+from the reorder engine's NAK output through the transmit control fill is in
+no bench and is exercised only at the top level. The loss recovery cases
+start from reset with a full window and give lane room one issue slot at a
+time, so every NAK arrives a known number of slots after the resend it
+follows. filter_copy expects no resend and no protocol error for a NAK 1, 6,
+10 and W slots after a resend by a NAK, by the replay timer and by a
+go-back-N, at every width of the build (W is 12, 14, 16 and 20 at x1 to x8),
+and filter_edge expects a resend at W + 1 and W + 2 slots, in the cycle of the
+resend and after a resume. filter_gbn expects the whole go-back-N for a
+go-back-N NAK 1 and W slots after a resend. renewal_kept drops the copy at 10
+slots and acts on the renewal one least round trip (161 cycles, in whole
+flit times) after the resend, and renak_kept acts on two re-NAKs one interval
+I apart at the reset value. count_interval uses a replay limit of 1 and
+places the second resend from 3 cycles below to 3 above I + 2 at full width
+and x1. The retrain request must come exactly when the resends are at least
+I + 2 apart, the interval must run from the last counted resend, and with
+renak_interval 0 every resend must count. replay_limit_spacing spaces its
+burst of NAKs past the filter window, so that each NAK is resent.
 
 The benches that use ``--timing`` drive their inputs with blocking writes on
 the falling clock edge. With two nonblocking writes to one signal in one time

@@ -574,22 +574,23 @@ alone with their bench scripts.
 In the reorder bench the NAK consumer stands for the control fill of the
 reverse direction. Each outgoing flit strobes flit_sent_i and takes the NAK on
 offer, and the bench logs every NAK with the index of its outgoing flit. The
-older cases send a flit in every cycle the consumer is free. The loss
-recovery cases set the flit spacing themselves and judge flits and cycles
-against the rules of the interface specification, with I and Q computed in
-the bench from the register value and three flit times of the width in
-link_ctrl (2048 bits over 64 Gb/s lanes at 360 MHz, rounded up). A copy must
-leave on outgoing flit 9 after its first NAK, or on flit 10 when flit 9 went
-to a go-back-N NAK or an older copy or came one cycle after a NAK. copy_spacing
-checks this for gaps and failed flits at one flit every 1, 2, 3 and 50 cycles
-and at random spacing, and that copies move neither the re-NAK nor the
-NAKs-sent event. In copy_full twelve numbers go missing at once, the ninth
-gets no copy and every NAK must land on the flit the order gives.
-copy_withheld drops the copy of a number that is stored, passed, cleared by
-an idle or due again. copy_priority stops the flits after flit 8 while the
-window overflows, and flits 9 to 11 must then carry the go-back-N NAK, the
-copy and the next first NAK. copy_at_resume checks the queue is emptied at
-resume and at a partner restart.
+older cases send a flit in every cycle the consumer is free. The loss recovery
+cases set the flit spacing themselves and judge flits and cycles against the
+rules of the interface specification, with I and Q computed in the bench from
+the register value and three flit times of the width in link_ctrl (2048 bits
+over 64 Gb/s lanes at 360 MHz, rounded up). A copy must leave on outgoing flit
+9 after its first NAK, or on flit 10 when flit 9 went to a go-back-N NAK or an
+older copy or came one cycle after a NAK. copy_spacing checks this for gaps
+and failed flits at one flit every 1, 2, 3 and 50 cycles and at random
+spacing, that copies move neither the re-NAK nor the NAKs-sent event, and that
+a renewal gets no copy. In copy_full twelve numbers go missing at once, the
+ninth gets no copy and every NAK must land on the flit the order gives.
+copy_withheld drops the copy of a number that is stored, passed, cleared by an
+idle or due again. copy_priority stops the flits after flit 8 while the window
+overflows, and flits 9 to 11 must then carry the go-back-N NAK, the copy and
+the next first NAK, or at one flit a cycle the go-back-N NAK, nothing (the
+hold) and the next first NAK, with the copy dropped. copy_at_resume checks the
+queue is emptied at resume and at a partner restart.
 
 With a flit in every cycle a re-NAK must leave 4Q + 3 to 5Q + 2 cycles after
 the NAK before it, and all re-NAKs of a run on one phase of the counter.
@@ -606,23 +607,24 @@ flits keep arriving, at four phases, and none with the re-NAK off.
 The sequencer bench's only random stimulus is the lane room it withholds in
 lane_room. NAKs reach it as feedback fields written by the bench. The path
 from the reorder engine's NAK output through the transmit control fill is in
-no bench and is exercised only at the top level. The loss recovery cases
-start from reset with a full window and give lane room one issue slot at a
-time, so every NAK arrives a known number of slots after the resend it
-follows. filter_copy expects no resend and no protocol error for a NAK 1, 6,
-10 and W slots after a resend by a NAK, by the replay timer and by a
-go-back-N, at every width of the build (W is 12, 14, 16 and 20 at x1 to x8),
-and filter_edge expects a resend at W + 1 and W + 2 slots, in the cycle of the
-resend and after a resume. filter_gbn expects the whole go-back-N for a
-go-back-N NAK 1 and W slots after a resend. renewal_kept drops the copy at 10
-slots and acts on the renewal one least round trip (161 cycles, in whole
-flit times) after the resend, and renak_kept acts on two re-NAKs one interval
-I apart at the reset value. count_interval uses a replay limit of 1 and
-places the second resend from 3 cycles below to 3 above I + 2 at full width
-and x1. The retrain request must come exactly when the resends are at least
-I + 2 apart, the interval must run from the last counted resend, and with
-renak_interval 0 every resend must count. replay_limit_spacing spaces its
-burst of NAKs past the filter window, so that each NAK is resent.
+no bench and is exercised only at the top level. The loss recovery cases start
+from reset with a full window and give lane room one issue slot at a time, so
+every NAK arrives a known number of slots after the resend it follows.
+filter_copy expects no resend and no protocol error for a NAK 1, 6, 10 and W
+slots after a resend by a NAK, by the replay timer and by a go-back-N, at
+every width of the build (W is 12, 14, 16 and 20 at x1 to x8), and filter_edge
+expects a resend at W + 1 and W + 2 slots, in the cycle of the resend, after a
+resume, and for a NAK of a new flit sent within the window. filter_gbn expects
+the whole go-back-N for a go-back-N NAK 1 and W slots after a resend.
+renewal_kept drops the copy at 10 slots and acts on the renewal one least
+round trip (161 cycles, in whole flit times) after the resend, and renak_kept
+acts on two re-NAKs one interval I apart at the reset value. count_interval
+uses a replay limit of 1 and places the second resend from 3 cycles below to 3
+above I + 2 at full width and x1. The retrain request must come exactly when
+the resends are at least I + 2 apart, the interval must run from the last
+counted resend, and with renak_interval 0 every resend must count.
+replay_limit_spacing spaces its burst of NAKs past the filter window, so that
+each NAK is resent.
 
 The benches that use ``--timing`` drive their inputs with blocking writes on
 the falling clock edge. With two nonblocking writes to one signal in one time

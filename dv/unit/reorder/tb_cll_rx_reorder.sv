@@ -1312,6 +1312,35 @@ module tb_cll_rx_reorder
     copy_spacing_run(1, 6, RENAK_INTERVAL);
     // Sparse flits with the re-NAK off, so only the flit count can ripen a copy
     copy_spacing_run(50, 0, 0);
+
+    // A renewal is counted as a re-NAK and gets no copy
+    reset_all();
+    link_ctrl.width_log2 = WIDTH_LOG_W'(FULL_WIDTH_LOG2);
+    start_out_flits(2, 0);
+    for (int unsigned i = 0; i < 7; i++) if (i != 3 && i != 5) send_data(i);
+    wait_naks(5, 1'b0, 2, 100);
+    send_data(5);
+    wait_naks(3, 1'b0, 3, 20);
+    // The event may trail its NAK by a cycle
+    idle_cycles(3);
+    if (nak_count(3, 0) != 3 || count_renak != 1) begin
+      fail($sformatf(
+           "3 not renewed by the resend of 5: %0d NAKs of 3, %0d of 5, %0d re-NAK events",
+           nak_count(
+               3, 0
+           ),
+           nak_count(
+               5, 0
+           ),
+           count_renak
+           ));
+    end else begin
+      nak_list_t pops = naks_of(3, 1'b0);
+      wait_out(pops[2].flit + 2 * COPY_LATEST);
+      if (nak_count(3, 0) != 3) fail("renewal of 3 copied");
+    end
+    send_data(3);
+    wait_released(7, 100);
     finish_test("copy_spacing", e0);
   endtask
 
@@ -1437,10 +1466,13 @@ module tb_cll_rx_reorder
   // A waiting go-back-N NAK goes before a ripe copy, and a ripe copy before the
   // lowest due number. The outgoing flits stop after flit 8 of the first NAK of
   // 10 while the window fills with 15 missing, and an overflow queues a
-  // go-back-N NAK. Flits 9, 10 and 11 must then carry the go-back-N NAK, the
-  // copy of 10 at its latest flit, and the first NAK of 15.
-  task automatic test_copy_priority();
-    int unsigned e0 = errors;
+  // go-back-N NAK. The flits then go on at the given period. At two cycles
+  // flits 9, 10 and 11 must carry the go-back-N NAK, the copy of 10 at its
+  // latest flit, and the first NAK of 15. At one cycle the hold after the
+  // go-back-N NAK keeps flit 10 empty, so the copy of 10 is dropped and flit 11
+  // carries the first NAK of 15.
+  task automatic copy_priority_run(input int unsigned period);
+    string label = $sformatf("flits every %0d cycles", period);
     int unsigned flit0;
     reset_all();
     cfg.renak_interval   = '0;
@@ -1460,24 +1492,31 @@ module tb_cll_rx_reorder
       send_data(10 + REORDER_DEPTH);
       idle_cycles(4);
       if (nak_log.size() != 1)
-        fail($sformatf("%0d NAKs while the flits were stopped", nak_log.size()));
-      out_limit = flit0 + COPY_LATEST + 2;
+        fail($sformatf("%s: %0d NAKs while the flits were stopped", label, nak_log.size()));
+      out_period = period;
+      out_limit  = flit0 + COPY_LATEST + 2;
       wait_out(flit0 + COPY_LATEST + 2);
       idle_cycles(2);
-      if (nak_log.size() != 4) begin
-        fail($sformatf("%0d NAKs on flits 9 to 11 of 10's first NAK, expected 3", nak_log.size() - 1
-             ));
+      if (!(nak_log.size() > 1 && nak_log[1].gbn && nak_log[1].abs_seq == 10 &&
+            nak_log[1].flit == flit0 + 9))
+        fail($sformatf("%s: flit 9 does not carry the go-back-N NAK", label));
+      if (period == 1) begin
+        if (!(nak_log.size() == 3 && !nak_log[2].gbn && nak_log[2].abs_seq == 15 &&
+              nak_log[2].flit == flit0 + 11))
+          fail($sformatf("%s: flits 10 and 11 do not carry nothing and the first NAK of 15", label
+               ));
       end else begin
-        if (!(nak_log[1].gbn && nak_log[1].abs_seq == 10 && nak_log[1].flit == flit0 + 9))
-          fail("flit 9 does not carry the go-back-N NAK");
-        if (!(!nak_log[2].gbn && nak_log[2].abs_seq == 10 && nak_log[2].flit == flit0 + 10))
-          fail("flit 10 does not carry the copy of 10");
-        if (!(!nak_log[3].gbn && nak_log[3].abs_seq == 15 && nak_log[3].flit == flit0 + 11))
-          fail("flit 11 does not carry the first NAK of 15");
+        if (!(nak_log.size() == 4 && !nak_log[2].gbn && nak_log[2].abs_seq == 10 &&
+              nak_log[2].flit == flit0 + 10 && !nak_log[3].gbn && nak_log[3].abs_seq == 15 &&
+              nak_log[3].flit == flit0 + 11))
+          fail($sformatf(
+               "%s: flits 10 and 11 do not carry the copy of 10 and the first NAK of 15", label));
       end
       out_limit = '1;
       wait_out(flit0 + 11 + COPY_LATEST + 2);
-      check_copied("copy_priority", 15, 1);
+      check_copied({"copy_priority ", label}, 15, 1);
+      if (nak_count(10, 0) != (period == 1 ? 1 : 2))
+        fail($sformatf("%s: %0d selective NAKs of 10", label, nak_count(10, 0)));
     end
     // The dropped flit is sent again once the window has moved
     send_data(10);
@@ -1485,6 +1524,12 @@ module tb_cll_rx_reorder
     wait_released(10 + REORDER_DEPTH, 8 * REORDER_DEPTH * BEATS_PER_FLIT + 100);
     send_data(10 + REORDER_DEPTH);
     wait_released(11 + REORDER_DEPTH, 100);
+  endtask
+
+  task automatic test_copy_priority();
+    int unsigned e0 = errors;
+    copy_priority_run(2);
+    copy_priority_run(1);
     finish_test("copy_priority", e0);
   endtask
 

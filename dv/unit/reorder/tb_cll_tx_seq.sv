@@ -460,6 +460,16 @@ module tb_cll_tx_seq
       end
     end
 
+    // Only resends enter the record: a NAK of the last new flit, sent three
+    // slots earlier, is acted on
+    restart(FULL_WIDTH_LOG2);
+    first = flits.size();
+    send_fb(1023, REPLAY_DEPTH - 1, 1'b0);
+    cycles(6);
+    issue_slots(4);
+    if (resends_of(REPLAY_DEPTH - 1, first) != 1)
+      fail("filter_edge: NAK of a new flit sent within the window not acted on");
+
     // The second NAK arrives in the cycle that issues the resend of the first
     restart(FULL_WIDTH_LOG2);
     send_fb(1023, 5, 1'b0);

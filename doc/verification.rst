@@ -578,9 +578,9 @@ older cases send a flit in every cycle the consumer is free. The loss recovery
 cases set the flit spacing themselves and judge flits and cycles against the
 rules of the interface specification, with I and Q computed in the bench from
 the register value and three flit times of the width in link_ctrl (2048 bits
-over 64 Gb/s lanes at 360 MHz, rounded up). A copy must leave on outgoing flit
-9 after its first NAK, or on flit 10 when flit 9 went to a go-back-N NAK or an
-older copy or came one cycle after a NAK. copy_spacing checks this for gaps
+over 64 Gb/s lanes at 360 MHz, rounded up). A copy must leave on the first of
+its ripe flits (9 and 10 after its first NAK, and 11 at x8) that no go-back-N
+NAK, older copy or hold after a NAK takes. copy_spacing checks this for gaps
 and failed flits at one flit every 1, 2, 3 and 50 cycles and at random
 spacing, that copies move neither the re-NAK nor the NAKs-sent event, and that
 a renewal gets no copy. In copy_full twelve numbers go missing at once, the
@@ -588,9 +588,9 @@ ninth gets no copy and every NAK must land on the flit the order gives.
 copy_withheld drops the copy of a number that is stored, passed, cleared by an
 idle or due again. copy_priority stops the flits after flit 8 while the window
 overflows, and flits 9 to 11 must then carry the go-back-N NAK, the copy and
-the next first NAK, or at one flit a cycle the go-back-N NAK, nothing (the
-hold) and the next first NAK, with the copy dropped. copy_at_resume checks the
-queue is emptied at resume and at a partner restart.
+the next first NAK, and at one flit a cycle the hold after each NAK must drop
+the copy, or at x8 move it to flit 11. copy_at_resume checks the queue is
+emptied at resume and at a partner restart.
 
 With a flit in every cycle a re-NAK must leave 4Q + 3 to 5Q + 2 cycles after
 the NAK before it, and all re-NAKs of a run on one phase of the counter.

@@ -1145,27 +1145,37 @@ module tb_cll_rx_reorder
     return 0;
   endfunction
 
-  // A copy leaves on flit 9 counted from its first NAK's flit, or on flit 10
-  // when flit 9 went to a go-back-N NAK, to the copy of a NAK one flit older,
-  // or came one cycle after a flit that carried a NAK
-  function automatic bit copy_in_place(input nak_rec_t first, input nak_rec_t copy);
-    int unsigned ninth = first.flit + COPY_SPACING;
-    if (copy.flit == ninth) return 1'b1;
-    if (copy.flit != first.flit + COPY_LATEST) return 1'b0;
+  // Last outgoing flit on which a copy is ripe: 10, or 11 at x8
+  function automatic int unsigned copy_latest();
+    return (link_ctrl.width_log2 == 3) ? COPY_LATEST + 1 : COPY_LATEST;
+  endfunction
+
+  // An outgoing flit a ripe copy cannot take: it carries a go-back-N NAK or
+  // the copy of an older first NAK, or it leaves in the cycle after a NAK
+  function automatic bit flit_taken(input int unsigned flit);
     foreach (nak_log[i]) begin
-      if (nak_log[i].flit == ninth) begin
+      if (nak_log[i].flit == flit) begin
         if (nak_log[i].gbn) return 1'b1;
         foreach (nak_log[j]) begin
           if (nak_log[j].abs_seq == nak_log[i].abs_seq && !nak_log[j].gbn &&
-              nak_log[j].flit + COPY_LATEST == ninth)
+              nak_log[j].flit + COPY_SPACING <= flit && nak_log[j].flit + copy_latest() >= flit)
             return 1'b1;
         end
       end
-      if (nak_log[i].flit == ninth - 1 && ninth < out_at.size() &&
-          out_at[ninth] == out_at[ninth-1] + 1)
+      if (nak_log[i].flit + 1 == flit && flit < out_at.size() && out_at[flit] == out_at[flit-1] + 1)
         return 1'b1;
     end
     return 1'b0;
+  endfunction
+
+  // A copy leaves on the first of its ripe flits, counted from its first NAK's
+  // flit, that nothing ahead of it takes
+  function automatic bit copy_in_place(input nak_rec_t first, input nak_rec_t copy);
+    if (copy.flit < first.flit + COPY_SPACING || copy.flit > first.flit + copy_latest())
+      return 1'b0;
+    for (int unsigned flit = first.flit + COPY_SPACING; flit < copy.flit; flit++)
+    if (!flit_taken(flit)) return 1'b0;
+    return 1'b1;
   endfunction
 
   task automatic start_out_flits(input int unsigned period, input int unsigned period_max);
@@ -1467,16 +1477,20 @@ module tb_cll_rx_reorder
   // lowest due number. The outgoing flits stop after flit 8 of the first NAK of
   // 10 while the window fills with 15 missing, and an overflow queues a
   // go-back-N NAK. The flits then go on at the given period. At two cycles
-  // flits 9, 10 and 11 must carry the go-back-N NAK, the copy of 10 at its
-  // latest flit, and the first NAK of 15. At one cycle the hold after the
-  // go-back-N NAK keeps flit 10 empty, so the copy of 10 is dropped and flit 11
-  // carries the first NAK of 15.
+  // flits 9, 10 and 11 must carry the go-back-N NAK, the copy of 10 and the
+  // first NAK of 15. At one cycle the hold after each NAK keeps flit 10 empty,
+  // so below x8 the copy of 10 is dropped and flit 11 carries the first NAK of
+  // 15, and at x8 the copy takes flit 11 and the first NAK of 15 flit 13.
   task automatic copy_priority_run(input int unsigned period);
     string label = $sformatf("flits every %0d cycles", period);
     int unsigned flit0;
+    int unsigned expect_flit[3];
+    int unsigned expect_seq[3];
+    bit copy_kept;
     reset_all();
-    cfg.renak_interval   = '0;
+    cfg.renak_interval = '0;
     link_ctrl.width_log2 = WIDTH_LOG_W'(FULL_WIDTH_LOG2);
+    copy_kept = period > 1 || FULL_WIDTH_LOG2 == 3;
     start_out_flits(2, 0);
     for (int unsigned i = 0; i < 10; i++) send_data(i);
     wait_released(10, 100);
@@ -1494,29 +1508,41 @@ module tb_cll_rx_reorder
       if (nak_log.size() != 1)
         fail($sformatf("%s: %0d NAKs while the flits were stopped", label, nak_log.size()));
       out_period = period;
-      out_limit  = flit0 + COPY_LATEST + 2;
-      wait_out(flit0 + COPY_LATEST + 2);
+      out_limit  = flit0 + 14;
+      wait_out(flit0 + 14);
       idle_cycles(2);
-      if (!(nak_log.size() > 1 && nak_log[1].gbn && nak_log[1].abs_seq == 10 &&
-            nak_log[1].flit == flit0 + 9))
-        fail($sformatf("%s: flit 9 does not carry the go-back-N NAK", label));
-      if (period == 1) begin
-        if (!(nak_log.size() == 3 && !nak_log[2].gbn && nak_log[2].abs_seq == 15 &&
-              nak_log[2].flit == flit0 + 11))
-          fail($sformatf("%s: flits 10 and 11 do not carry nothing and the first NAK of 15", label
-               ));
+      if (period > 1) begin
+        expect_flit = '{flit0 + 9, flit0 + 10, flit0 + 11};
+        expect_seq  = '{10, 10, 15};
+      end else if (copy_kept) begin
+        expect_flit = '{flit0 + 9, flit0 + 11, flit0 + 13};
+        expect_seq  = '{10, 10, 15};
       end else begin
-        if (!(nak_log.size() == 4 && !nak_log[2].gbn && nak_log[2].abs_seq == 10 &&
-              nak_log[2].flit == flit0 + 10 && !nak_log[3].gbn && nak_log[3].abs_seq == 15 &&
-              nak_log[3].flit == flit0 + 11))
-          fail($sformatf(
-               "%s: flits 10 and 11 do not carry the copy of 10 and the first NAK of 15", label));
+        expect_flit = '{flit0 + 9, flit0 + 11, 0};
+        expect_seq  = '{10, 15, 0};
+      end
+      if (nak_log.size() != (copy_kept ? 4 : 3)) begin
+        fail($sformatf("%s: %0d NAKs on flits 9 to 13 of 10's first NAK", label, nak_log.size() - 1
+             ));
+      end else begin
+        for (int unsigned i = 1; i < nak_log.size(); i++) begin
+          if (nak_log[i].gbn != (i == 1) || nak_log[i].abs_seq != expect_seq[i-1] ||
+              nak_log[i].flit != expect_flit[i-1])
+            fail($sformatf(
+                 "%s: NAK %0d names %0d%0s on flit %0d, expected %0d on flit %0d",
+                 label,
+                 i,
+                 nak_log[i].abs_seq,
+                 nak_log[i].gbn ? " go-back-N" : "",
+                 nak_log[i].flit - flit0,
+                 expect_seq[i-1],
+                 expect_flit[i-1] - flit0
+                 ));
+        end
       end
       out_limit = '1;
-      wait_out(flit0 + 11 + COPY_LATEST + 2);
+      wait_out(flit0 + 13 + COPY_LATEST + 3);
       check_copied({"copy_priority ", label}, 15, 1);
-      if (nak_count(10, 0) != (period == 1 ? 1 : 2))
-        fail($sformatf("%s: %0d selective NAKs of 10", label, nak_count(10, 0)));
     end
     // The dropped flit is sent again once the window has moved
     send_data(10);

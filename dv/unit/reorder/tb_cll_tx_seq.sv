@@ -29,13 +29,13 @@ module tb_cll_tx_seq
   cll_tx_seq #(
       .REPLAY_DEPTH(REPLAY_DEPTH)
   ) dut (
-      .clk_i              (clk),
-      .rst_ni             (rst_n),
-      .cfg_i              (cfg),
-      .link_ctrl_i        (link_ctrl),
-      .flit_valid_i       (flit_valid),
-      .flit_i             (flit),
-      .flit_ready_o       (flit_ready),
+      .clk_i        (clk),
+      .rst_ni       (rst_n),
+      .cfg_i        (cfg),
+      .link_ctrl_i  (link_ctrl),
+      .flit_valid_i (flit_valid),
+      .flit_i       (flit),
+      .flit_ready_o (flit_ready),
       .fb_valid_i   (fb_valid),
       .fb_i         (fb),
       .lane_room_i  (lane_room),
@@ -52,9 +52,13 @@ module tb_cll_tx_seq
   longint unsigned cycle = 0;
   always @(posedge clk) cycle <= cycle + 1;
 
+  // +max_errors=N shows more than the first 19 errors
+  int unsigned max_errors = 20;
+  initial void'($value$plusargs("max_errors=%d", max_errors));
+
   task automatic fail(input string msg);
     errors++;
-    if (errors < 20) $display("ERROR @%0d: %s", cycle, msg);
+    if (errors < max_errors) $display("ERROR @%0d: %s", cycle, msg);
   endtask
 
   // Packer model: flit k carries tag k in its first payload word
@@ -80,16 +84,21 @@ module tb_cll_tx_seq
     int unsigned seq;
     int unsigned tag;
     longint unsigned at;
+    int unsigned slot;
   } flit_rec_t;
   flit_rec_t flits[$];
   int unsigned tag_of_seq[SEQ_SPACE];
   int unsigned beat_index = 0;
   int unsigned cur_tag;
+  int unsigned line_flits = 0;  // flits on the line since reset, the slot of each
   // A flush cuts the flit on the line; the units after the mux drop it
   always @(posedge clk) begin
-    if (link_ctrl.flush) begin
+    if (!rst_n) begin
       beat_index = 0;
-    end else if (rst_n && beat_valid) begin
+      line_flits = 0;
+    end else if (link_ctrl.flush) begin
+      beat_index = 0;
+    end else if (beat_valid) begin
       if (beat.first != (beat_index == 0)) fail("first flag out of place");
       if (beat.first) cur_tag = beat.data[31:0];
       if (beat.last != (beat_index == BEATS_PER_FLIT - 1)) fail("last flag out of place");
@@ -101,6 +110,8 @@ module tb_cll_tx_seq
         rec.seq = lcw.seq;
         rec.tag = cur_tag;
         rec.at = cycle;
+        rec.slot = line_flits;
+        line_flits++;
         if (lcw.ack != 0 || lcw.nak_seq != 0 || lcw.nak_gbn || lcw.credit_vc != 0 ||
             lcw.credit != 0)
           fail("feedback fields not left at zero for the control fill");
@@ -203,9 +214,469 @@ module tb_cll_tx_seq
     end
   endtask
 
+  // Resend filter and replay count. Each case starts from reset with a full
+  // window of new flits 0 to REPLAY_DEPTH-1, and lane room given one issue slot
+  // at a time, so that every NAK arrives at a known slot distance from the
+  // resend it follows. Distance k means the resend is the k-th latest slot
+  // issued before the NAK's cycle.
+  localparam int unsigned LANE_GBPS = 64;
+  localparam int unsigned CORE_MHZ = 360;
+  localparam int unsigned FULL_WIDTH_LOG2 = $clog2(MAX_LANES);
+  // The specification's least round trip after a resend: 400 ns from the
+  // sender's transmit port back to its receive port, and 17 cycles more inside
+  // the sender
+  localparam int unsigned ROUND_TRIP_CYCLES = 400 * CORE_MHZ / 1000 + 17;
+  // Cycles held beyond the interval by the age counter and its flag
+  localparam int unsigned COUNT_EXTRA = 2;
+  // Reset value of RENAK_INTERVAL
+  localparam int unsigned RENAK_RESET = 200;
+
+  int unsigned issued = 0;
+  longint unsigned issue_at[$];
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      issued = 0;
+      issue_at.delete();
+    end else if (issue) begin
+      issued++;
+      issue_at.push_back(cycle);
+    end
+  end
+
+  int unsigned count_nak_rx = 0;
+  int unsigned count_gbn_rx = 0;
+  int unsigned count_proto = 0;
+  int unsigned count_retrain = 0;
+  int unsigned count_timeout = 0;
+  always @(posedge clk) begin
+    if (rst_n) begin
+      count_nak_rx += events.nak_rx;
+      count_gbn_rx += events.gbn_rx;
+      count_proto += events.proto_error;
+      count_retrain += retrain_req;
+      count_timeout += events.replay_timeout;
+    end
+  end
+
+  // Resend filter window W in issue slots, by trained width
+  function automatic int unsigned filter_slots(input int unsigned width_log2);
+    case (width_log2)
+      0: return 12;
+      1: return 14;
+      2: return 16;
+      default: return 20;
+    endcase
+  endfunction
+
+  // Three flits over the trained width in core cycles, rounded up
+  function automatic int unsigned three_flit_times(input int unsigned width_log2);
+    int unsigned lanes = 1 << width_log2;
+    return (3 * FLIT_BITS * CORE_MHZ + 1000 * LANE_GBPS * lanes - 1) / (1000 * LANE_GBPS * lanes);
+  endfunction
+
+  // Whole flit times of the trained width in a span of core cycles
+  function automatic int unsigned flit_times(input int unsigned span,
+                                             input int unsigned width_log2);
+    return span * 1000 * LANE_GBPS * (1 << width_log2) / (FLIT_BITS * CORE_MHZ);
+  endfunction
+
+  // Lets exactly n more flits issue, then withholds lane room
+  task automatic issue_slots(input int unsigned n);
+    int unsigned target = issued + n;
+    int unsigned waited = 0;
+    while (issued < target && waited < 4 * (n + 4) * BEATS_PER_FLIT) begin
+      lane_room = 1'b1;
+      @(negedge clk);
+      waited++;
+    end
+    lane_room = 1'b0;
+    if (issued != target)
+      fail($sformatf("%0d of %0d flits issued with lane room", issued + n - target, n));
+    // Let the last flit reach the line
+    cycles(BEATS_PER_FLIT + 2);
+  endtask
+
+  task automatic restart(input int unsigned width_log2);
+    rst_n = 1'b0;
+    cfg = '0;
+    link_ctrl = '0;
+    fb_valid = 1'b0;
+    flit_valid = 1'b0;
+    lane_room = 1'b0;
+    cycles(3);
+    rst_n = 1'b1;
+    cycles(2);
+    flits.delete();
+    link_ctrl.active = 1'b1;
+    link_ctrl.width_log2 = WIDTH_LOG_W'(width_log2);
+    flit_valid = 1'b1;
+    issue_slots(REPLAY_DEPTH + 2);
+    if (issued != line_flits) fail("issue pulses and flits on the line differ");
+  endtask
+
+  // The flit of the last slot issued must be a resend of seq
+  task automatic last_slot_resends(input string label, input int unsigned seq,
+                                   output int unsigned slot);
+    slot = 0;
+    if (flits.size() == 0 || !flits[$].is_data || flits[$].seq != seq) begin
+      fail($sformatf("%s: slot after the NAK does not resend %0d", label, seq));
+    end else begin
+      slot = flits[$].slot;
+      if (slot != issued - 1) fail($sformatf("%s: resend not in the last slot", label));
+    end
+  endtask
+
+  // Resends of seq among the flits from index first on
+  function automatic int unsigned resends_of(input int unsigned seq, input int unsigned first);
+    int unsigned n = 0;
+    foreach (flits[i]) if (i >= first && flits[i].is_data && flits[i].seq == seq) n++;
+    return n;
+  endfunction
+
+  // Slot of the latest resend of seq
+  function automatic int unsigned last_resend_slot(input int unsigned seq);
+    int unsigned slot = 0;
+    foreach (flits[i]) if (flits[i].is_data && flits[i].seq == seq) slot = flits[i].slot;
+    return slot;
+  endfunction
+
+  // Data flits from index first on must be from_seq to REPLAY_DEPTH-1 in order
+  task automatic check_pass(input string label, input int unsigned first,
+                            input int unsigned from_seq);
+    int unsigned next = from_seq;
+    for (int unsigned i = first; i < flits.size(); i++) begin
+      if (flits[i].is_data) begin
+        if (flits[i].seq != next) begin
+          fail($sformatf("%s: resent %0d, expected %0d", label, flits[i].seq, next));
+          return;
+        end
+        next++;
+      end
+    end
+    // New flits may follow once a resume has freed entries
+    if (next < REPLAY_DEPTH) fail($sformatf("%s: go-back-N stopped at %0d", label, next));
+  endtask
+
+  // A selective NAK of seq, then its resend in the next slot
+  task automatic nak_and_resend(input string label, input int unsigned seq,
+                                output int unsigned slot);
+    send_fb(1023, seq, 1'b0);
+    cycles(6);
+    issue_slots(1);
+    last_slot_resends(label, seq, slot);
+  endtask
+
+  // A selective NAK of seq that arrives with the resend at slot distance k,
+  // then observe slots: one resend if it is acted on, none if it is filtered.
+  // It is counted as received and never as a protocol error.
+  task automatic nak_at_distance(input string label, input int unsigned seq,
+                                 input int unsigned slot, input int unsigned k, input bit acted,
+                                 input int unsigned observe = 20);
+    int unsigned nak_before;
+    int unsigned proto_before;
+    int unsigned first;
+    if (issued - slot > k) begin
+      fail($sformatf("%s: already %0d slots past the resend", label, issued - slot));
+      return;
+    end
+    issue_slots(k - (issued - slot));
+    nak_before = count_nak_rx;
+    proto_before = count_proto;
+    first = flits.size();
+    send_fb(1023, seq, 1'b0);
+    cycles(6);
+    issue_slots(observe);
+    if (resends_of(seq, first) != (acted ? 1 : 0))
+      fail($sformatf(
+           "%s: NAK of %0d at slot distance %0d gave %0d resends, expected %0d",
+           label,
+           seq,
+           k,
+           resends_of(
+               seq, first
+           ),
+           acted ? 1 : 0
+           ));
+    if (count_nak_rx - nak_before != 1) fail($sformatf("%s: NAK not counted as received", label));
+    if (count_proto != proto_before) fail($sformatf("%s: NAK counted as a protocol error", label));
+  endtask
+
+  // A NAK of a number resent within the window, for a NAK, by the replay timer
+  // or by a go-back-N, is dropped, at every width of the build
+  task automatic test_filter_copy();
+    int unsigned e0 = errors;
+    int unsigned slot;
+    int unsigned first;
+    int unsigned proto_before = count_proto;
+    int unsigned timeouts_before;
+    for (int unsigned width_log2 = 0; width_log2 <= FULL_WIDTH_LOG2; width_log2++) begin
+      string label = $sformatf("filter_copy x%0d", 1 << width_log2);
+      int unsigned distances[4] = '{1, 6, 10, filter_slots(width_log2)};
+      foreach (distances[d]) begin
+        restart(width_log2);
+        nak_and_resend(label, 5, slot);
+        nak_at_distance(label, 5, slot, distances[d], 1'b0);
+      end
+
+      restart(width_log2);
+      cfg.replay_timeout = 16'd200;
+      timeouts_before = count_timeout;
+      while (count_timeout == timeouts_before && issue_at[$] + 400 > cycle) @(negedge clk);
+      if (count_timeout == timeouts_before) fail($sformatf("%s: no replay timeout", label));
+      cfg.replay_timeout = 16'hFFFF;
+      issue_slots(1);
+      last_slot_resends({label, " timer"}, 0, slot);
+      nak_at_distance({label, " timer"}, 0, slot, filter_slots(width_log2), 1'b0);
+
+      // The filtered NAK of 5 leaves the go-back-N pass in order
+      restart(width_log2);
+      send_fb(1023, 2, 1'b1);
+      cycles(6);
+      issue_slots(4);
+      last_slot_resends({label, " go-back-N"}, 5, slot);
+      issue_slots(5);
+      first = flits.size();
+      send_fb(1023, 5, 1'b0);
+      cycles(6);
+      issue_slots(REPLAY_DEPTH);
+      check_pass({label, " go-back-N"}, first, 11);
+    end
+    if (count_proto != proto_before) fail("filter_copy: protocol error counted");
+    check("filter_copy", e0);
+  endtask
+
+  // Just past the window, in the resend's own cycle, and after a resume the NAK
+  // is acted on
+  task automatic test_filter_edge();
+    int unsigned e0 = errors;
+    int unsigned slot;
+    int unsigned first;
+    for (int unsigned width_log2 = 0; width_log2 <= FULL_WIDTH_LOG2; width_log2++) begin
+      string label = $sformatf("filter_edge x%0d", 1 << width_log2);
+      for (int unsigned k = 1; k <= 2; k++) begin
+        restart(width_log2);
+        nak_and_resend(label, 5, slot);
+        nak_at_distance(label, 5, slot, filter_slots(width_log2) + k, 1'b1);
+      end
+    end
+
+    // Only resends enter the record: a NAK of the last new flit, sent three
+    // slots earlier, is acted on
+    restart(FULL_WIDTH_LOG2);
+    first = flits.size();
+    send_fb(1023, REPLAY_DEPTH - 1, 1'b0);
+    cycles(6);
+    issue_slots(4);
+    if (resends_of(REPLAY_DEPTH - 1, first) != 1)
+      fail("filter_edge: NAK of a new flit sent within the window not acted on");
+
+    // The second NAK arrives in the cycle that issues the resend of the first
+    restart(FULL_WIDTH_LOG2);
+    send_fb(1023, 5, 1'b0);
+    cycles(6);
+    first = flits.size();
+    fb = '0;
+    fb.ack = '1;
+    fb.nak_seq = SEQ_W'(5);
+    fb_valid = 1'b1;
+    lane_room = 1'b1;
+    @(negedge clk);
+    fb_valid  = 1'b0;
+    lane_room = 1'b0;
+    if (issued == 0 || issue_at[$] != cycle - 1)
+      fail("filter_edge: resend not issued with the NAK");
+    cycles(6);
+    issue_slots(20);
+    if (resends_of(5, first) != 2)
+      fail($sformatf(
+           "filter_edge: NAK in the resend's cycle gave %0d resends in all, expected 2",
+           resends_of(
+               5, first
+           )
+           ));
+
+    // Resume empties the record: a NAK of 25 just after the resume is acted on
+    // ahead of the go-back-N from 5, which later resends 25 again
+    restart(FULL_WIDTH_LOG2);
+    nak_and_resend("filter_edge resume", 25, slot);
+    retrain(5, 1'b0);
+    lane_room = 1'b0;
+    send_fb(1023, 25, 1'b0);
+    cycles(6);
+    first = flits.size();
+    issue_slots(1);
+    last_slot_resends("filter_edge resume", 25, slot);
+    issue_slots(REPLAY_DEPTH);
+    check_pass("filter_edge resume", first + 1, 5);
+    check("filter_edge", e0);
+  endtask
+
+  // A go-back-N NAK of a number just resent starts the go-back-N
+  task automatic test_filter_gbn();
+    int unsigned e0 = errors;
+    int unsigned slot;
+    int unsigned first;
+    int unsigned gbn_before;
+    int unsigned proto_before = count_proto;
+    int unsigned distances[2] = '{1, filter_slots(FULL_WIDTH_LOG2)};
+    foreach (distances[d]) begin
+      restart(FULL_WIDTH_LOG2);
+      nak_and_resend("filter_gbn", 7, slot);
+      issue_slots(distances[d] - 1);
+      first = flits.size();
+      gbn_before = count_gbn_rx;
+      send_fb(1023, 7, 1'b1);
+      cycles(6);
+      issue_slots(REPLAY_DEPTH);
+      check_pass($sformatf("filter_gbn at slot distance %0d", distances[d]), first, 7);
+      if (count_gbn_rx - gbn_before != 1) fail("filter_gbn: go-back-N NAK not counted");
+    end
+    if (count_proto != proto_before) fail("filter_gbn: protocol error counted");
+    check("filter_gbn", e0);
+  endtask
+
+  // First NAK, its copy 10 slots after the resend dropped, then the renewal
+  // one least round trip after the resend, at every width of the build
+  task automatic test_renewal_kept();
+    int unsigned e0 = errors;
+    int unsigned slot;
+    for (int unsigned width_log2 = 0; width_log2 <= FULL_WIDTH_LOG2; width_log2++) begin
+      string label = $sformatf("renewal_kept x%0d", 1 << width_log2);
+      restart(width_log2);
+      nak_and_resend(label, 9, slot);
+      nak_at_distance({label, " copy"}, 9, slot, 10, 1'b0, 2);
+      nak_at_distance(label, 9, slot, flit_times(ROUND_TRIP_CYCLES, width_log2), 1'b1);
+    end
+    check("renewal_kept", e0);
+  endtask
+
+  // After the renewal's resend, re-NAKs one interval I at the reset value of
+  // RENAK_INTERVAL apart are each acted on
+  task automatic test_renak_kept();
+    int unsigned e0 = errors;
+    int unsigned slot;
+    for (int unsigned width_log2 = 0; width_log2 <= FULL_WIDTH_LOG2; width_log2++) begin
+      string label = $sformatf("renak_kept x%0d", 1 << width_log2);
+      int unsigned interval = RENAK_RESET + three_flit_times(width_log2);
+      restart(width_log2);
+      nak_and_resend(label, 9, slot);
+      nak_at_distance(label, 9, slot, flit_times(ROUND_TRIP_CYCLES, width_log2), 1'b1);
+      for (int unsigned n = 0; n < 2; n++) begin
+        nak_at_distance(label, 9, last_resend_slot(9), flit_times(interval, width_log2), 1'b1);
+      end
+    end
+    check("renak_kept", e0);
+  endtask
+
+  // Two resends of the oldest flit with replay_limit 1: the second one counts,
+  // and asks for retrain, when it comes at least the count interval after the
+  // first. The NAKs are more than the window apart so that none is filtered.
+  task automatic count_trial(input int unsigned width_log2, input int unsigned interval,
+                             input int unsigned spacing, output longint unsigned measured,
+                             output bit retrained);
+    int unsigned slot_a;
+    int unsigned retrain_before;
+    longint unsigned a_at;
+    restart(width_log2);
+    cfg.renak_interval = 16'(interval);
+    cfg.replay_limit = 8'd1;
+    retrain_before = count_retrain;
+    nak_and_resend("count_interval", 0, slot_a);
+    a_at = issue_at[slot_a];
+    issue_slots(filter_slots(width_log2) + 2);
+    measured  = 0;
+    retrained = 0;
+    if (cycle + 8 > a_at + spacing) begin
+      fail($sformatf("count_interval: spacing %0d too short for the filter", spacing));
+      return;
+    end
+    while (cycle + 8 < a_at + spacing) @(negedge clk);
+    send_fb(1023, 0, 1'b0);
+    while (cycle < a_at + spacing) @(negedge clk);
+    issue_slots(1);
+    last_slot_resends("count_interval", 0, slot_a);
+    measured = issue_at[issued-1] - a_at;
+    cycles(10);
+    retrained = count_retrain != retrain_before;
+    if (count_retrain - retrain_before > 1) fail("count_interval: more than one retrain request");
+  endtask
+
+  // A first counted resend A, a second B just short of the interval, then a
+  // third C short of the interval after B but past it after A: C counts
+  task automatic count_from_counted(input int unsigned width_log2, input int unsigned interval,
+                                    input int unsigned threshold);
+    int unsigned slot;
+    int unsigned retrain_before;
+    longint unsigned a_at;
+    restart(width_log2);
+    cfg.renak_interval = 16'(interval);
+    cfg.replay_limit = 8'd1;
+    retrain_before = count_retrain;
+    nak_and_resend("count_interval", 0, slot);
+    a_at = issue_at[slot];
+    issue_slots(filter_slots(width_log2) + 2);
+    while (cycle + 8 < a_at + threshold - 1) @(negedge clk);
+    send_fb(1023, 0, 1'b0);
+    while (cycle < a_at + threshold - 1) @(negedge clk);
+    issue_slots(1);
+    last_slot_resends("count_interval", 0, slot);
+    if (issue_at[issued-1] - a_at >= threshold)
+      fail("count_interval: B not placed short of the interval");
+    cycles(4);
+    if (count_retrain != retrain_before) fail("count_interval: B counted inside the interval");
+    issue_slots(filter_slots(width_log2) + 2);
+    send_fb(1023, 0, 1'b0);
+    cycles(6);
+    issue_slots(1);
+    last_slot_resends("count_interval", 0, slot);
+    cycles(10);
+    if (count_retrain - retrain_before != 1)
+      fail("count_interval: C past the interval from the last counted resend did not count");
+  endtask
+
+  task automatic test_count_interval();
+    int unsigned e0 = errors;
+    int unsigned widths[2] = '{FULL_WIDTH_LOG2, 0};
+    foreach (widths[w]) begin
+      int unsigned interval = 100;
+      int unsigned threshold = interval + three_flit_times(widths[w]) + COUNT_EXTRA;
+      bit below = 1'b0;
+      bit above = 1'b0;
+      longint unsigned measured;
+      bit retrained;
+      for (int unsigned spacing = threshold - 3; spacing <= threshold + 3; spacing++) begin
+        count_trial(widths[w], interval, spacing, measured, retrained);
+        if (measured != 0) begin
+          if (measured < threshold) below = 1'b1;
+          else above = 1'b1;
+          if (retrained != (measured >= threshold))
+            fail($sformatf(
+                 "count_interval x%0d: resends %0d cycles apart %0s, the interval is %0d",
+                 1 << widths[w],
+                 measured,
+                 retrained ? "counted" : "not counted",
+                 threshold
+                 ));
+        end
+      end
+      if (!below || !above) fail("count_interval: spacings did not straddle the interval");
+      count_from_counted(widths[w], interval, threshold);
+
+      // With renak_interval at 0 every resend counts
+      count_trial(widths[w], 0, 2 * BEATS_PER_FLIT * (filter_slots(widths[w]) + 4), measured,
+                  retrained);
+      if (measured != 0 && !retrained)
+        fail($sformatf(
+             "count_interval x%0d: resend with the interval off not counted", 1 << widths[w]));
+    end
+    check("count_interval", e0);
+  endtask
+
   initial begin
     int unsigned e0;
     int unsigned n;
+    int unsigned burst_gap;
+    int unsigned spaced_gap;
     rst_n = 1'b0;
     cfg = '0;
     link_ctrl = '0;
@@ -377,29 +848,32 @@ module tb_cll_tx_seq
     check("timer_and_replay_limit", e0);
 
     // NAKs of the oldest flit closer together than the re-NAK interval count once
-    // toward the replay limit, and spaced ones count each
+    // toward the replay limit, and spaced ones count each. The NAKs of the burst
+    // come more than the resend filter's window apart, so that each is resent.
     e0 = errors;
     send_fb(10, 10, 1'b0);
     cycles(4 * BEATS_PER_FLIT);
     flits.delete();
     cfg.replay_limit = 8'd2;
     cfg.renak_interval = 16'd300;
+    burst_gap = (filter_slots(link_ctrl.width_log2) + 4) * BEATS_PER_FLIT;
+    spaced_gap = 300 + three_flit_times(link_ctrl.width_log2) + COUNT_EXTRA + 20;
     n = 0;
     fork
       begin
         repeat (6) begin
           send_fb(10, 11, 1'b0);
-          cycles(2 * BEATS_PER_FLIT);
+          cycles(burst_gap);
         end
         if (n != 0) fail($sformatf("%0d retrain requests from one burst of NAKs", n));
-        cycles(320);
+        cycles(spaced_gap);
         send_fb(10, 11, 1'b0);
-        cycles(320);
+        cycles(spaced_gap);
         send_fb(10, 11, 1'b0);
         cycles(4 * BEATS_PER_FLIT);
       end
       begin
-        repeat (6 * (2 * BEATS_PER_FLIT + 1) + 650 + 6 * BEATS_PER_FLIT) begin
+        repeat (6 * (burst_gap + 1) + 2 * (spaced_gap + 1) + 6 * BEATS_PER_FLIT + 8) begin
           @(negedge clk);
           n += retrain_req;
         end
@@ -457,6 +931,13 @@ module tb_cll_tx_seq
       fail($sformatf("slot event sum %0d, line %0d", event_slots, seen_slots));
     if (line_new == 0 || line_replay == 0 || line_idle == 0) fail("a flit kind never left");
     check("flit_events", e0);
+
+    test_filter_copy();
+    test_filter_edge();
+    test_filter_gbn();
+    test_renewal_kept();
+    test_renak_kept();
+    test_count_interval();
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "sequencer testbench failed");

@@ -3,6 +3,7 @@
 #include "tests_regs.h"
 
 #include <algorithm>
+#include <array>
 #include <cstdio>
 #include <cstring>
 #include <map>
@@ -88,11 +89,25 @@ int log2_of(int value) {
   return result;
 }
 
+// Copies of first NAKs, told apart on the wire: a selective NAK of a number whose
+// last NAK that was not a copy went out 9 or 10 outgoing flits earlier
+constexpr uint64_t kCopyFirst = 9, kCopyLast = 10;
+
+struct NakAnchor {
+  bool valid = false;
+  bool copied = false;
+  uint64_t flit = 0;  // outgoing flit that carried the NAK
+};
+
 // What the harness itself saw of one side's transmit direction
 struct SideTally {
   uint16_t next_seq = 0;    // next new number, from the latest flit on the wire
   uint16_t last_ack = 1023;  // ack field of the latest flit
+  uint64_t flits = 0;                                // outgoing flits, data or idle
   uint64_t nak_flits = 0, gbn_flits = 0;            // NAKs carried, as sent
+  uint64_t nak_copies = 0;                           // of the selective NAKs, copies
+  bool last_copy = false;                            // the latest flit carried a copy
+  std::array<NakAnchor, 1024> anchor{};              // by number
   uint64_t nak_lost = 0, gbn_lost = 0;              // of those, in flits damaged here
   uint64_t forged_naks = 0;                         // selective NAKs in the window put in here
   uint64_t corrected = 0, crc = 0, uncorrectable = 0;  // expected at the receiver
@@ -288,7 +303,23 @@ class RegsBench {
     else if (info.is_new)
       t.next_seq = cll_ref::seq_add(info.lcw.seq, 1);
     t.last_ack = info.lcw.ack;
-    if (info.lcw.nak_seq != info.lcw.ack) (info.lcw.nak_gbn ? t.gbn_flits : t.nak_flits)++;
+    t.flits++;
+    t.last_copy = false;
+    if (info.lcw.nak_seq == info.lcw.ack) return;
+    if (info.lcw.nak_gbn) {
+      t.gbn_flits++;
+      return;
+    }
+    t.nak_flits++;
+    NakAnchor& anchor = t.anchor[info.lcw.nak_seq];
+    uint64_t apart = t.flits - anchor.flit;
+    if (anchor.valid && !anchor.copied && apart >= kCopyFirst && apart <= kCopyLast) {
+      anchor.copied = true;
+      t.nak_copies++;
+      t.last_copy = true;
+    } else {
+      anchor = NakAnchor{true, false, t.flits};
+    }
   }
 
   Snapshot snap() const {
@@ -480,12 +511,15 @@ class RegsBench {
                      std::to_string(repeats));
     if (!rules.overflow_possible) expect(receiver, rx, CLL_CNT_RX_REORDER_OVERFLOWS, 0, "window within the reorder buffer");
 
+    // No register counts the copy of a first NAK, so the copies on the wire come off
     int64_t renaks = rx[CLL_CNT_RX_RENAKS];
-    int64_t naks_sent = int64_t(now_r.nak_flits - was_r.nak_flits);
+    int64_t copies = int64_t(now_r.nak_copies - was_r.nak_copies);
+    int64_t naks_sent = int64_t(now_r.nak_flits - was_r.nak_flits) - copies;
     int64_t gbn_sent = int64_t(now_r.gbn_flits - was_r.gbn_flits);
     if (!rules.retrain)
       expect_range(receiver, rx, CLL_CNT_RX_NAKS_SENT, naks_sent - renaks, naks_sent + gbn_sent,
-                   "NAKs on the wire; the specification leaves open whether re-NAKs and go-back-N NAKs are included");
+                   "selective NAKs on the wire less " + std::to_string(copies) +
+                       " copies; the specification leaves open whether re-NAKs and go-back-N NAKs are included");
 
     uint64_t messages = snap().messages[receiver] - before.messages[receiver];
     expect(receiver, rx, CLL_CNT_RX_MESSAGES, messages, "TLAST transfers taken at the master ports");
@@ -771,8 +805,25 @@ void phase_decode(RegsBench& bench) {
   bench.check_seq_status();
 }
 
-// Phase: lost flits whose first NAKs are lost, recovered by re-NAK with the timer
-// off, or one whose NAKs are all lost, recovered by the timer with re-NAK off
+// Phase: lost flits whose first NAK and its copy are both lost, recovered by the
+// re-NAK with the timer off, or one whose NAKs are all lost, recovered by the
+// timer with re-NAK off
+
+// Core cycles of a number of flit times at a width, rounded up
+uint64_t flit_cycles(int width, uint64_t flits) {
+  uint64_t flit_ps = uint64_t(cll_ref::kSegments / std::max(width, 1)) * kLanePeriod;
+  return (flits * flit_ps + kCorePeriod - 1) / kCorePeriod;
+}
+
+// The three flit times that the re-NAK interval adds to RENAK_INTERVAL, by width
+uint64_t renak_cycles(uint32_t renak_interval, int width) {
+  const uint64_t three_flits = width >= 8 ? 5 : width == 4 ? 9 : width == 2 ? 18 : 35;
+  return renak_interval + three_flits;
+}
+
+// Wire times of two flits of one side differ from the cycles the flits were taken
+// by the lane FIFO crossing, as in the NAK bound
+constexpr uint64_t kWireSlack = 8;
 
 void phase_renak_timer(RegsBench& bench, bool timer, size_t count = 1) {
   LinkPair& pair = bench.pair;
@@ -781,13 +832,16 @@ void phase_renak_timer(RegsBench& bench, bool timer, size_t count = 1) {
     bench.write(1, CLL_REG_RENAK_INTERVAL, 0);
   else
     bench.write(0, CLL_REG_REPLAY_TIMEOUT, 0);
+  uint32_t renak_interval = bench.read(1, CLL_REG_RENAK_INTERVAL);
   traffic(pair, 1.0, 1.0);
   pair.run_cycles(2000);
 
   struct Lost {
-    int copies = 0, naks = 0, naks_passed = 0;
-    uint64_t renak_time = 0;  // ps, the first NAK let through
-    std::string times;        // of each NAK, in core cycles of B
+    int copies = 0;                 // of the flit, from A
+    int naks = 0, nak_copies = 0;   // NAKs of it from B, the copies apart
+    uint64_t lost_copy_time = 0;    // ps, the copy of the first NAK
+    uint64_t renak_time = 0;        // ps, the first NAK let through
+    std::string times;              // of each NAK, in core cycles of B, c for a copy
   };
   std::map<int, Lost> lost;
   bench.phase_hook = [&](const FlitInfo& info) {
@@ -805,11 +859,15 @@ void phase_renak_timer(RegsBench& bench, bool timer, size_t count = 1) {
     auto entry = lost.find(info.lcw.nak_seq);
     if (entry == lost.end()) return;
     Lost& item = entry->second;
-    item.times += " " + std::to_string(pair.core_cycles(1));
-    if (timer || ++item.naks == 1) {
-      if (timer) item.naks++;
+    bool copy = bench.tally[1].last_copy;
+    item.times += " " + std::to_string(pair.core_cycles(1)) + (copy ? "c" : "");
+    (copy ? item.nak_copies : item.naks)++;
+
+    // With the timer every NAK is lost, otherwise the first NAK and its copy
+    if (timer || (item.naks == 1 && item.nak_copies <= 1)) {
       bench.damage(info, Damage::kUncorrectable, 2);
-    } else if (item.naks_passed++ == 0) {
+      if (copy) item.lost_copy_time = info.time;
+    } else if (!item.renak_time) {
       item.renak_time = info.time;
     }
   };
@@ -826,17 +884,46 @@ void phase_renak_timer(RegsBench& bench, bool timer, size_t count = 1) {
   uint64_t renaks = 0;
   for (const auto& entry : lost) {
     detail += " flit " + std::to_string(entry.first) + " sent " + std::to_string(entry.second.copies) + " times, " +
-              std::to_string(entry.second.naks) + " NAKs for it (at B cycles" + entry.second.times + "), " +
-              std::to_string(entry.second.naks_passed) + " let through;";
-    renaks += uint64_t(entry.second.naks - 1);
+              std::to_string(entry.second.naks) + " NAKs and " + std::to_string(entry.second.nak_copies) +
+              " copies for it (at B cycles" + entry.second.times + ");";
+    renaks += uint64_t(std::max(entry.second.naks - 1, 0));
   }
   bench.checks.check(done, timer ? "timer recovery" : "re-NAK recovery", detail);
+
+  // Every first NAK goes out twice, the re-NAK off or on
+  for (const auto& entry : lost)
+    bench.checks.check(entry.second.nak_copies == 1, "NAK copy",
+                       "B sent " + std::to_string(entry.second.nak_copies) + " copies of the first NAK of " +
+                           std::to_string(entry.first) + ", expected 1, " + std::to_string(kCopyFirst) + " or " +
+                           std::to_string(kCopyLast) + " outgoing flits after it");
+
+  // The copy restarts the re-NAK age, so the re-NAK is due 4Q + 1 to 5Q cycles
+  // after the copy and reaches the NAK output 2 cycles later. It then waits for an
+  // outgoing flit, behind the re-NAKs of lower numbers and the hold after each NAK.
+  const int width = pair.monitor[1].width();
+  const uint64_t interval = renak_cycles(renak_interval, width);
+  if (!timer) {
+    const uint64_t quarter = (interval + 3) / 4;
+    const uint64_t low = 4 * quarter + 1 + 2 - kWireSlack;
+    const uint64_t high = 5 * quarter + 2 + flit_cycles(width, count + 1) + count + kWireSlack;
+    for (const auto& entry : lost) {
+      const Lost& item = entry.second;
+      bool seen = item.lost_copy_time && item.renak_time > item.lost_copy_time;
+      uint64_t after = seen ? (item.renak_time - item.lost_copy_time) / kCorePeriod : 0;
+      bench.checks.check(seen && after >= low && after <= high, "re-NAK after the copy",
+                         "B re-NAKed " + std::to_string(entry.first) + " " + std::to_string(after) +
+                             " core cycles after the lost copy of its first NAK, expected " + std::to_string(low) +
+                             " to " + std::to_string(high) + " (RENAK_INTERVAL " + std::to_string(renak_interval) +
+                             " at x" + std::to_string(width) + ", I " + std::to_string(interval) + ", Q " +
+                             std::to_string(quarter) + ")");
+    }
+  }
 
   // Both numbers NAKed again within one re-NAK interval
   if (!timer && lost.size() >= 2) {
     uint64_t first = lost.begin()->second.renak_time, second = lost.rbegin()->second.renak_time;
     uint64_t apart = first > second ? first - second : second - first;
-    if (first && second && apart < CLL_RENAK_INTERVAL_RESET * kCorePeriod) pair.wire_cover.renak_several++;
+    if (first && second && apart < interval * kCorePeriod) pair.wire_cover.renak_several++;
   }
   bench.quiesce();
   bench.write(0, CLL_REG_REPLAY_TIMEOUT, CLL_REPLAY_TIMEOUT_RESET);
@@ -851,7 +938,7 @@ void phase_renak_timer(RegsBench& bench, bool timer, size_t count = 1) {
     bench.expect(0, values[0], CLL_CNT_TX_REPLAY_TIMEOUTS, uint64_t(copies - 1), "resends of the flit whose NAKs were lost");
     bench.expect(1, values[1], CLL_CNT_RX_RENAKS, 0, "re-NAK off");
   } else {
-    bench.expect(1, values[1], CLL_CNT_RX_RENAKS, renaks, "NAKs for each lost flit after its first");
+    bench.expect(1, values[1], CLL_CNT_RX_RENAKS, renaks, "NAKs for each lost flit after its first, copies apart");
     bench.expect(0, values[0], CLL_CNT_TX_REPLAY_TIMEOUTS, 0, "timer off");
   }
   for (int side = 0; side < kSides; side++) {
@@ -1533,7 +1620,8 @@ int test_regs_top_down(Checks& checks, uint64_t seed, bool trace) { return run_d
 
 int test_regs_top_skew(Checks& checks, uint64_t seed, bool trace) { return run_down(checks, seed, trace, true); }
 
-// Two flits lost in a row and their first NAKs lost, so both are NAKed again in one interval
+// Two flits lost in a row, and the first NAK of each and its copy lost, so both are
+// NAKed again in one interval
 int test_regs_top_renak(Checks& checks, uint64_t seed, bool trace) {
   PairOptions options = regs_options(seed, trace, "regs_top_renak");
   LinkPair pair(checks, options);

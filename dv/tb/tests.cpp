@@ -43,6 +43,9 @@ int test_disable_in_lock(Checks& checks, uint64_t seed, bool trace);
 int test_disable_in_configure(Checks& checks, uint64_t seed, bool trace);
 int test_disable_in_configure_ready(Checks& checks, uint64_t seed, bool trace);
 int test_reset_ack_withheld(Checks& checks, uint64_t seed, bool trace);
+int test_disable_ready_partner(Checks& checks, uint64_t seed, bool trace);
+int test_disable_each_step(Checks& checks, uint64_t seed, bool trace);
+int test_lane_locked_left_out(Checks& checks, uint64_t seed, bool trace);
 namespace {
 
 constexpr uint64_t kTrainCycles = 300000;  // core cycles allowed for one training
@@ -956,6 +959,9 @@ const std::vector<TestEntry>& registry() {
       {"disable_in_configure", test_disable_in_configure},
       {"disable_in_configure_ready", test_disable_in_configure_ready},
       {"reset_ack_withheld", test_reset_ack_withheld},
+      {"disable_ready_partner", test_disable_ready_partner},
+      {"disable_each_step", test_disable_each_step},
+      {"lane_locked_left_out", test_lane_locked_left_out},
       {"regs_top_control", test_regs_top_control},
   };
   return tests;

@@ -1,4 +1,4 @@
-// Lane disable during lock and configure, and a PHY that withholds its reset acknowledge
+// Lane disable at each training step, left-out lanes and a withheld PHY reset acknowledge
 
 #include <algorithm>
 #include <cstdarg>
@@ -73,9 +73,8 @@ std::string describe(const Counts& delta) {
 }
 
 // Width, lane lock and state of each side over APB against the lane rules. Only
-// the receive lanes of the width are judged in LANE_LOCKED, because the lanes left
-// out here still carry the partner's training words, and the register description
-// does not say whether the aligner shows such a lane as locked.
+// the receive lanes of the width are judged in LANE_LOCKED here, and locked_match
+// judges the whole field.
 bool lanes_match(LinkPair& pair, const LaneView view[kSides], std::string* detail) {
   bool ok = true;
   for (int side = 0; side < kSides; side++) {
@@ -112,15 +111,17 @@ bool request_retrain(LinkPair& pair, int side) {
   return write_reg(pair, side, CLL_REG_CONTROL, CLL_CONTROL_LINK_ENABLE_MASK | CLL_CONTROL_RETRAIN_MASK, 0x1);
 }
 
-// One side's transmit lanes, column by column, judged against the rules for a lane
-// disabled during lock or configure. Before the write only the training phase is
-// followed. After it the enabled lanes must go quiet, the next lock and configure
-// must carry on the disabled lane the same training words as on the enabled lanes,
-// and from the first flit on the disabled lane and the lanes outside the width must
-// send nothing.
+// One side's transmit lanes, column by column, judged against the rules for a
+// disabled lane. Before the write only the training phase is followed. After a
+// write in lock or configure the enabled lanes must go quiet, the next lock and
+// configure must carry on the disabled lane the same training words as on the
+// enabled lanes, and from the first flit on the disabled lane and the lanes outside
+// the width must send nothing. A lane disabled in detect or active is silent, and
+// only its words are counted.
 class DisabledLaneWatch {
  public:
-  DisabledLaneWatch(int disabled, const std::vector<int>& width_lanes) : lane_(disabled) {
+  DisabledLaneWatch(int disabled, const std::vector<int>& width_lanes, bool silent)
+      : lane_(disabled), silent_(silent) {
     for (int lane = 0; lane < kLanes; lane++) in_width_[lane] = false;
     for (int lane : width_lanes) in_width_[lane] = true;
     reference_ = disabled == 0 ? 1 : 0;
@@ -165,6 +166,8 @@ class DisabledLaneWatch {
   uint64_t sent_alone = 0;   // disabled lane words while every enabled lane was quiet
   uint64_t start_words = 0;  // TS_START on the disabled lane in the training after the write
   uint64_t silenced_words = 0, outside_words = 0;
+  uint64_t lane_words = 0;  // disabled lane words after the write
+  uint64_t late_words = 0;  // of those, later than kStopBound lane cycles after it
   std::string first_bad;
   int own_cap = 0;          // least width byte of the side's TS_CONFIG without rx_ready after the write
   bool mask_has_lane = false;
@@ -203,6 +206,8 @@ class DisabledLaneWatch {
     if (stage_ != Stage::kBefore) {
       if (!enabled_mask && has_lane) sent_alone++;
       if (silenced_ && has_lane) silenced_words++;
+      lane_words += has_lane;
+      late_words += has_lane && now > written_at + kStopBound * kLanePeriod;
     }
 
     if (stage_ == Stage::kDraining) {
@@ -249,7 +254,7 @@ class DisabledLaneWatch {
         own_cap = own_cap ? std::min(own_cap, int(reference.width)) : int(reference.width);
     }
     bool has_lane = (mask >> lane_) & 1;
-    if (silenced_) return;  // a lane once silenced sends nothing, counted above
+    if (silenced_ || silent_) return;  // a silent lane sends nothing, counted above
     if (reference.type == cll_ref::kTsStart) {
       start_words += has_lane && parsed[lane_] && ts[lane_].type == cll_ref::kTsStart;
       return;
@@ -281,6 +286,7 @@ class DisabledLaneWatch {
   }
 
   int lane_;
+  bool silent_;  // disabled outside lock and configure, so nothing at all is sent on it
   int reference_;
   bool in_width_[kLanes];
   Stage stage_ = Stage::kBefore;
@@ -304,22 +310,91 @@ struct CapWatch {
   }
 };
 
-enum class DisableMoment { kLock, kConfig, kReady };
+// The partner's transmit lanes from the write on. A side that restarts its configure
+// step sends TS_CONFIG without rx_ready again, and neither TS_LOCK nor a quiet gap
+// before its first flit, since it does not go back through lock.
+struct RestartWatch {
+  uint64_t armed_at = 0, last_word = 0, first_flit = 0;  // ps
+  bool ready_cleared = false, lock_seen = false, gap_seen = false;
 
-// A retrain under traffic, and A's lane written into LANE_DISABLE at the moment
-// given, while A is in lock, in configure before its choice, or in configure after
-// its choice
-void run_disable(Checks& checks, uint64_t seed, bool trace, DisableMoment moment, const std::string& name) {
-  const char* where = moment == DisableMoment::kLock     ? "lock"
-                      : moment == DisableMoment::kConfig ? "configure before A's choice"
-                                                         : "configure after A's choice";
-  const std::string variant = std::string(" (") + where + ")";
-  const int disabled = int(seed % uint64_t(kLanes));
-  PairOptions setup = options(seed, trace, name);
+  void arm(uint64_t now) {
+    armed_at = now;
+    last_word = now;
+  }
+
+  void word(const LaneWord& word, uint64_t now) {
+    if (!armed_at || first_flit) return;
+    if (now > last_word + kQuietGap * kLanePeriod) gap_seen = true;
+    last_word = now;
+    cll_ref::TsWord ts;
+    if (!cll_ref::ts_parse(word.data(), &ts)) {
+      first_flit = now;
+      return;
+    }
+    if (ts.type == cll_ref::kTsLock) lock_seen = true;
+    if (ts.type == cll_ref::kTsConfig && !(ts.flags & cll_ref::kTsRxReady)) ready_cleared = true;
+  }
+};
+
+// STATUS.LANE_LOCKED of both sides against the lanes that carried the partner's
+// training words since the aligner last restarted
+bool locked_match(LinkPair& pair, const unsigned want[kSides], std::string* detail) {
+  bool ok = true;
+  for (int side = 0; side < kSides; side++) {
+    Status status = read_status(pair, side);
+    *detail += text_of("; %s LANE_LOCKED 0x%02x, expected 0x%02x", side_name(side).c_str(), status.lanes_locked,
+                       want[side]);
+    ok = ok && status.valid && status.lanes_locked == want[side];
+  }
+  return ok;
+}
+
+enum class DisableMoment { kDetect, kLock, kConfig, kReady, kActive };
+
+// One LANE_DISABLE write around a retrain under traffic. The side that writes the
+// bit is S and its partner P. With partner_chose, S is in configure before its
+// choice while P has chosen. A strict case also judges the whole LANE_LOCKED field
+// and the retrain count of S.
+struct DisableCase {
+  std::string name;
+  DisableMoment moment = DisableMoment::kLock;
+  int side = 0;
+  int lane = 0;
+  bool partner_chose = false;
+  bool strict = false;
+};
+
+void run_disable(Checks& checks, uint64_t seed, bool trace, const DisableCase& run) {
+  const int own = run.side, partner = 1 - run.side;
+  const std::string own_name = side_name(own), partner_name = side_name(partner);
+  const DisableMoment moment = run.moment;
+  const bool silent = moment == DisableMoment::kDetect || moment == DisableMoment::kActive;
+  std::string where;
+  switch (moment) {
+    case DisableMoment::kDetect:
+      where = "detect";
+      break;
+    case DisableMoment::kLock:
+      where = "lock";
+      break;
+    case DisableMoment::kConfig:
+      where = run.partner_chose ? "configure at " + own_name + " after " + partner_name + "'s choice"
+                                : "configure before " + own_name + "'s choice";
+      break;
+    case DisableMoment::kReady:
+      where = "configure after " + own_name + "'s choice";
+      break;
+    case DisableMoment::kActive:
+      where = "active";
+      break;
+  }
+  const std::string variant = " (" + where + ")";
+  const int disabled = run.lane;
+  PairOptions setup = options(seed, trace, run.name);
   setup.watchdog_cycles = kHangCycles;
   LinkPair pair(checks, setup);
 
-  // A stops receiving on the lane, so it leaves A's mask and neither side can use it
+  // S stops receiving on the lane, so it leaves S's mask and neither side can use it
   int wiring[kSides][kLanes];
   bool working[kSides][kLanes];
   for (int side = 0; side < kSides; side++)
@@ -327,14 +402,24 @@ void run_disable(Checks& checks, uint64_t seed, bool trace, DisableMoment moment
       wiring[side][lane] = pair.channel[side].lane_map[lane];
       working[side][lane] = true;
     }
-  working[0][disabled] = false;
+  working[own][disabled] = false;
   LaneView view[kSides];
   expected_lanes(wiring, working, kLanes, view);
-  checks.note(text_of("lane %d disabled at A in %s, expecting x%d, A sends on %s, B on %s", disabled, where,
-                      view[0].width, lanes_text(view[0].tx_map).c_str(), lanes_text(view[1].tx_map).c_str()));
+  checks.note(text_of("lane %d disabled at %s in %s, expecting x%d, A sends on %s, B on %s", disabled,
+                      own_name.c_str(), where.c_str(), view[0].width, lanes_text(view[0].tx_map).c_str(),
+                      lanes_text(view[1].tx_map).c_str()));
 
-  DisabledLaneWatch watch(disabled, view[0].tx_map);
+  // Every receive lane carries the partner's training words in its lock and
+  // configure, except the partner lane facing a silent one
+  const unsigned all_lanes = (1u << kLanes) - 1;
+  const int far_lane = wiring[own][disabled];
+  unsigned locked_want[kSides];
+  locked_want[own] = all_lanes;
+  locked_want[partner] = silent ? all_lanes & ~(1u << far_lane) : all_lanes;
+
+  DisabledLaneWatch watch(disabled, view[own].tx_map, silent);
   CapWatch partner_cap;
+  RestartWatch restart;
   try {
     if (!bring_up(pair, "training" + variant)) return;
     bool written = write_reg(pair, 0, CLL_REG_TRAIN_TIMEOUT, kStepTimeout) &&
@@ -343,68 +428,112 @@ void run_disable(Checks& checks, uint64_t seed, bool trace, DisableMoment moment
     traffic(pair, 0.8, 0.9);
     pair.run_cycles(kWarmCycles);
 
-    // Before A's choice, the retrain is requested at B and A's words to B are lost
-    // from the request until the write, so that B stays in lock and sends no
-    // TS_CONFIG for A to choose from
+    // Before S's choice the retrain is requested at P. Either every word from S is
+    // lost from the request until the write, so that P stays in lock and sends no
+    // TS_CONFIG for S to choose from, or every TS_CONFIG from P is, so that P
+    // chooses and S cannot.
     TrainingTrace history(checks);
-    bool lose_to_b = false;
-    pair.channel[0].word_hook = [&](int lane, const LaneWord& word, uint64_t now) {
+    bool lose_own = false, lose_partner_config = false, partner_armed = false;
+    uint64_t partner_ready = 0;  // ps, P's first TS_CONFIG with rx_ready after the request
+    pair.channel[own].word_hook = [&](int lane, const LaneWord& word, uint64_t now) {
       watch.word(lane, word, now);
-      if (std::getenv("TB_HISTORY")) history.word(0, word, now);
-      return lose_to_b;
+      if (std::getenv("TB_HISTORY")) history.word(own, word, now);
+      return lose_own;
     };
-    pair.channel[1].word_hook = [&](int, const LaneWord& word, uint64_t now) {
+    pair.channel[partner].word_hook = [&](int, const LaneWord& word, uint64_t now) {
       partner_cap.word(word);
-      if (std::getenv("TB_HISTORY")) history.word(1, word, now);
-      return false;
+      restart.word(word, now);
+      if (std::getenv("TB_HISTORY")) history.word(partner, word, now);
+      cll_ref::TsWord ts;
+      bool config = cll_ref::ts_parse(word.data(), &ts) && ts.type == cll_ref::kTsConfig;
+      if (partner_armed && config && (ts.flags & cll_ref::kTsRxReady) && !partner_ready) partner_ready = now;
+      return lose_partner_config && config;
     };
 
     Counts before[kSides] = {read_counts(pair, 0), read_counts(pair, 1)};
+    uint64_t resets_before[kLanes];
+    for (int lane = 0; lane < kLanes; lane++) resets_before[lane] = pair.phy[own][lane].resets;
     watch.arm(pair.now());
-    int requester = moment == DisableMoment::kConfig ? 1 : 0;
-    lose_to_b = moment == DisableMoment::kConfig;
-    checks.check(request_retrain(pair, requester), "retrain request" + variant,
-                 "CONTROL.RETRAIN written at " + side_name(requester));
+    partner_armed = true;
+    int requester = moment == DisableMoment::kConfig ? partner : own;
+    lose_own = moment == DisableMoment::kConfig && !run.partner_chose;
+    lose_partner_config = run.partner_chose;
+    if (moment != DisableMoment::kActive)
+      checks.check(request_retrain(pair, requester), "retrain request" + variant,
+                   "CONTROL.RETRAIN written at " + side_name(requester));
 
-    // The write follows the first word of the chosen phase on A's lanes
-    uint64_t* seen = moment == DisableMoment::kLock     ? &watch.first_lock
-                     : moment == DisableMoment::kConfig ? &watch.first_config
-                                                        : &watch.first_ready;
-    bool reached = pair.run_until(
-        [&] {
-          watch.flush();
-          return *seen != 0;
-        },
-        kUpCycles);
-    if (moment == DisableMoment::kConfig) pair.run_cycles(20);
+    // The write follows the first reset request of detect, or the first word of the
+    // chosen phase on S's lanes
+    bool reached = true;
+    if (moment == DisableMoment::kDetect) {
+      reached = pair.run_until(
+          [&] {
+            for (int lane = 0; lane < kLanes; lane++)
+              if (pair.phy_request(own, lane)) return true;
+            return false;
+          },
+          kUpCycles);
+    } else if (moment != DisableMoment::kActive) {
+      uint64_t* seen = moment == DisableMoment::kLock     ? &watch.first_lock
+                       : moment == DisableMoment::kConfig ? &watch.first_config
+                                                          : &watch.first_ready;
+      reached = pair.run_until(
+          [&] {
+            watch.flush();
+            return *seen != 0 && (!run.partner_chose || partner_ready != 0);
+          },
+          kUpCycles);
+      if (moment == DisableMoment::kConfig) pair.run_cycles(20);
+    }
     bool chosen = watch.first_ready != 0;
-    Status status = read_status(pair, 0);
-    unsigned want_state = moment == DisableMoment::kLock ? kStateLock : kStateConfig;
-    bool in_state = reached && status.valid && status.state == want_state &&
+    Status status = read_status(pair, own);
+    const unsigned states[] = {1, kStateLock, kStateConfig, kStateConfig, 4};
+    bool in_state = reached && status.valid && status.state == states[int(moment)] &&
                     (moment != DisableMoment::kConfig || !chosen);
-    checks.check(in_state, "A in " + std::string(where),
+    std::string partner_text;
+    if (run.partner_chose) {
+      Status other = read_status(pair, partner);
+      in_state = in_state && other.valid && other.state == kStateConfig && partner_ready != 0;
+      partner_text = "; " + partner_name + " " + cases::describe(other) +
+                     (partner_ready ? ", its rx_ready seen" : ", its rx_ready not seen");
+    }
+    checks.check(in_state, own_name + " in " + where,
                  reached ? "STATUS before the write: " + cases::describe(status) +
-                               (chosen ? ", A's rx_ready seen" : ", A's rx_ready not seen")
-                         : "phase not seen on A's lanes");
+                               (chosen ? ", " + own_name + "'s rx_ready seen" : ", " + own_name + "'s rx_ready not seen") +
+                               partner_text
+                         : "phase not seen on " + own_name + "'s lanes");
     if (!in_state) return;
     uint64_t resets[kLanes];
-    for (int lane = 0; lane < kLanes; lane++) resets[lane] = pair.phy[0][lane].resets;
+    for (int lane = 0; lane < kLanes; lane++) resets[lane] = pair.phy[own][lane].resets;
     uint64_t accepted[kSides];
     count_accepted(pair, accepted);
     uint64_t trainings[kSides] = {pair.monitor[0].trainings, pair.monitor[1].trainings};
     partner_cap.armed = true;
     bool disabled_written =
-        write_reg(pair, 0, CLL_REG_CONTROL, uint32_t(1u << disabled) << CLL_CONTROL_LANE_DISABLE_SHIFT, 0x2);
+        write_reg(pair, own, CLL_REG_CONTROL, uint32_t(1u << disabled) << CLL_CONTROL_LANE_DISABLE_SHIFT, 0x2);
     watch.disable_written(pair.now());
-    lose_to_b = false;
+    restart.arm(pair.now());
+    lose_own = false;
+    lose_partner_config = false;
+
+    // Detect needs a lane up to end, so with every PHY lock of S still low the write
+    // landed in detect
+    if (moment == DisableMoment::kDetect) {
+      unsigned locks = 0;
+      for (int lane = 0; lane < kLanes; lane++) locks |= unsigned(pair.phy[own][lane].lock) << lane;
+      checks.check(disabled_written && locks == 0, "write in detect" + variant,
+                   text_of("PHY locks of %s 0x%02x as the write completed", own_name.c_str(), locks));
+    }
     uint32_t control = 0;
-    bool control_read = read_reg(pair, 0, CLL_REG_CONTROL, &control);
+    bool control_read = read_reg(pair, own, CLL_REG_CONTROL, &control);
     uint32_t disable_bits = (control & CLL_CONTROL_LANE_DISABLE_MASK) >> CLL_CONTROL_LANE_DISABLE_SHIFT;
     checks.check(disabled_written && control_read && disable_bits == (1u << disabled) &&
                      (control & CLL_CONTROL_LINK_ENABLE_MASK),
                  "LANE_DISABLE written" + variant, "CONTROL reads " + hex(control));
 
-    // Up on the lanes left, with every message accepted before the write delivered
+    // Up on the lanes left, with every message accepted before the write delivered.
+    // A silent lane is up at P in detect but never locks, so P's lock step waits
+    // TRAIN_TIMEOUT before it leaves the lane out.
     auto trained = [&] {
       watch.flush();
       return pair.link_up() && pair.monitor[0].trainings > trainings[0] && pair.monitor[1].trainings > trainings[1] &&
@@ -413,12 +542,20 @@ void run_disable(Checks& checks, uint64_t seed, bool trace, DisableMoment moment
     uint64_t write_time = watch.written_at;
     bool up = pair.run_until(trained, kUpCycles);
     uint64_t up_cycles = (pair.now() - write_time) / kCorePeriod;
+    const uint64_t up_low = silent ? kStepTimeout : 0;
+    const uint64_t up_high = silent ? 2 * kStepTimeout : kStepTimeout;
     std::string detail;
     bool lanes_ok = up && lanes_match(pair, view, &detail);
-    checks.check(up && lanes_ok && up_cycles < kStepTimeout, "up without the lane" + variant,
-                 text_of("%s %llu core cycles after the write (bound %u, TRAIN_TIMEOUT)%s", up ? "up" : "not up",
-                         (unsigned long long)up_cycles, kStepTimeout, detail.c_str()));
+    checks.check(up && lanes_ok && up_cycles >= up_low && up_cycles < up_high, "up without the lane" + variant,
+                 text_of("%s %llu core cycles after the write (bound %llu to %llu, TRAIN_TIMEOUT %u)%s",
+                         up ? "up" : "not up", (unsigned long long)up_cycles, (unsigned long long)up_low,
+                         (unsigned long long)up_high, kStepTimeout, detail.c_str()));
     if (!up) return;
+    if (run.strict) {
+      detail.clear();
+      checks.check(locked_match(pair, locked_want, &detail), "LANE_LOCKED without the lane" + variant,
+                   "lanes that carried the partner's training words since the last restart" + detail);
+    }
 
     // Nothing retrains once up
     uint64_t settled[kSides] = {pair.monitor[0].trainings, pair.monitor[1].trainings};
@@ -433,7 +570,8 @@ void run_disable(Checks& checks, uint64_t seed, bool trace, DisableMoment moment
                  "no retrain once up" + variant,
                  text_of("%llu core cycles", (unsigned long long)kSettleCycles));
 
-    // A stops at once, with no flit before it goes quiet
+    // In lock or configure S stops at once, with no flit before it goes quiet. In
+    // detect the lane goes quiet at once, and in active once its lane FIFO has drained.
     uint64_t stop_lanes = watch.quiet_at > write_time ? (watch.quiet_at - write_time) / kLanePeriod : 0;
     std::string types;
     bool flit = false;
@@ -441,79 +579,110 @@ void run_disable(Checks& checks, uint64_t seed, bool trace, DisableMoment moment
       types += (types.empty() ? "" : ",") + type;
       flit = flit || type == "flit";
     }
-    checks.check(watch.quiet_at != 0 && stop_lanes <= uint64_t(kStopBound) && !flit,
-                 "A stops training at once" + variant,
-                 text_of("enabled lanes quiet %llu lane cycles after the write (bound %d), word types sent before "
-                         "that: %s",
-                         (unsigned long long)stop_lanes, kStopBound, types.empty() ? "none" : types.c_str()));
+    if (!silent)
+      checks.check(watch.quiet_at != 0 && stop_lanes <= uint64_t(kStopBound) && !flit,
+                   own_name + " stops training at once" + variant,
+                   text_of("enabled lanes quiet %llu lane cycles after the write (bound %d), word types sent before "
+                           "that: %s",
+                           (unsigned long long)stop_lanes, kStopBound, types.empty() ? "none" : types.c_str()));
+    else if (moment == DisableMoment::kDetect)
+      checks.check(watch.lane_words == 0, "disabled lane silent" + variant,
+                   text_of("%llu words on lane %d after the write, expected none",
+                           (unsigned long long)watch.lane_words, disabled));
+    else
+      checks.check(watch.late_words == 0, "disabled lane silent" + variant,
+                   text_of("%llu words on lane %d later than %d lane cycles after the write, %llu in all",
+                           (unsigned long long)watch.late_words, disabled, kStopBound,
+                           (unsigned long long)watch.lane_words));
     checks.check(watch.sent_alone == 0, "nothing sent in retrain and detect" + variant,
                  text_of("%llu words on lane %d while the enabled lanes were quiet",
                          (unsigned long long)watch.sent_alone, disabled));
 
-    // Detect asks for a reset of the enabled lanes only
+    // Detect asks for a reset of the enabled lanes only. The requests of a detect in
+    // which the bit is written rise before it.
     std::string requests;
     bool requests_ok = true;
     for (int lane = 0; lane < kLanes; lane++) {
-      uint64_t count = pair.phy[0][lane].resets - resets[lane];
+      uint64_t since = moment == DisableMoment::kDetect ? resets_before[lane] : resets[lane];
+      uint64_t count = pair.phy[own][lane].resets - since;
+      uint64_t after = pair.phy[own][lane].resets - resets[lane];
       requests += text_of(" %llu", (unsigned long long)count);
-      requests_ok = requests_ok && (lane == disabled ? count == 0 : count >= 1);
+      requests_ok = requests_ok && (lane == disabled ? after == 0 : count >= 1);
     }
     checks.check(requests_ok, "PHY reset requests" + variant,
-                 text_of("A's requests per lane after the write:%s, expected none on lane %d", requests.c_str(),
-                         disabled));
+                 text_of("%s's requests per lane%s:%s, expected none on lane %d after the write", own_name.c_str(),
+                         moment == DisableMoment::kDetect ? " since the retrain request" : " after the write",
+                         requests.c_str(), disabled));
 
     // Training words on the disabled lane as on the enabled lanes until active, then nothing
-    checks.check(watch.checked_columns > 0 && watch.lock_columns > 0 && watch.config_columns > 0 &&
-                     watch.bad_columns == 0,
-                 "training words on the disabled lane" + variant,
-                 text_of("%llu TS_LOCK and %llu TS_CONFIG columns after the write, %llu without the same word on "
-                         "lane %d%s%s",
-                         (unsigned long long)watch.lock_columns, (unsigned long long)watch.config_columns,
-                         (unsigned long long)watch.bad_columns, disabled, watch.first_bad.empty() ? "" : ", first ",
-                         watch.first_bad.c_str()));
+    if (!silent)
+      checks.check(watch.checked_columns > 0 && watch.lock_columns > 0 && watch.config_columns > 0 &&
+                       watch.bad_columns == 0,
+                   "training words on the disabled lane" + variant,
+                   text_of("%llu TS_LOCK and %llu TS_CONFIG columns after the write, %llu without the same word on "
+                           "lane %d%s%s",
+                           (unsigned long long)watch.lock_columns, (unsigned long long)watch.config_columns,
+                           (unsigned long long)watch.bad_columns, disabled, watch.first_bad.empty() ? "" : ", first ",
+                           watch.first_bad.c_str()));
     checks.check(watch.active_at != 0 && watch.silenced_words == 0 && watch.outside_words == 0,
                  "quiet from active on" + variant,
-                 text_of("%llu words on lane %d and %llu on other lanes outside the width after A's first flit; "
+                 text_of("%llu words on lane %d and %llu on other lanes outside the width after %s's first flit; "
                          "%llu TS_START words on lane %d in the training (not judged)",
                          (unsigned long long)watch.silenced_words, disabled, (unsigned long long)watch.outside_words,
-                         (unsigned long long)watch.start_words, disabled));
+                         own_name.c_str(), (unsigned long long)watch.start_words, disabled));
 
     // The partner sees the new mask, and neither side lowers its cap
-    checks.check(watch.config_mask != 0 && !watch.mask_has_lane, "A's mask without the lane" + variant,
-                 text_of("A's latest rx_lane_mask 0x%02x", watch.config_mask));
+    checks.check(watch.config_mask != 0 && !watch.mask_has_lane, own_name + "'s mask without the lane" + variant,
+                 text_of("%s's latest rx_lane_mask 0x%02x", own_name.c_str(), watch.config_mask));
     checks.check((watch.own_cap == 0 || watch.own_cap == kLanes) && (partner_cap.cap == 0 || partner_cap.cap == kLanes),
                  "no lower cap in training words" + variant,
-                 text_of("least width byte of TS_CONFIG without rx_ready after the write: A %d, B %d (0 when none "
+                 text_of("least width byte of TS_CONFIG without rx_ready after the write: %s %d, %s %d (0 when none "
                          "was sent), expected %d",
-                         watch.own_cap, partner_cap.cap, kLanes));
+                         own_name.c_str(), watch.own_cap, partner_name.c_str(), partner_cap.cap, kLanes));
 
-    // The write counts no event of its own. Both sides retrain for the request, and
-    // further retrains from active are allowed, because a side may start its marker on
-    // words the other sent before going back through lock.
+    // P had chosen, so it restarts its configure step on S's TS_LOCK without going
+    // back through lock
+    if (run.partner_chose)
+      checks.check(restart.ready_cleared && !restart.lock_seen && !restart.gap_seen && restart.first_flit,
+                   partner_name + " restarts its configure step" + variant,
+                   text_of("between the write and %s's first flit: TS_CONFIG without rx_ready %s, TS_LOCK %s, quiet "
+                           "gap %s, expected only the first",
+                           partner_name.c_str(), restart.ready_cleared ? "seen" : "not seen",
+                           restart.lock_seen ? "seen" : "not seen", restart.gap_seen ? "seen" : "not seen"));
+
+    // The write counts no event of its own. Both sides retrain from active once, and
+    // further retrains of P are allowed, because a side may start its marker on words
+    // the other sent before going back through lock. In a strict case S must count
+    // exactly one. P is active with a silent lane of its width, which only the lost
+    // deskew ends, so it must then count one lock loss.
     Counts after[kSides] = {read_counts(pair, 0), read_counts(pair, 1)};
     for (int side = 0; side < kSides; side++) {
       Counts delta = difference(after[side], before[side]);
+      bool exact = run.strict && side == own;
+      bool deskew = run.strict && silent && side == partner;
+      bool lock_loss_ok = side == own ? delta.lock_losses == 0 : deskew ? delta.lock_losses == 1 : true;
       bool ok = delta.valid && delta.failures == 0 && delta.down == 0 && delta.degrades == 1 &&
-                delta.retrains >= 1 && (side == 1 || delta.lock_losses == 0);
+                (exact ? delta.retrains == 1 : delta.retrains >= 1) && lock_loss_ok;
+      std::string lock_text = side == own ? ", no lock loss" : deskew ? ", one lock loss" : "";
       checks.check(ok, "events " + side_name(side) + variant,
-                   describe(delta) + text_of(", expected no failure, no link down, one degrade, a retrain%s",
-                                             side ? "" : ", no lock loss"));
+                   describe(delta) + text_of(", expected no failure, no link down, one degrade, %s%s",
+                                             exact ? "exactly one retrain" : "a retrain", lock_text.c_str()));
     }
-    checks.note(text_of("A trained %d time(s) after the write, first flit %.3f us after it", watch.rounds,
-                        double(watch.active_at - write_time) * 1e-6));
+    checks.note(text_of("%s trained %d time(s) after the write, first flit %.3f us after it", own_name.c_str(),
+                        watch.rounds, double(watch.active_at - write_time) * 1e-6));
 
     pair.channel[0].word_hook = nullptr;
     pair.channel[1].word_hook = nullptr;
 
     // Both caps kept: with the bit cleared, the next detect brings the link back to full width
-    working[0][disabled] = true;
+    working[own][disabled] = true;
     LaneView full[kSides];
     expected_lanes(wiring, working, kLanes, full);
-    bool cleared = write_reg(pair, 0, CLL_REG_CONTROL, 0, 0x2);
+    bool cleared = write_reg(pair, own, CLL_REG_CONTROL, 0, 0x2);
     pair.run_cycles(kWarmCycles);
     uint64_t before_full[kSides] = {pair.monitor[0].trainings, pair.monitor[1].trainings};
     count_accepted(pair, accepted);
-    bool requested = cleared && request_retrain(pair, 0);
+    bool requested = cleared && request_retrain(pair, own);
     bool wide = requested && pair.run_until(
                                  [&] {
                                    return pair.link_up() && pair.monitor[0].trainings > before_full[0] &&
@@ -522,8 +691,12 @@ void run_disable(Checks& checks, uint64_t seed, bool trace, DisableMoment moment
                                  kUpCycles);
     detail.clear();
     wide = wide && lanes_match(pair, full, &detail);
+    if (wide && run.strict) {
+      const unsigned every[kSides] = {all_lanes, all_lanes};
+      wide = locked_match(pair, every, &detail);
+    }
     checks.check(wide, "full width after the bit is cleared" + variant,
-                 text_of("LANE_DISABLE cleared in active and a retrain requested at A: %s%s",
+                 text_of("LANE_DISABLE cleared in active and a retrain requested at %s: %s%s", own_name.c_str(),
                          wide ? "up" : "not up at the width expected", detail.c_str()));
 
     pair.drain(100000);
@@ -536,6 +709,14 @@ void run_disable(Checks& checks, uint64_t seed, bool trace, DisableMoment moment
     for (int side = 0; side < kSides; side++)
       checks.note(side_name(side) + " " + cases::describe(read_status(pair, side)));
   }
+}
+
+DisableCase at_a(DisableMoment moment, const std::string& name, uint64_t seed) {
+  DisableCase run;
+  run.name = name;
+  run.moment = moment;
+  run.lane = int(seed % uint64_t(kLanes));
+  return run;
 }
 
 // phy_rst_req_o and phy_rst_ack_i of one lane, seen at every simulation step
@@ -572,17 +753,17 @@ struct RequestWatch {
 }  // namespace
 
 int test_disable_in_lock(Checks& checks, uint64_t seed, bool trace) {
-  run_disable(checks, seed, trace, DisableMoment::kLock, "disable_in_lock");
+  run_disable(checks, seed, trace, at_a(DisableMoment::kLock, "disable_in_lock", seed));
   return 0;
 }
 
 int test_disable_in_configure(Checks& checks, uint64_t seed, bool trace) {
-  run_disable(checks, seed, trace, DisableMoment::kConfig, "disable_in_configure");
+  run_disable(checks, seed, trace, at_a(DisableMoment::kConfig, "disable_in_configure", seed));
   return 0;
 }
 
 int test_disable_in_configure_ready(Checks& checks, uint64_t seed, bool trace) {
-  run_disable(checks, seed, trace, DisableMoment::kReady, "disable_in_configure_ready");
+  run_disable(checks, seed, trace, at_a(DisableMoment::kReady, "disable_in_configure_ready", seed));
   return 0;
 }
 
@@ -781,6 +962,197 @@ int test_reset_ack_withheld(Checks& checks, uint64_t seed, bool trace) {
     checks.check(false, "run", abort.what());
     pair.options.watchdog_cycles = UINT64_MAX;
     pair.channel[0].word_hook = nullptr;
+    for (int side = 0; side < kSides; side++)
+      checks.note(side_name(side) + " " + cases::describe(read_status(pair, side)));
+  }
+  return 0;
+}
+
+// The bit set at B in configure before its choice, while A has chosen. B goes back
+// through lock with no training failure, A restarts its configure step, and both
+// agree on the lanes left.
+int test_disable_ready_partner(Checks& checks, uint64_t seed, bool trace) {
+  DisableCase run = at_a(DisableMoment::kConfig, "disable_ready_partner", seed);
+  run.side = 1;
+  run.partner_chose = true;
+  run.strict = true;
+  run_disable(checks, seed, trace, run);
+  return 0;
+}
+
+// A's bit set in detect, lock, configure before and after A's choice, and active,
+// one run each on a pair of its own, then cleared
+int test_disable_each_step(Checks& checks, uint64_t seed, bool trace) {
+  struct Step {
+    DisableMoment moment;
+    const char* name;
+  };
+  const Step steps[] = {{DisableMoment::kDetect, "detect"},
+                        {DisableMoment::kLock, "lock"},
+                        {DisableMoment::kConfig, "configure"},
+                        {DisableMoment::kReady, "configure_ready"},
+                        {DisableMoment::kActive, "active"}};
+  uint64_t step = 0;
+  for (const Step& item : steps) {
+    DisableCase run = at_a(item.moment, std::string("disable_each_step_") + item.name, seed + step++);
+    run.strict = true;
+    checks.note(std::string("step ") + item.name);
+    run_disable(checks, seed, trace, run);
+  }
+  return 0;
+}
+
+// STATUS.LANE_LOCKED of receive lanes left out of training that still carry the
+// partner's training words: A's lane whose PHY withholds its reset acknowledge, and
+// A's lane set in LANE_DISABLE in active, read in training and in active. B's lane
+// facing the disabled one carries nothing and must read 0, and after a flush every
+// bit must read 0 in A's detect.
+int test_lane_locked_left_out(Checks& checks, uint64_t seed, bool trace) {
+  const int held = kLanes - 1;
+  const int disabled = int(seed % uint64_t(kLanes));
+  PairOptions setup = options(seed, trace, "lane_locked_left_out");
+  setup.watchdog_cycles = kHangCycles;
+  LinkPair pair(checks, setup);
+
+  int wiring[kSides][kLanes];
+  bool working[kSides][kLanes];
+  for (int side = 0; side < kSides; side++)
+    for (int lane = 0; lane < kLanes; lane++) {
+      wiring[side][lane] = pair.channel[side].lane_map[lane];
+      working[side][lane] = true;
+    }
+  LaneView full[kSides], withheld[kSides], without[kSides];
+  expected_lanes(wiring, working, kLanes, full);
+  working[0][held] = false;
+  expected_lanes(wiring, working, kLanes, withheld);
+  working[0][held] = true;
+  working[0][disabled] = false;
+  expected_lanes(wiring, working, kLanes, without);
+  const unsigned all_lanes = (1u << kLanes) - 1;
+  const int far_lane = wiring[0][disabled];
+  const unsigned every[kSides] = {all_lanes, all_lanes};
+  const unsigned facing[kSides] = {all_lanes, all_lanes & ~(1u << far_lane)};
+  checks.note(text_of("lane %d withheld and lane %d disabled at A, B's lane %d faces the disabled one", held, disabled,
+                      far_lane));
+
+  auto judge = [&](const std::string& label, const LaneView view[kSides], const unsigned want[kSides],
+                   const std::string& why) {
+    std::string detail;
+    bool ok = lanes_match(pair, view, &detail);
+    ok = locked_match(pair, want, &detail) && ok;
+    checks.check(ok, label, why + detail);
+  };
+  auto trained = [&](const uint64_t trainings[kSides], const uint64_t accepted[kSides], int width) {
+    return pair.run_until(
+        [&] {
+          return pair.link_up() && pair.monitor[0].trainings > trainings[0] &&
+                 pair.monitor[1].trainings > trainings[1] && pair.monitor[0].width() == width &&
+                 pair.monitor[1].width() == width && all_delivered(pair, accepted);
+        },
+        kUpCycles);
+  };
+  auto retrain = [&](int width) {
+    uint64_t trainings[kSides] = {pair.monitor[0].trainings, pair.monitor[1].trainings};
+    uint64_t accepted[kSides];
+    count_accepted(pair, accepted);
+    return request_retrain(pair, 0) && trained(trainings, accepted, width);
+  };
+
+  try {
+    if (!bring_up(pair, "training")) return 1;
+    bool written = write_reg(pair, 0, CLL_REG_TRAIN_TIMEOUT, kStepTimeout) &&
+                   write_reg(pair, 1, CLL_REG_TRAIN_TIMEOUT, kStepTimeout);
+    checks.check(written, "train timeout", text_of("TRAIN_TIMEOUT %u at both ends", kStepTimeout));
+    traffic(pair, 0.8, 0.9);
+    pair.run_cycles(kWarmCycles);
+    judge("every lane locked at full width", full, every, "after the first training");
+
+    // Not up in detect: the lane stays out of training with its PHY lock low, and
+    // B's training words still arrive on it
+    pair.phy[0][held].ack_withheld = true;
+    bool up = retrain(withheld[0].width);
+    checks.check(up, "up without the withheld lane", text_of("A's lane %d acknowledge withheld, x%d expected", held,
+                                                             withheld[0].width));
+    if (!up) return 0;
+    checks.check(!pair.phy[0][held].lock, "withheld lane not up", text_of("PHY lock of A's lane %d %s", held,
+                                                                          pair.phy[0][held].lock ? "high" : "low"));
+    judge("LANE_LOCKED with a lane not up in detect", withheld, every,
+          text_of("A's lane %d left out of training but carrying B's training words", held));
+    pair.phy[0][held].ack_withheld = false;
+    pair.run_until([&] { return !pair.phy_request(0, held); }, 2000);
+    up = retrain(full[0].width);
+    checks.check(up, "full width with the acknowledge given", "retrain requested at A");
+    if (!up) return 0;
+
+    // A flush restarts the aligner. While A is in detect B still sends flits, so no
+    // lane of A has carried a training word since.
+    uint64_t trainings[kSides] = {pair.monitor[0].trainings, pair.monitor[1].trainings};
+    uint64_t accepted[kSides];
+    count_accepted(pair, accepted);
+    bool requested = request_retrain(pair, 0);
+    int detect_reads = 0, set_reads = 0;
+    unsigned seen = 0;
+    for (int read = 0; read < 400 && requested; read++) {
+      Status status = read_status(pair, 0);
+      if (!status.valid) break;
+      if (status.state == 1) {
+        detect_reads++;
+        if (status.lanes_locked) set_reads++;
+        seen |= status.lanes_locked;
+      }
+      if (status.state == kStateLock || status.state == kStateConfig || (status.state == 4 && detect_reads)) break;
+    }
+    checks.check(requested && detect_reads > 0 && set_reads == 0, "LANE_LOCKED clear in detect after a flush",
+                 text_of("%d back-to-back reads of A's STATUS in detect, %d of them with LANE_LOCKED set (0x%02x)",
+                         detect_reads, set_reads, seen));
+    up = trained(trainings, accepted, full[0].width);
+    checks.check(up, "full width after the flush", "retrain requested at A");
+    if (!up) return 0;
+    judge("every lane locked again", full, every, "after the retrain");
+
+    // Set in active, the lane goes quiet and B retrains on lost deskew. B's lock step
+    // then waits TRAIN_TIMEOUT for the lane facing it, while A waits in configure
+    // with B's TS_LOCK on its own left-out lane.
+    for (int side = 0; side < kSides; side++) trainings[side] = pair.monitor[side].trainings;
+    count_accepted(pair, accepted);
+    written = write_reg(pair, 0, CLL_REG_CONTROL, uint32_t(1u << disabled) << CLL_CONTROL_LANE_DISABLE_SHIFT, 0x2);
+    Status own, other;
+    bool waiting = false;
+    for (int poll = 0; poll < 100 && written && !waiting; poll++) {
+      pair.run_cycles(64);
+      own = read_status(pair, 0);
+      other = read_status(pair, 1);
+      waiting = own.state == kStateConfig && other.state == kStateLock;
+    }
+    pair.run_cycles(500);
+    own = read_status(pair, 0);
+    other = read_status(pair, 1);
+    checks.check(written && waiting && own.state == kStateConfig && other.state == kStateLock &&
+                     own.lanes_locked == facing[0] && other.lanes_locked == facing[1],
+                 "LANE_LOCKED in training with a lane disabled",
+                 text_of("A %s, expected configure with 0x%02x; B %s, expected lock with 0x%02x",
+                         cases::describe(own).c_str(), facing[0], cases::describe(other).c_str(), facing[1]));
+    up = trained(trainings, accepted, without[0].width);
+    checks.check(up, "up without the disabled lane", text_of("lane %d disabled at A in active, x%d expected", disabled,
+                                                             without[0].width));
+    if (!up) return 0;
+    judge("LANE_LOCKED in active with a lane disabled", without, facing,
+          text_of("A's lane %d left out but carrying B's training words, B's lane %d carrying nothing", disabled,
+                  far_lane));
+
+    // Cleared: back to full width with every lane locked
+    written = write_reg(pair, 0, CLL_REG_CONTROL, 0, 0x2);
+    pair.run_cycles(kWarmCycles);
+    up = written && retrain(full[0].width);
+    checks.check(up, "full width after the bit is cleared", "retrain requested at A");
+    if (!up) return 0;
+    judge("every lane locked after the bit is cleared", full, every, "after the retrain");
+
+    pair.drain(100000);
+    pair.finish();
+  } catch (const TestAbort& abort) {
+    checks.check(false, "run", abort.what());
+    pair.options.watchdog_cycles = UINT64_MAX;
     for (int side = 0; side < kSides; side++)
       checks.note(side_name(side) + " " + cases::describe(read_status(pair, side)));
   }

@@ -334,8 +334,9 @@ Some rules are not checked at the ports:
 - A slave slot with only some keep bits set is reported by an assertion. The
   sources never drive one.
 
-No test sets a lane in LANE_DISABLE below MAX_LANES, so that check has only
-failed in the broken copy below.
+The lane training tests set a lane in LANE_DISABLE in every training step
+and in active (see `Lane disable and left-out lanes`_). That check has failed
+only in the broken copy below.
 
 Each check was shown to fail once on a copy of the harness, in the build
 folder, with one value or stimulus changed. These are deliberate test bugs,
@@ -638,8 +639,9 @@ gbn_nak_lost_timer in link_gbn, which is built like link_unequal, and
 ack_behind_resume in link_lanes2_d256, a build at MAX_LANES 2 with
 REPLAY_DEPTH and REORDER_DEPTH 256. disable_in_lock, disable_in_configure
 and reset_ack_withheld run in link_lane_training at seed 1 and in
-link_lane_training_s2 at seed 2, and disable_in_configure_ready runs in
-link_lane_training_ready, which is a known failure. rate_rt400 runs in
+link_lane_training_s2 at seed 2, disable_in_configure_ready runs in
+link_lane_training_ready, and disable_ready_partner, disable_each_step and
+lane_locked_left_out run in link_lane_training_steps. rate_rt400 runs in
 link_rate_rt400, link_lanes2_rate_rt400 and link_lanes8_rate_rt400, and
 latency also in link_lanes8_rate. The tests
 rate, rate_rt400, degrade and the first_cycle tests take the width from the
@@ -657,7 +659,9 @@ run, and their status is from their entries' commands run alone at seed 1,
 as is the status of regs_top_meet, regs_top_merge and regs_top_control. The
 status of disable_in_lock, disable_in_configure, disable_in_configure_ready
 and reset_ack_withheld is from runs of the harness binary at seeds 1 and 2
-and of their three entries alone. Some tests were also run at seeds 2 and 3 outside
+and of their three entries alone, and that of the three tests of
+link_lane_training_steps from that entry run alone and from runs of the
+harness binary at seeds 2 and 3. Some tests were also run at seeds 2 and 3 outside
 ``make test`` on earlier versions of the design. Those runs have not been
 repeated on this version and are not given here.
 
@@ -1066,8 +1070,9 @@ repeated on this version and are not given here.
        end, no lock loss at A, one degrade and at least one retrain at each
        end. With the bit cleared in active and a retrain requested, the link
        must come back at x4, which shows that neither cap was lowered. Drain,
-       scoreboard and wire monitor. LANE_LOCKED of a lane left out of
-       training is not judged (see `Known issues and weaknesses`_)
+       scoreboard and wire monitor. LANE_LOCKED is judged on the receive
+       lanes of the width alone here, and in full by the tests of
+       `Lane disable and left-out lanes`_
      - Lane disabled in lock
      - passes at seeds 1 and 2 (link_lane_training, link_lane_training_s2)
    * - disable_in_configure
@@ -1083,9 +1088,10 @@ repeated on this version and are not given here.
      - As disable_in_lock, with the write once A's lanes carry TS_CONFIG with
        rx_ready, that is after A has chosen x4, and STATUS reads configure
      - Lane disabled in configure after the choice
-     - fails at seeds 1 and 2 (link_lane_training_ready, a known failure):
-       A's configure step times out and counts a training failure (see
-       `Known issues and weaknesses`_)
+     - passes at seed 1 (link_lane_training_ready). Before the configure
+       restart on a partner marker at another width it failed at seeds 1
+       and 2, because A's configure step timed out with a training failure
+       and its cap fell to x2
    * - reset_ack_withheld
      - TRAIN_TIMEOUT 8000 at both ends, traffic on every channel both ways.
        A's PHY withholds the acknowledge of lane 3 and a retrain is
@@ -1107,6 +1113,23 @@ repeated on this version and are not given here.
        monitor
      - Request pending through active. Request pending as detect begins
      - passes at seeds 1 and 2 (link_lane_training, link_lane_training_s2)
+   * - disable_ready_partner
+     - B's lane written into LANE_DISABLE in configure before B's choice
+       while A has chosen (see `Lane disable and left-out lanes`_)
+     - Partner of the side that chose disables a lane
+     - passes at seed 1 (link_lane_training_steps, 30 checks)
+   * - disable_each_step
+     - A's lane written into LANE_DISABLE in detect, lock, configure before
+       and after A's choice, and active, one pair each, then cleared (see
+       `Lane disable and left-out lanes`_)
+     - Lane disabled in detect. Lane disabled in active
+     - passes at seed 1 (link_lane_training_steps, 143 checks)
+   * - lane_locked_left_out
+     - STATUS.LANE_LOCKED of a lane whose PHY withholds its acknowledge, of
+       a lane disabled in active and of the partner lane facing it, and in
+       detect after a flush (see `Lane disable and left-out lanes`_)
+     - Left-out lane locked
+     - passes at seed 1 (link_lane_training_steps, 26 checks)
    * - stale_replay_wrap
      - Backlog until A's flit 990, then A stops and sends idle flits. Eight
        idle flits fail, so B NAKs A's next number X from its NAK front, and A
@@ -1195,12 +1218,12 @@ repeated on this version and are not given here.
      - Width x1. Reversal detected after a degrade
      - passes (link_regs)
    * - regs_top_renak
-     - Two flits lost in a row and the first NAK for each lost, with the
-       replay timer off. Both numbers NAKed again in one interval, RX_RENAKS
-       against the re-NAKs on the wire
+     - Two flits lost in a row, and the first NAK of each and its copy lost,
+       with the replay timer off. Both numbers NAKed again in one interval,
+       each re-NAK timed from the lost copy, RX_RENAKS against the re-NAKs on
+       the wire (see `NAK copies and re-NAKs`_)
      - Re-NAK of several numbers in one interval
-     - passes at seed 1 (link_regs_renak, run alone after the RX_RENAKS fix
-       in the reorder engine, 61 checks)
+     - passes at seed 1 (link_regs_renak, run alone, 65 checks)
    * - regs_top_down
      - Every A to B byte damaged from reset, so B locks no lane. Three failed
        trainings, link down, its log entries and interrupt, then LINK_ENABLE
@@ -1255,6 +1278,75 @@ repeated on this version and are not given here.
      - LINK_ENABLE low on an active link
      - passes at seed 1 (link_regs_control, run alone, 31 checks)
 
+Lane disable and left-out lanes
+-------------------------------
+
+disable_ready_partner and disable_each_step share the steps of
+disable_in_lock. The side that writes the bit is S and its partner P. Each run
+trains at x4 with TRAIN_TIMEOUT 8000 at both ends and traffic both ways, then
+writes one lane of S into LANE_DISABLE at the step under test and expects the
+link up at x2 on the lanes the lane rules give, with every earlier message
+delivered. disable_each_step does this at A in five runs, one per step, each
+on a pair of its own and on lane (seed + step) mod MAX_LANES:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Step
+     - How the write is placed, and what differs
+   * - detect
+     - A retrain requested at A, and the write as soon as A raises its first
+       PHY reset request. Every PHY lock of A must still be low when the write
+       completes, so detect had not ended. The lane must send nothing from the
+       write on, and its reset request of that detect is allowed
+   * - lock, configure before the choice, configure after the choice
+     - As disable_in_lock, disable_in_configure and
+       disable_in_configure_ready
+   * - active
+     - No retrain request. The lane must fall quiet within 64 lane cycles of
+       the write and stay quiet
+   * - disable_ready_partner
+     - S is B. A retrain is requested at A, and every TS_CONFIG from A is lost
+       until the write, so A chooses x4 and B cannot. The write follows A's
+       first TS_CONFIG with rx_ready once STATUS shows both sides in
+       configure. A must then restart its configure step, that is, send
+       TS_CONFIG without rx_ready again, and neither TS_LOCK nor a quiet gap
+       before its first flit
+
+After a write in detect or active the lane is silent, so P's lane facing it
+comes up in P's detect but never locks, and P's lock step must wait
+TRAIN_TIMEOUT before it leaves that lane out. The link must then be up 8,000
+to 16,000 cycles after the write, and otherwise within 8,000 cycles. Every run
+also requires no training failure or link down at either end, one degrade at
+each end, no lock loss at S and exactly one retrain at S, the one from active,
+because the retrain of the write itself raises no event. P must count at least
+one retrain, and one lock loss after a silent lane, whose lost deskew is the
+only cause that ends P's active state. Both caps must stay at x4 in the width
+byte of every TS_CONFIG without rx_ready, S's rx_lane_mask must leave the lane
+out, and with the bit cleared in active a requested retrain must bring the
+link back to x4.
+
+STATUS.LANE_LOCKED is judged as the register map gives it. A bit reads 1 once
+its lane has carried four of the partner's training words since the aligner
+last restarted, whether or not the lane is in training. Every lane of both
+sides must therefore read 1 at full width, and at x2 the left-out lanes too,
+except P's lane facing a silent lane, which must read 0. lane_locked_left_out
+reads the field at these points:
+
+- at x2 with the acknowledge of A's lane 3 withheld, with that lane's PHY lock
+  low (0x0f at both ends),
+- in back-to-back reads while A is in detect after a requested retrain, when B
+  still sends flits (0 in every read, at least one read in detect),
+- after A's lane (seed mod MAX_LANES) is set in LANE_DISABLE in active, once
+  STATUS shows A in configure and B in lock, and again at x2 (A 0x0f, B every
+  lane but the one facing the disabled lane),
+- at x4 after each return to full width (0x0f).
+
+The active step and lane_locked_left_out are the tests that reach the port
+check of a lane set in LANE_DISABLE in active (see `Port checks`_), which
+allows 64 lane cycles of drain. All three tests run in the default build only.
+
 Register tests
 --------------
 
@@ -1296,9 +1388,9 @@ those are checked against bounds:
        be at least the flits that arrived REORDER_DEPTH or more ahead of the
        missing one
    * - RX_NAKS_SENT
-     - Between the selective NAKs on the wire less RX_RENAKS and all NAKs on
-       the wire, because the specification does not say whether re-NAKs and
-       go-back-N NAKs are counted
+     - Between the selective NAKs on the wire less copies and RX_RENAKS, and
+       the NAKs on the wire less copies, because the specification does not
+       say whether re-NAKs and go-back-N NAKs are counted
    * - Counters in a phase with a retrain
      - Flits in flight are cut by the flush, and a partner's retrain shows up
        as bad flits. New data flits may be up to 8 fewer than on the wire per
@@ -1321,6 +1413,33 @@ TX_CREDIT_STALLS is checked exactly over 3,000 cycles in which channel 0 waits
 for credit with nothing else offered. The log entries are checked for code,
 channel, order and TIME (within 16 cycles of the event, against the TIME
 register), and the interrupt status and irq_o after every phase.
+
+NAK copies and re-NAKs
+~~~~~~~~~~~~~~~~~~~~~~
+
+The receiver sends every first NAK twice, and no register counts the copy.
+The harness tells copies apart on the wire by the rule of the interface
+specification (NAK order and copy). It numbers each side's outgoing flits, data
+or idle, and takes a selective NAK as a copy when the last NAK of the same
+number that was not a copy went out 9 or 10 outgoing flits earlier and has no
+copy yet. The copies are taken off the wire count before RX_NAKS_SENT is
+compared with it. TX_NAKS_RECEIVED still counts them, because the sender
+counts every selective NAK that arrives, also one that its resend filter
+drops.
+
+A re-NAK now needs both the first NAK and its copy lost. The re-NAK phase of
+regs_top (one flit) and regs_top_renak (two flits in a row) lose the first
+copy of each flit, its first NAK and that NAK's copy, and let every later NAK
+through. Each number must get exactly one copy, the first NAK let through must
+be a re-NAK, and RX_RENAKS must equal the NAKs of each number after its first,
+copies apart. The copy restarts the number's age, so the re-NAK must leave
+4Q + 3 to 5Q + 2 cycles after the copy, plus the wait for an outgoing flit
+(one flit time more than one per lost number, and the cycle of hold after
+each NAK), with I = RENAK_INTERVAL + three flit times and Q = ceil(I / 4).
+Both times are taken at B's transmit port, so 8 cycles are allowed either way
+(207 to 282 cycles for one flit and 207 to 286 for two at x4 and the reset
+value 200). The timer phase loses every NAK and copy of its flit with
+RENAK_INTERVAL 0 at B, and checks that the first NAK still got its copy.
 
 Register accesses that meet events
 ----------------------------------
@@ -2848,8 +2967,8 @@ side still shows fresh, as it has done since its reset. The re-NAK of several
 numbers in one interval is a re-NAK sent by the reorder engine for a number
 other than the one it last NAKed again, less than one re-NAK interval
 (RENAK_INTERVAL) later. It is counted in the design, so any test that makes
-one counts. regs_top_renak also counts it on the wire (``cp_renak_several``,
-hit once), which is kept as a cross-check and is not in the plan.
+one counts. regs_top_renak also counts it on the wire, two re-NAKs less than
+one interval I apart (``cp_renak_several``, hit once), which is kept as a cross-check and is not in the plan.
 
 The ack behind the window after resume is hit only by ack_behind_resume at
 MAX_LANES 2 with REPLAY_DEPTH and REORDER_DEPTH 256 (link_lanes2_d256).
@@ -3926,8 +4045,9 @@ Known issues and weaknesses
 ``dv/mutants/survivors.list`` is empty, and ``dv/known_failures.list``
 holds link_goodput and link_goodput_s4, which failed in the release's CI run
 after passing before, the three link_soak entries of the `Seed soak`_ that
-still fail on the release RTL (duplex_goodput at seeds 16, 20 and 28) and
-link_lane_training_ready. The other six link_soak entries failed in the
+still fail on the release RTL (duplex_goodput at seeds 16, 20 and 28).
+link_lane_training_ready left the list with the configure restart on a
+partner marker at another width. The other six link_soak entries failed in the
 soak and pass on the release RTL. The rows below are known from the runs above or
 from reading the code.
 
@@ -3948,36 +4068,6 @@ from reading the code.
      - duplex_latency at seed 4 measured 13 core cycles on one flit whose
        message waited behind seven words of two earlier messages of its
        channel at the master port (see `Seed soak`_). Known failure, open
-   * - lane_disable set in configure after the side has chosen costs a
-       training failure and the cap (disable_in_configure_ready)
-     - At seed 1 a retrain is requested at A under traffic with
-       TRAIN_TIMEOUT 8000 at both ends, and A's lane 1 is written into
-       LANE_DISABLE once A's lanes carry TS_CONFIG with rx_ready at width 4.
-       The interface specification (Link training, Lane loss during
-       training) expects a retrain with no training failure and the cap
-       kept, and the link up at x2 on lanes 0 and 2. B has already started
-       its marker at x4 on A's words from before the write, and A comes back
-       through lock within 64 ns and chooses x2 from B's older TS_CONFIG. B
-       retrains on A's TS_LOCK and starts a new marker at x2 at 7.33 us, but
-       A keeps sending TS_CONFIG with rx_ready at width 2 until its configure
-       step times out 8,000 cycles later. A counts a training failure, its
-       cap falls to x2, the link is up at x2 after 9,280 cycles, and after
-       the bit is cleared a retrain comes up at x2 instead of x4. Seed 2
-       (lane 2) gives the same. Judged from the wire alone, A's aligner
-       appears to take B's x4 marker while A waits in configure at x2, and
-       then misses B's TS_LOCK, which the Configure section says restarts
-       the step. That section does not say what a side in configure with
-       rx_ready does with a partner marker whose width byte differs from its
-       own, so the specification needs a rule here as well. Open, a known
-       failure (link_lane_training_ready)
-   * - LANE_LOCKED of a lane left out of training is not specified
-     - A receive lane that is disabled at A, or whose PHY reset waits for its
-       acknowledge, still carries B's training words in the harness, and
-       STATUS.LANE_LOCKED shows it locked (0x0f at x2) while A's
-       rx_lane_mask leaves it out. The register description says only
-       "lanes that the aligner has locked", so disable_in_lock,
-       disable_in_configure and reset_ack_withheld judge the bits of the
-       lanes of the width alone. Open
    * - The go-back-N cost bound of the errors test is loose
      - Where a receiver is shorter than the flits in flight over one round
        trip, each go-back-N NAK that it sends allows the sender's whole
@@ -4198,12 +4288,13 @@ from reading the code.
        codes is not reached, because the harness cannot time such events.
        The cycle in which a cleared LINK_ENABLE reaches the reset state, and
        the one-cycle lag of IRQ_STATUS.LINK_UP behind STATUS, are not checked
-   * - The LANE_DISABLE port check is exercised only in training
-     - disable_in_lock, disable_in_configure and disable_in_configure_ready
-       set a lane in LANE_DISABLE during training, where the check counts
-       from the side's next entry to active. No test sets one in active, so
-       the 64-cycle drain after a write in active is judged only in the
-       broken copy of `Port checks`_
+   * - LANE_LOCKED of left-out lanes is judged in a few cases
+     - disable_ready_partner, disable_each_step and lane_locked_left_out
+       judge the whole field in the default build only, at seed 1 in
+       link_lane_training_steps and at seeds 2 and 3 outside ``make test``.
+       A lane dropped in lock
+       that later carries good training words is not run, and the older lane
+       training tests judge the lanes of the width alone
    * - The credit check allows a little more than the design
      - The check counts each credit field from the earliest time its flit can
        reach the partner and also counts fields of damaged flits, so a port

@@ -497,10 +497,9 @@ void run_disable(Checks& checks, uint64_t seed, bool trace, const DisableCase& r
       partner_text = "; " + partner_name + " " + cases::describe(other) +
                      (partner_ready ? ", its rx_ready seen" : ", its rx_ready not seen");
     }
+    std::string ready_text = ", " + own_name + (chosen ? "'s rx_ready seen" : "'s rx_ready not seen");
     checks.check(in_state, own_name + " in " + where,
-                 reached ? "STATUS before the write: " + cases::describe(status) +
-                               (chosen ? ", " + own_name + "'s rx_ready seen" : ", " + own_name + "'s rx_ready not seen") +
-                               partner_text
+                 reached ? "STATUS before the write: " + cases::describe(status) + ready_text + partner_text
                          : "phase not seen on " + own_name + "'s lanes");
     if (!in_state) return;
     uint64_t resets[kLanes];

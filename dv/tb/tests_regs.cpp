@@ -32,6 +32,10 @@ constexpr int64_t kInFlightFlits = 28 + 10 + kQueueFlits + 2;
 // row before it retrains, and flits cut when the partner stops
 constexpr int64_t kRetrainBadFlits = 8;
 
+// RENAK_INTERVAL reset value of the register map, kept apart from the C header so
+// that a header that follows the RTL cannot hide a wrong value
+constexpr uint32_t kRenakIntervalReset = 200;
+
 const char* const kCounterNames[CLL_COUNTERS] = {
     "TX_DATA_FLITS",       "TX_IDLE_FLITS",        "TX_REPLAY_FLITS",     "TX_SLOTS",
     "TX_NAKS_RECEIVED",    "TX_GBN_RECEIVED",      "TX_REPLAY_TIMEOUTS",  "TX_PROTOCOL_ERRORS",
@@ -595,7 +599,7 @@ void check_access(RegsBench& bench, int side) {
                          {CLL_REG_CONTROL, CLL_CONTROL_LINK_ENABLE_MASK, "CONTROL"},
                          {CLL_REG_REPLAY_TIMEOUT, CLL_REPLAY_TIMEOUT_RESET, "REPLAY_TIMEOUT"},
                          {CLL_REG_REPLAY_LIMIT, CLL_REPLAY_LIMIT_RESET, "REPLAY_LIMIT"},
-                         {CLL_REG_RENAK_INTERVAL, CLL_RENAK_INTERVAL_RESET, "RENAK_INTERVAL"},
+                         {CLL_REG_RENAK_INTERVAL, kRenakIntervalReset, "RENAK_INTERVAL"},
                          {CLL_REG_TRAIN_TIMEOUT, CLL_TRAIN_TIMEOUT_RESET, "TRAIN_TIMEOUT"},
                          {CLL_REG_RETRAIN_BAD_FLITS, CLL_RETRAIN_BAD_FLITS_RESET, "RETRAIN_BAD_FLITS"},
                          {CLL_REG_IRQ_ENABLE, 0, "IRQ_ENABLE"},

@@ -23,6 +23,10 @@ using cases::hex;
 // Every access and event of these tests is on A
 constexpr int kA = 0;
 
+// RENAK_INTERVAL reset value of the register map, kept apart from the C header so
+// that a header that follows the RTL cannot hide a wrong value
+constexpr uint32_t kRenakIntervalReset = 200;
+
 // Cycles between two empty messages that must not meet in the log
 constexpr int kSpacing = 40;
 
@@ -825,7 +829,7 @@ void phase_reset(MeetBench& bench) {
   };
   const Setting settings[] = {{CLL_REG_REPLAY_TIMEOUT, 2000, CLL_REPLAY_TIMEOUT_RESET, "REPLAY_TIMEOUT"},
                               {CLL_REG_REPLAY_LIMIT, 9, CLL_REPLAY_LIMIT_RESET, "REPLAY_LIMIT"},
-                              {CLL_REG_RENAK_INTERVAL, 600, CLL_RENAK_INTERVAL_RESET, "RENAK_INTERVAL"},
+                              {CLL_REG_RENAK_INTERVAL, 600, kRenakIntervalReset, "RENAK_INTERVAL"},
                               {CLL_REG_TRAIN_TIMEOUT, 120000, CLL_TRAIN_TIMEOUT_RESET, "TRAIN_TIMEOUT"},
                               {CLL_REG_RETRAIN_BAD_FLITS, 5, CLL_RETRAIN_BAD_FLITS_RESET, "RETRAIN_BAD_FLITS"},
                               {CLL_REG_IRQ_ENABLE, CLL_IRQ_ALL, 0, "IRQ_ENABLE"},

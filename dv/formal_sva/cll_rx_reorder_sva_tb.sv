@@ -4,7 +4,7 @@ module cll_rx_reorder_sva_tb
   import cll_pkg::*;
 ;
 
-  localparam int unsigned PROPS = 16;
+  localparam int unsigned PROPS = 17;
   localparam string NAMES[PROPS] = '{
       "released_in_order_a",
       "released_good_data_a",
@@ -21,7 +21,8 @@ module cll_rx_reorder_sva_tb
       "released_once_a",
       "held_until_released_a",
       "nak_first_a",
-      "renak_progress_a"
+      "renak_progress_a",
+      "nak_ahead_bound_a"
   };
 
   logic clk = 1'b0;
@@ -34,11 +35,14 @@ module cll_rx_reorder_sva_tb
   logic flush_raw;
   logic resume_raw;
   logic fresh_raw;
-  logic nak_pop_raw;
+  logic flit_sent_raw;
   logic [15:0] renak_interval = 16'd40;
+  logic [WIDTH_LOG_W-1:0] width_pick;
   logic [SEQ_W-1:0] watched_pick = '0;
 
   int unsigned cycles = 200000;
+  int unsigned width = 0;
+  logic width_fixed = 1'b0;
   int unsigned seed = 1;
 
   cll_rx_reorder_props u_props (
@@ -52,8 +56,9 @@ module cll_rx_reorder_sva_tb
       .flush_raw_i        (flush_raw),
       .resume_raw_i       (resume_raw),
       .fresh_raw_i        (fresh_raw),
-      .nak_pop_raw_i      (nak_pop_raw),
+      .flit_sent_raw_i    (flit_sent_raw),
       .renak_interval_i   (renak_interval),
+      .width_pick_i       (width_pick),
       .watched_pick_i     (watched_pick),
       .watched_data_pick_i(16'($urandom))
   );
@@ -117,7 +122,8 @@ module cll_rx_reorder_sva_tb
     flush_raw <= ($urandom % 500) == 0;
     resume_raw <= ($urandom % 300) == 0;
     fresh_raw <= ($urandom % 4) == 0;
-    nak_pop_raw <= ($urandom % 3) == 0;
+    flit_sent_raw <= ($urandom % 3) == 0;
+    width_pick <= width_fixed ? WIDTH_LOG_W'(width) : WIDTH_LOG_W'($urandom);
     watched_pick <= SEQ_W'($urandom % 64);
     if (u_props.fresh) begin
       send_next <= '0;
@@ -130,6 +136,8 @@ module cll_rx_reorder_sva_tb
     void'($value$plusargs("cycles=%d", cycles));
     void'($value$plusargs("seed=%d", seed));
     void'($value$plusargs("renak_interval=%d", renak_interval));
+    width_fixed = $value$plusargs("width_log2=%d", width);
+    width_pick = WIDTH_LOG_W'(width);
     void'($urandom(seed));
     repeat (cycles) @(posedge clk);
     passed = 0;

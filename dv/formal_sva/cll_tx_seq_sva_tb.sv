@@ -36,6 +36,7 @@ module cll_tx_seq_sva_tb
   logic resume_raw;
   logic fresh_raw;
   logic [SEQ_W-1:0] resume_seq;
+  logic [WIDTH_LOG_W-1:0] width_pick;
 
   int unsigned cycles = 200000;
   int unsigned seed = 1;
@@ -57,7 +58,9 @@ module cll_tx_seq_sva_tb
       .fresh_raw_i     (fresh_raw),
       .resume_seq_i    (resume_seq),
       .replay_timeout_i(6'd50),
-      .replay_limit_i  (3'd7)
+      .replay_limit_i  (3'd7),
+      .renak_interval_i(6'd4),
+      .width_pick_i    (width_pick)
   );
 
   always #1 clk = !clk;
@@ -89,6 +92,7 @@ module cll_tx_seq_sva_tb
     retrain_raw <= ($urandom % 2000) == 0;
     resume_raw <= ($urandom % 20) == 0;
     fresh_raw <= ($urandom % 3) == 0;
+    width_pick <= WIDTH_LOG_W'($urandom);
     resume_seq <= (($urandom % 8) != 0) ? in_window(REPLAY_DEPTH) + 1'b1 : SEQ_W'($urandom);
   end
 

@@ -27,7 +27,7 @@ case $unit in
     ;;
   rx_reorder)
     defines="+define+CLL_MAX_LANES=8"
-    files="$rtl/cll_ram_1r1w.sv $rtl/cll_rx_reorder_first.sv $rtl/cll_rx_reorder_nak.sv $rtl/cll_rx_reorder.sv"
+    files="$rtl/cll_ram_1r1w.sv $rtl/cll_rx_reorder_first.sv $rtl/cll_rx_reorder_copy.sv $rtl/cll_rx_reorder_nak.sv $rtl/cll_rx_reorder.sv"
     ;;
   tx_seq)
     defines="+define+CLL_MAX_LANES=8"
@@ -50,4 +50,16 @@ verilator --binary --timing --timescale 1ns/1ps --assert -j 2 \
   echo "0 passed, 1 failed"
   exit 1
 }
-"$out/sim" +verilator+rand+reset+2 +verilator+seed+1 "$@"
+
+# A failing unit assertion does not stop the run, so that the property counts
+# still come out, but it fails the run
+status=0
+"$out/sim" +verilator+rand+reset+2 +verilator+seed+1 +verilator+error+limit+10000 "$@" > "$out/sim.log" 2>&1 || status=$?
+cat "$out/sim.log"
+failures=$(grep -E -o 'assertion [a-z_0-9]+ failed|[a-z_0-9]+ is unknown' "$out/sim.log" | sort | uniq -c)
+if [ -n "$failures" ]; then
+  echo "unit assertions that failed:"
+  echo "$failures"
+  exit 1
+fi
+exit $status

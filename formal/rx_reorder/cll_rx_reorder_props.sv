@@ -18,8 +18,9 @@ module cll_rx_reorder_props
     input logic                  flush_raw_i,
     input logic                  resume_raw_i,
     input logic                  fresh_raw_i,
-    input logic                  nak_pop_raw_i,
+    input logic                  flit_sent_raw_i,
     input logic     [      15:0] renak_interval_i,
+    input logic     [WIDTH_LOG_W-1:0] width_pick_i,
     input logic     [ SEQ_W-1:0] watched_pick_i,
     input logic     [DATA_W-1:0] watched_data_pick_i
 );
@@ -29,10 +30,30 @@ module cll_rx_reorder_props
 
   // Cycles a missing E may wait for its NAK on nak_o. The head register takes
   // the priority tree's result a cycle after the due bit, unless the new mark
-  // is loaded straight into it. A re-NAK is due at the second tick after the
-  // pop, and the head may then be held back a cycle after another pop.
-  localparam logic [7:0] NAK_FIRST_WAIT = 8'd1;
-  localparam logic [7:0] RENAK_EXTRA_WAIT = 8'd2;
+  // is loaded straight into it. A number NAKed again is due at most 5Q cycles
+  // after its last NAK and is on nak_o two cycles after that tick, so the wait
+  // counted from the cycle after that NAK is at most 5Q + 1.
+  localparam int unsigned WAIT_W = 12;
+  localparam logic [WAIT_W-1:0] NAK_FIRST_WAIT = WAIT_W'(1);
+  localparam logic [WAIT_W-1:0] RENAK_EXTRA_WAIT = WAIT_W'(1);
+
+  // The re-NAK bound is checked for renak_interval below this, which keeps the
+  // wait count narrow
+  localparam logic [15:0] RENAK_CHECKED = 16'd1024;
+
+  // A copy queue of eight and the head NAK already in flight can go ahead of E
+  // once E is due
+  localparam logic [3:0] AHEAD_MAX = 4'd9;
+
+  // Three flit times of each width in core cycles, rounded up
+  function automatic logic [WAIT_W-1:0] flit_times(input logic [WIDTH_LOG_W-1:0] width_log2);
+    case (width_log2)
+      2'd0: return WAIT_W'(35);
+      2'd1: return WAIT_W'(18);
+      2'd2: return WAIT_W'(9);
+      default: return WAIT_W'(5);
+    endcase
+  endfunction
 
   // One flit is one beat, so every beat is both first and last
   logic started_q = 1'b0;
@@ -66,6 +87,8 @@ module cll_rx_reorder_props
   logic nak_valid;
   cll_nak_t nak;
   logic nak_pop;
+  logic flit_sent;
+  logic [WIDTH_LOG_W-1:0] width_q;
   cll_ro_events_t events;
   logic fresh;
 
@@ -82,12 +105,18 @@ module cll_rx_reorder_props
   end
 
 
+  // The trained width changes only at a resume
   always_comb begin
     link_ctrl = '0;
     link_ctrl.active = 1'b1;
     link_ctrl.flush = flush_raw_i && !resume_raw_i;
     link_ctrl.resume = resume_raw_i && (fresh || !fresh_raw_i);
     link_ctrl.partner_fresh = fresh;
+    link_ctrl.width_log2 = link_ctrl.resume ? width_pick_i : width_q;
+  end
+
+  always_ff @(posedge clk_i) begin
+    width_q <= rst_n ? link_ctrl.width_log2 : width_pick_i;
   end
 
   always_comb begin
@@ -107,7 +136,9 @@ module cll_rx_reorder_props
   assign in_payload = (good_raw_i && is_data_raw_i && seq_raw_i == watched_q) ? watched_data_q :
       data_raw_i;
 
-  assign nak_pop = nak_pop_raw_i && nak_valid;
+  // An outgoing flit takes the NAK on offer
+  assign flit_sent = flit_sent_raw_i;
+  assign nak_pop = flit_sent && nak_valid;
 
   cll_rx_reorder #(
       .REORDER_DEPTH(REORDER_DEPTH)
@@ -127,6 +158,7 @@ module cll_rx_reorder_props
       .nak_valid_o(nak_valid),
       .nak_o      (nak),
       .nak_pop_i  (nak_pop),
+      .flit_sent_i(flit_sent),
       .events_o   (events)
   );
 
@@ -145,8 +177,11 @@ module cll_rx_reorder_props
   logic [SEQ_W-1:0] gap_expected_q = '0;
   logic watched_nak_taken_q = 1'b0;
   logic [15:0] taken_interval_q = '0;
+  logic [WIDTH_LOG_W-1:0] taken_width_q = '0;
   logic interval_stable_q = 1'b0;
-  logic [7:0] nak_wait_q = '0;
+  logic [WAIT_W-1:0] nak_wait_q = '0;
+  logic nak_pop_q = 1'b0;
+  logic [3:0] ahead_q = '0;
 
   logic [SEQ_W-1:0] oldest;
   logic [SEQ_W-1:0] in_ahead;
@@ -158,9 +193,14 @@ module cll_rx_reorder_props
   logic [SEQ_W-1:0] nak_from_release;
   logic watched_held;
   logic expected_offered;
+  logic nak_blocked;
   logic nak_owed;
   logic renak_owed;
-  logic [7:0] renak_limit;
+  logic [WAIT_W-1:0] renak_quarter;
+  logic [WAIT_W-1:0] renak_due;
+  logic [WAIT_W-1:0] renak_limit;
+  logic [WAIT_W-1:0] wait_base;
+  logic wait_over;
 
   assign oldest = ack + 1'b1;
   assign in_ahead = seq_raw_i - expected;
@@ -181,14 +221,24 @@ module cll_rx_reorder_props
   // Numbers from the release port up to E have been received and not released
   assign watched_held = (watched_q - next_release_q) < (expected - next_release_q);
 
-  // A NAK for E, selective or go-back-N, leaves first because E is the lowest
-  // missing number. Its first NAK is due at once, and a NAK taken for it is
-  // repeated after one to two re-NAK intervals.
+  // A NAK for E, selective or go-back-N, leaves ahead of every other due
+  // number because E is the lowest missing one. Its first NAK is due at once,
+  // and a NAK taken for it is repeated 4Q + 1 to 5Q cycles later, with
+  // Q = ceil(I / 4) and I the register plus three flit times. From the time E
+  // must be due, a ripe copy of another number can still go ahead, and nothing
+  // is offered in the cycle after a pop, so the wait stops in those cycles.
   assign expected_offered = nak_valid && nak.seq == expected;
+  assign nak_blocked = (nak_valid && nak.seq != expected) || nak_pop_q;
   assign nak_owed = gap_known_q && expected == gap_expected_q && expected == watched_q && !fresh;
   assign renak_owed = nak_owed && watched_nak_taken_q && interval_stable_q &&
-      taken_interval_q != '0 && taken_interval_q < 16'd64;
-  assign renak_limit = 8'(taken_interval_q) * 8'd2 + RENAK_EXTRA_WAIT;
+      taken_interval_q != '0 && taken_interval_q < RENAK_CHECKED;
+  assign renak_quarter = (WAIT_W'(taken_interval_q) + flit_times(taken_width_q) + WAIT_W'(3)) >> 2;
+  assign renak_due = (renak_quarter << 2) + renak_quarter;
+  assign renak_limit = renak_due + RENAK_EXTRA_WAIT;
+
+  // Past its due time, only NAKs that the order puts ahead of E may go first
+  assign wait_base = watched_nak_taken_q ? renak_due : '0;
+  assign wait_over = (watched_nak_taken_q ? renak_owed : nak_owed) && nak_wait_q >= wait_base;
 
   always_ff @(posedge clk_i) begin
     fresh_q <= fresh;
@@ -218,20 +268,27 @@ module cll_rx_reorder_props
       end else if (expected != gap_expected_q) begin
         gap_known_q <= 1'b0;
       end
+      nak_pop_q <= nak_pop;
       if (nak_pop && nak.seq == watched_q) begin
         watched_nak_taken_q <= 1'b1;
         taken_interval_q <= renak_interval_i;
+        taken_width_q <= link_ctrl.width_log2;
         interval_stable_q <= 1'b1;
-      end else if (renak_interval_i != taken_interval_q) begin
+      end else if (renak_interval_i != taken_interval_q || link_ctrl.width_log2 != taken_width_q) begin
         interval_stable_q <= 1'b0;
       end
       if (accepted_now && seq_raw_i == watched_q) begin
         watched_nak_taken_q <= 1'b0;
       end
-      if (nak_owed && !expected_offered && nak_wait_q != '1) begin
-        nak_wait_q <= nak_wait_q + 1'b1;
-      end else if (!nak_owed || expected_offered) begin
+      if (!nak_owed || expected_offered) begin
         nak_wait_q <= '0;
+      end else if ((nak_wait_q < wait_base || !nak_blocked) && nak_wait_q != '1) begin
+        nak_wait_q <= nak_wait_q + 1'b1;
+      end
+      if (!wait_over || expected_offered) begin
+        ahead_q <= '0;
+      end else if (nak_pop && ahead_q != '1) begin
+        ahead_q <= ahead_q + 1'b1;
       end
 
       if (fresh) begin
@@ -241,6 +298,7 @@ module cll_rx_reorder_props
         gap_known_q <= 1'b0;
         watched_nak_taken_q <= 1'b0;
         nak_wait_q <= '0;
+        ahead_q <= '0;
       end
       if (expected != oldest && ack == last_ack_q && !fresh) begin
         stall_q <= stall_q + 1'b1;
@@ -305,21 +363,24 @@ module cll_rx_reorder_props
         held_until_released_a : assert (watched_accepted_q);
       end
 
-      // A missing E is NAKed at once, and again within two re-NAK intervals of
-      // the last NAK taken for it
+      // A missing E is NAKed at once, and again 5Q + 1 cycles after the last
+      // NAK taken for it at the latest, not counting the cycles in which the
+      // order puts another NAK ahead. At most a full copy queue and one head
+      // NAK go ahead of E once it is due.
       if (nak_owed && !watched_nak_taken_q) begin
         nak_first_a : assert (nak_wait_q <= NAK_FIRST_WAIT);
       end
       if (renak_owed) begin
         renak_progress_a : assert (nak_wait_q <= renak_limit);
       end
+      nak_ahead_bound_a : assert (ahead_q <= AHEAD_MAX);
     end
   end
 
 `else
 
-  int unsigned fail_count[16];
-  int unsigned hit_count [16];
+  int unsigned fail_count[17];
+  int unsigned hit_count [17];
 
   released_in_order_a :
   assert property (@(posedge clk_i) disable iff (!rst_n)
@@ -403,6 +464,10 @@ module cll_rx_reorder_props
   assert property (@(posedge clk_i) disable iff (!rst_n) renak_owed |-> nak_wait_q <= renak_limit)
   else fail_count[15]++;
 
+  nak_ahead_bound_a :
+  assert property (@(posedge clk_i) disable iff (!rst_n) ahead_q <= AHEAD_MAX)
+  else fail_count[16]++;
+
   always_ff @(posedge clk_i) begin
     if (rst_n) begin
       if (release_now) hit_count[0]++;
@@ -420,7 +485,8 @@ module cll_rx_reorder_props
       if (release_now && out_beat.lcw.seq == watched_q) hit_count[12]++;
       if (!fresh_q && watched_held && watched_q != next_release_q) hit_count[13]++;
       if (nak_owed && !watched_nak_taken_q) hit_count[14]++;
-      if (renak_owed && nak_wait_q > 8'(taken_interval_q)) hit_count[15]++;
+      if (renak_owed && nak_wait_q > renak_due - renak_quarter) hit_count[15]++;
+      if (wait_over && nak_pop) hit_count[16]++;
     end
   end
 

@@ -17,7 +17,7 @@ unit: depth 8
 abc bmc3
 
 [script]
-read_slang --no-synthesis-define -D FORMAL -D CLL_MAX_LANES=8 -I . cll_pkg.sv cll_ram_1r1w.sv cll_rx_reorder_first.sv cll_rx_reorder_nak.sv cll_rx_reorder.sv cll_rx_reorder_props.sv --top cll_rx_reorder_props
+read_slang --no-synthesis-define -D FORMAL -D CLL_MAX_LANES=8 -I . cll_pkg.sv cll_ram_1r1w.sv cll_rx_reorder_first.sv cll_rx_reorder_copy.sv cll_rx_reorder_nak.sv cll_rx_reorder.sv cll_rx_reorder_props.sv --top cll_rx_reorder_props
 prep -top cll_rx_reorder_props
 order: chformal -assert -remove t:$check c:released_* c:held_* c:ack_lead_a c:window_a c:monotonic_a c:release_progress_a c:expected_not_held_a %u %u %u %u %u %u %d
 nak: chformal -assert -remove t:$check c:nak_* c:renak_* %u %d
@@ -28,6 +28,7 @@ unit: chformal -assert -remove t:$check c:u_reorder.* %d
 ../../rtl/cll_pkg.sv
 ../../rtl/cll_ram_1r1w.sv
 ../../rtl/cll_rx_reorder_first.sv
+../../rtl/cll_rx_reorder_copy.sv
 ../../rtl/cll_rx_reorder_nak.sv
 ../../rtl/cll_rx_reorder.sv
 cll_rx_reorder_props.sv

@@ -23,7 +23,9 @@ module cll_tx_seq_props
     input logic                  fresh_raw_i,
     input logic [     SEQ_W-1:0] resume_seq_i,
     input logic [           5:0] replay_timeout_i,
-    input logic [           2:0] replay_limit_i
+    input logic [           2:0] replay_limit_i,
+    input logic [           5:0] renak_interval_i,
+    input logic [WIDTH_LOG_W-1:0] width_pick_i
 );
 
   localparam logic [SEQ_W-1:0] DEPTH_SEQ = SEQ_W'(REPLAY_DEPTH);
@@ -42,16 +44,21 @@ module cll_tx_seq_props
   logic [SEQ_W-1:0] watched_q;
   logic [5:0] timeout_q;
   logic [2:0] limit_q;
+  logic [5:0] renak_q;
 
+  // Register settings are taken in reset and held
   always_ff @(posedge clk_i) begin
     watched_q <= watched_q;
-    timeout_q <= timeout_q;
-    limit_q   <= limit_q;
+    timeout_q <= rst_n ? timeout_q : replay_timeout_i;
+    limit_q   <= rst_n ? limit_q : replay_limit_i;
+    renak_q   <= rst_n ? renak_q : renak_interval_i;
   end
 
   // Link control: a retrain drops active with a flush pulse, and active
-  // returns with a resume pulse at least three cycles later, as after training
+  // returns with a resume pulse at least three cycles later, as after training.
+  // The trained width changes only at a resume.
   logic active_q = 1'b0;
+  logic [WIDTH_LOG_W-1:0] width_q;
   logic [1:0] idle_count_q = '0;
   cll_link_ctrl_t link_ctrl;
   logic flush;
@@ -69,6 +76,11 @@ module cll_tx_seq_props
     link_ctrl.resume = resume;
     link_ctrl.resume_seq = resume_seq_i;
     link_ctrl.partner_fresh = fresh;
+    link_ctrl.width_log2 = resume ? width_pick_i : width_q;
+  end
+
+  always_ff @(posedge clk_i) begin
+    width_q <= rst_n ? link_ctrl.width_log2 : width_pick_i;
   end
 
   always_ff @(posedge clk_i) begin
@@ -91,6 +103,7 @@ module cll_tx_seq_props
     cfg = '0;
     cfg.replay_timeout = 16'(timeout_q);
     cfg.replay_limit = 8'(limit_q);
+    cfg.renak_interval = 16'(renak_q);
   end
 
   // Lane adapter room is a free input
@@ -252,6 +265,38 @@ module cll_tx_seq_props
   assign watched_replayed = out_data && out_lcw.seq == watched_q;
   assign nak_cancel = flush || resume || !link_ctrl.active || !watched_in_window;
 
+  // Resend filter: a selective NAK for a number resent in the last W issue
+  // slots before its cycle is dropped. The kind of a flit shows in the events
+  // a cycle after its beat, three cycles after the issue, so a watched NAK is
+  // checked against the resends three cycles after it came.
+  localparam int unsigned KIND_LAG = 3;
+
+  function automatic logic [7:0] filter_slots(input logic [WIDTH_LOG_W-1:0] width_log2);
+    case (width_log2)
+      2'd0: return 8'd12;
+      2'd1: return 8'd14;
+      2'd2: return 8'd16;
+      default: return 8'd20;
+    endcase
+  endfunction
+
+  logic [7:0] issue_total_q = '0;
+  logic [KIND_LAG-1:0] issue_pipe_q = '0;
+  logic [KIND_LAG-1:0][7:0] issue_index_pipe_q;
+  logic [SEQ_W-1:0] beat_seq_q;
+  logic beat_data_q = 1'b0;
+  logic resend_known_q = 1'b0;
+  logic [7:0] resend_index_q;
+  logic [KIND_LAG-1:0] push_pipe_q = '0;
+  logic [KIND_LAG-1:0][7:0] push_total_pipe_q;
+  logic watched_resend_seen;
+  logic watched_filtered;
+
+  assign watched_resend_seen = issue_pipe_q[KIND_LAG-1] && events.replay_flit && beat_data_q &&
+      beat_seq_q == watched_q;
+  assign watched_filtered = push_pipe_q[KIND_LAG-1] && resend_known_q &&
+      (push_total_pipe_q[KIND_LAG-1] - resend_index_q) < filter_slots(width_q);
+
   assign fields_zero = out_lcw.ack == '0 && out_lcw.nak_seq == '0 && !out_lcw.nak_gbn &&
       out_lcw.credit == '0 && out_lcw.credit_vc == '0;
 
@@ -283,6 +328,20 @@ module cll_tx_seq_props
         watched_covered_q <= 1'b0;
       end
 
+      issue_total_q <= issue_total_q + 8'(issue);
+      issue_pipe_q <= {issue_pipe_q[KIND_LAG-2:0], issue};
+      issue_index_pipe_q <= {issue_index_pipe_q[KIND_LAG-2:0], issue_total_q + 8'd1};
+      beat_seq_q <= out_lcw.seq;
+      beat_data_q <= out_data;
+      if (resume) begin
+        resend_known_q <= 1'b0;
+      end else if (watched_resend_seen) begin
+        resend_known_q <= 1'b1;
+        resend_index_q <= issue_index_pipe_q[KIND_LAG-1];
+      end
+      push_pipe_q <= {push_pipe_q[KIND_LAG-2:0], watched_nak_push && !watched_nak_q};
+      push_total_pipe_q <= {push_total_pipe_q[KIND_LAG-2:0], issue_total_q};
+
       nak_fill_q <= nak_fill_next;
       nak_slots_last_q <= nak_slots_q;
       if (watched_nak_q && issue) begin
@@ -292,7 +351,7 @@ module cll_tx_seq_props
         watched_nak_q <= 1'b1;
         nak_slots_q   <= '0;
       end
-      if (watched_nak_q && (watched_replayed || nak_cancel)) begin
+      if (watched_nak_q && (watched_replayed || nak_cancel || watched_filtered)) begin
         watched_nak_q <= 1'b0;
       end
 
@@ -352,9 +411,10 @@ module cll_tx_seq_props
         freed_by_covering_ack_a : assert (watched_covered_q);
       end
 
-      // A selective NAK that enters the FIFO is replayed within its four flit
-      // slots, the beat leaving two cycles after the slot, unless the link
-      // leaves active or an ack covers the flit first
+      // A selective NAK that enters the FIFO, and is not dropped by the resend
+      // filter, is replayed within its four flit slots, the beat leaving two
+      // cycles after the slot, unless the link leaves active or an ack covers
+      // the flit first
       if (watched_nak_q && nak_slots_last_q >= NAK_SLOTS && !nak_cancel) begin
         nak_replay_bound_a : assert (watched_replayed);
       end

@@ -24,7 +24,8 @@ draw() {
     { grep '^control' <<< "$list" || true; } | shuf -n "$control" --random-source=<(yes "$seed$unit")
     { grep '^data' <<< "$list" || true; } | shuf -n "$data" --random-source=<(yes "$seed$unit")
   } | while IFS=$'\t' read -r kind file line; do
-    id=$(( $(grep -vc '^#' "$table" || true) + 1 ))
+    # Rows leave the table, so the next id follows the highest one, not the count
+    id=$(( $(awk -F'\t' '$1 ~ /^m[0-9]+$/ && substr($1, 2) + 0 > top {top = substr($1, 2) + 0} END {print top + 0}' "$table") + 1 ))
     pair=$(python3 scripts/mutant_ops.py fault "$file" "$line")
     # Two lines of one draw can read the same
     if awk -F'\t' -v file="$file" -v old="${pair%%$'\t'*}" '$4 == file && $6 == old {found = 1} END {exit !found}' "$table"; then

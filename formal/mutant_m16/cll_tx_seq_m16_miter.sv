@@ -188,6 +188,9 @@ module cll_tx_seq_m16_miter
             (u_gold.replay_count_q == u_mutant.replay_count_q) &&
             (u_gold.count_age_q == u_mutant.count_age_q) &&
             (u_gold.count_open_q == u_mutant.count_open_q));
+    same_filter_a :
+    assert ((u_gold.resent_valid_q == u_mutant.resent_valid_q) &&
+            (u_gold.resent_seq_q == u_mutant.resent_seq_q));
     same_stage_a_a :
     assert ((u_gold.a_valid_q == u_mutant.a_valid_q) &&
             (u_gold.a_kind_q == u_mutant.a_kind_q) &&

@@ -5,7 +5,9 @@
 # the beat select is mapped to gates. The data registers that have no reset
 # start at zero in both copies, and the replay rows start equal. The steps of
 # prep are spelled out without its check pass, which took about 100 s on the
-# full-width rows. sby runs check on the reduced model.
+# full-width rows. sby runs check on the reduced model. SYNTHESIS is defined to
+# leave out the unit's resend filter checks, which use |=> and which read_slang
+# cannot take. The unit assertions are removed from both copies anyway.
 [tasks]
 prove proofs lanes4
 prove_lanes2 proofs
@@ -22,9 +24,9 @@ cover: depth 12
 smtbmc bitwuzla
 
 [script]
-lanes4: read_slang --single-unit --no-synthesis-define -D FORMAL -I . cll_assert_formal.svh cll_pkg.sv cll_ram_sp.sv cll_tx_seq.sv cll_tx_seq_m16.sv cll_tx_seq_m16_miter.sv --top cll_tx_seq_m16_miter
-prove_lanes2: read_slang --single-unit --no-synthesis-define -D FORMAL -D CLL_MAX_LANES=2 -I . cll_assert_formal.svh cll_pkg.sv cll_ram_sp.sv cll_tx_seq.sv cll_tx_seq_m16.sv cll_tx_seq_m16_miter.sv --top cll_tx_seq_m16_miter
-prove_lanes8: read_slang --single-unit --no-synthesis-define -D FORMAL -D CLL_MAX_LANES=8 -I . cll_assert_formal.svh cll_pkg.sv cll_ram_sp.sv cll_tx_seq.sv cll_tx_seq_m16.sv cll_tx_seq_m16_miter.sv --top cll_tx_seq_m16_miter
+lanes4: read_slang --single-unit --no-synthesis-define -D SYNTHESIS -D FORMAL -I . cll_assert_formal.svh cll_pkg.sv cll_ram_sp.sv cll_tx_seq.sv cll_tx_seq_m16.sv cll_tx_seq_m16_miter.sv --top cll_tx_seq_m16_miter
+prove_lanes2: read_slang --single-unit --no-synthesis-define -D SYNTHESIS -D FORMAL -D CLL_MAX_LANES=2 -I . cll_assert_formal.svh cll_pkg.sv cll_ram_sp.sv cll_tx_seq.sv cll_tx_seq_m16.sv cll_tx_seq_m16_miter.sv --top cll_tx_seq_m16_miter
+prove_lanes8: read_slang --single-unit --no-synthesis-define -D SYNTHESIS -D FORMAL -D CLL_MAX_LANES=8 -I . cll_assert_formal.svh cll_pkg.sv cll_ram_sp.sv cll_tx_seq.sv cll_tx_seq_m16.sv cll_tx_seq_m16_miter.sv --top cll_tx_seq_m16_miter
 hierarchy -check -top cll_tx_seq_m16_miter
 proc
 future

@@ -310,6 +310,15 @@ module cll_rx_reorder_props
 
 `ifdef FORMAL
 
+`ifdef RENAK_ONLY
+  // A re-NAK comes soonest at renak_interval 1 and x8, 9 to 10 cycles after
+  // the NAK, so the re-NAK task holds these to reach it within its depth
+  always_comb begin
+    assume (renak_interval_i == 16'd1);
+    assume (width_pick_i == 2'd3 && width_q == 2'd3);
+  end
+`endif
+
   always_comb begin
     if (rst_n) begin
       // Released numbers are consecutive from zero after reset or a restart

@@ -2890,15 +2890,13 @@ same properties as concurrent SVA in Verilator (``dv/formal_sva``). A proof
 that ends with a counterexample and is listed in
 ``formal/known_failures.list`` is reported without failing the run. A proof
 error, an undecided result or a time-out always fails it. The results below
-are those of the last ``make formal`` run on this version, where every proof
-and every Verilator run passed, with no listed known failure. It was made
-while the machine was shared with other jobs (load average 10 to 14 on 8
-cores). The times in parentheses are from the same run, which took 11 min in
-all, and the seven Verilator runs took 1 to 15 s each. The m10 and m32 rows
-were added later and come from a run of those proofs alone (see `CI and
-sign-off targets`_). The m16 rows come from a later ``make formal`` run at a
-load average of about 20 on 8 cores, in which all 18 proofs and the seven
-Verilator runs passed in 23 min.
+are those of the last ``make formal`` run on this version, with the NAK copy
+queue, the quarter-interval re-NAK count and the resend filter in the RTL.
+Every proof passed. Of the nine Verilator runs six passed and the three
+reorder engine runs failed on the engine's own assertions, as listed known
+failures (see `Verilator runs`_). The run was made while the machine was
+shared with other jobs (load average 17 to 23 on 8 cores) and took 1,061 s.
+The times in parentheses are from that run.
 
 .. list-table::
    :header-rows: 1
@@ -2913,16 +2911,16 @@ Verilator runs passed in 23 min.
        pushed, in order, none invented or repeated, no write into a full
        FIFO, and a pending word offered within three read clocks
      - bmc, 40
-     - pass (10 s)
+     - pass (14 s)
    * - async_fifo.flush
      - As traffic, with flushes on either side at any time. Across a clear
        words may be dropped but are never repeated or reordered
      - bmc, 44
-     - pass (26 s)
+     - pass (31 s)
    * - async_fifo.reset
      - As flush, with resets of either side at any time
      - bmc, 44
-     - pass (29 s). The first run found a reset-during-clear bug in
+     - pass (34 s). The first run found a reset-during-clear bug in
        the lane FIFO, fixed by resetting both halves of the clear handshake
        when either side is reset
    * - credit_mgr.main
@@ -2933,83 +2931,92 @@ Verilator runs passed in 23 min.
        (``credit_within_space_a``), and nothing is offered after a restart
        before that channel's first field
      - k-induction, 8
-     - proved (14 s)
+     - proved (16 s)
    * - credit_mgr.main_512
      - As main at RX_VC_SLOTS 512, where the window is half the 1024-slot
        count space
      - k-induction, 8
-     - proved (40 s)
+     - proved (45 s)
    * - credit_mgr.fresh_field
      - As main, with a credit field meeting the partner_fresh pulse, which
        must be dropped
      - bmc, 16
-     - pass (309 s, see below)
+     - pass (403 s, see below)
    * - rx_reorder.order
      - Reorder engine at REORDER_DEPTH 32 and MAX_LANES 8 under good, bad,
-       duplicate and out-of-window flits and partner restarts. Released
-       numbers consecutive, each released at most once per pass of the
-       sequence space and carrying the payload it came with, every number
-       from the release port up to E received, and the ack moving within
-       three cycles
+       duplicate and out-of-window flits, retrains, partner restarts, any
+       renak_interval in any cycle, a width that changes at a resume and an
+       outgoing flit (``flit_sent_i``) in any cycle. Released numbers
+       consecutive, each released at most once per pass of the sequence
+       space and carrying the payload it came with, every number from the
+       release port up to E received, and the ack moving within three cycles
      - bmc, 12
-     - pass (203 s)
+     - pass (286 s)
    * - rx_reorder.nak
      - As order. NAKs only for numbers not yet received, a go-back-N NAK
-       always for E, a missing E NAKed at once, and NAKed again after a NAK
-       for it was taken
+       always for E, a missing E NAKed at once, and NAKed again within the
+       re-NAK bound after a NAK for it was taken
      - bmc, 10
-     - pass (174 s)
+     - pass (281 s)
+   * - rx_reorder.renak
+     - As nak at renak_interval 1 and x8, where a re-NAK comes soonest, with
+       ``renak_progress_a`` alone
+     - bmc, 17
+     - pass (74 s)
    * - rx_reorder.unit
      - As order, with the engine's own assertions in the RTL (such as
-       ``store_twice_a`` and ``due_and_naked_a``) in place of the wrapper's
+       ``store_twice_a``, ``due_and_naked_a`` and the copy queue's
+       ``used_in_range_a``) in place of the wrapper's
      - bmc, 8
-     - pass (130 s)
+     - pass (182 s)
    * - tx_seq
-     - Sequencer at REPLAY_DEPTH 32 and MAX_LANES 8 with retrains. The window
-       never exceeds REPLAY_DEPTH, an entry leaves the window only after an
-       ack that covers it, every copy of a flit carries what the packer gave
-       for it, new flits take consecutive numbers, a selective NAK is replayed
-       within four flit slots, and nothing leaves while the link is inactive
+     - Sequencer at REPLAY_DEPTH 32 and MAX_LANES 8 with retrains, a width
+       that changes at a resume and renak_interval 0 to 63. The window never
+       exceeds REPLAY_DEPTH, an entry leaves the window only after an ack
+       that covers it, every copy of a flit carries what the packer gave for
+       it, new flits take consecutive numbers, a selective NAK that the resend
+       filter keeps is replayed within four flit slots, and nothing leaves
+       while the link is inactive
      - bmc, 14
-     - pass (145 s)
+     - pass (261 s)
    * - mutant_m10.prove
      - De-striper against mutant m10, outputs equal (see `Proofs of the
        unkilled rows`_)
      - PDR, unbounded
-     - proved (2 s)
+     - proved (4 s)
    * - mutant_m10.cover
      - The two copies part after a flush and a beat leaves later
      - cover, 12
-     - reached (3 s)
+     - reached (4 s)
    * - mutant_m32.original
      - Transmit lane adapter at MAX_LANES 4, both clocks free. The torn flag
        is never set while every lane FIFO takes words, assuming the lane
        FIFO's own assertions and no full lane FIFO outside a clear
      - k-induction, 20
-     - proved (14 s)
+     - proved (28 s)
    * - mutant_m32.miter
      - The adapter against mutant m32, outputs equal, given the result of
        the original task
      - k-induction, 4
-     - proved (31 s)
+     - proved (61 s)
    * - mutant_m16.prove
      - Sequencer at REPLAY_DEPTH 32 and MAX_LANES 4 against mutant m16,
        outputs equal (see `Proofs of the unkilled rows`_)
      - k-induction, 2
-     - proved (55 s)
+     - proved (51 s)
    * - mutant_m16.prove_lanes2
      - As prove at MAX_LANES 2
      - k-induction, 2
-     - proved (86 s)
+     - proved (89 s)
    * - mutant_m16.prove_lanes8
      - As prove at MAX_LANES 8
      - k-induction, 2
-     - proved (44 s)
+     - proved (33 s)
    * - mutant_m16.cover
      - The two copies' abort flags part at a partner restart and a beat
        leaves after that
      - cover, 12
-     - reached (27 s)
+     - reached (26 s)
 
 credit_mgr.fresh_field is close to the 420 s limit on a loaded machine. In
 an earlier ``make formal`` run, with a load average of about 16, the limit
@@ -3023,6 +3030,17 @@ the proofs. The reorder engine's order and NAK proofs then took 430 s and
 last ``make ci`` run, with two syntheses and a layout on the same machine,
 fresh_field took 354 s and the reorder proofs 217 s, 177 s and 133 s.
 
+The NAK copy queue and the age count made the reorder engine's proofs
+slower. In the run above, at a load average of 17 to 23, order took 286 s
+against 203 s before, nak 281 s against 174 s and unit 182 s against 130 s,
+and the slowest proof, fresh_field, took 403 s, less than half the limit. The
+engine's new assertion-only counters (the cycles since each entry's last
+NAK in ``cll_rx_reorder_nak.sv`` and the flits since each first NAK in
+``cll_rx_reorder_copy.sv``) are in the cone of the unit task only, because
+the other tasks remove the engine's assertions and with them the counters.
+The sequencer proof took 261 s against 145 s, with its larger filter record
+and the free renak_interval and width.
+
 The bounded proofs hold only up to their depth, counted in core cycles from
 reset. The rx_reorder and tx_seq depths are where the run time became too
 long, as noted in their ``.sby`` files. The wrappers in ``formal/`` check
@@ -3030,39 +3048,81 @@ their properties on the unit's ports and watch one sequence number that the
 solver is free to choose (the Verilator runs pick it at random, and
 the reorder run picks a new one at every partner restart).
 
-The Verilator run of the reorder engine lasts 2,000,000 cycles at
-renak_interval 4. Its sender answers a NAK only once the NAK has been taken,
-after a round trip of 8 to 40 cycles, and loses one answer in four, so the
-re-NAK has work to do. The watched number is picked again among 0 to 63 at
-every partner restart, because the run reaches only a few hundred numbers
-between restarts. The sequencer run lasts 1,000,000 cycles. In the last
-runs the new properties were exercised as follows.
+Verilator runs
+--------------
+
+The Verilator runs of the reorder engine last 2,000,000 cycles each, at x1
+with renak_interval 4 (rx_reorder), at x8 with renak_interval 1
+(rx_reorder_x8) and with a width drawn at every resume and renak_interval 4
+(rx_reorder_widths). Their sender answers a NAK only once the NAK has been
+taken, after a round trip of 8 to 40 cycles, and loses one answer in four,
+so the re-NAK has work to do. An outgoing flit leaves in one cycle in three.
+The watched number is picked again among 0 to 63 at every partner restart,
+because a run reaches only a few hundred numbers between restarts. The
+sequencer run lasts 1,000,000 cycles with a width drawn at every resume. A
+failing assertion of the unit does not stop a run, so the property counts
+still come out, but it fails the run.
+
+Every wrapper property passed in the three reorder runs, and the new and
+changed ones were exercised as follows.
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 50 20
+   :widths: 22 36 14 14 14
 
    * - Property
      - Counted when
-     - Count
+     - rx_reorder
+     - rx_reorder_x8
+     - rx_reorder_widths
    * - released_once_a
      - the watched number is released
      - 1,114
+     - 1,075
+     - 1,109
    * - held_until_released_a
      - the watched number lies between the release port and E
-     - 6,546 cycles
+     - 9,235 cycles
+     - 6,724 cycles
+     - 8,002 cycles
    * - nak_first_a
      - E is owed its first NAK
-     - 97 cycles
+     - 32 cycles
+     - 63 cycles
+     - 49 cycles
    * - renak_progress_a
-     - a NAK for E was taken more than one interval ago
-     - 213 cycles
-   * - freed_by_covering_ack_a
-     - the watched number leaves the window
-     - 432
-   * - nak_replay_bound_a
-     - the replay leaves after at least one flit slot of waiting
-     - 56
+     - a NAK for E was taken more than 4Q cycles ago
+     - 45 cycles
+     - 327 cycles
+     - 117 cycles
+   * - nak_ahead_bound_a
+     - another number's NAK is taken after E is due
+     - 8
+     - 71
+     - 27
+
+In the sequencer run freed_by_covering_ack_a counted 450 numbers leaving
+the window and nak_replay_bound_a 34 replays that left after at least one
+flit slot of waiting.
+
+All three reorder runs fail on the engine's own assertions, and are listed in
+``formal/known_failures.list`` until the RTL is fixed. In each of them
+``renak_early_a`` fails (101, 151 and 132 times). We traced one failure at x8:
+a number that the re-NAK counter had made due was taken by an outgoing flit in
+the cycle of a resume, the resume made it due again at once, and it was NAKed
+again two cycles later. The specification (Re-NAK and replay timer, NAK order
+and copy) makes that second NAK a first NAK, with a copy and without a count
+in RX_RENAKS. The engine counts it as a re-NAK and gives it no copy, because
+the re-NAK mark of the entry survives the resume, and its assertion-only
+record does the same, so ``renak_early_a`` fires. In an earlier run at x8 with
+seed 1, each of its 165 failures came within 100 cycles of a re-NAK taken in a
+resume cycle. In rx_reorder_widths ``renak_late_a`` (1,172 times) and
+``gbn_lapse_late_a`` (414 times) fail as well. They compare the cycles since
+the last NAK with the interval of the new width from the cycle the width
+changes, while their exemption for a change is registered a cycle later. We
+traced one of each, at a resume that widened the link from x1 to x2 and at a
+partner restart from x1 to x8. By reading the code, a write that lowers
+renak_interval mid-run should trip them the same way.
 
 Sign-off properties
 -------------------
@@ -3096,23 +3156,44 @@ the properties as follows.
      - credit_mgr.main, main_512
      - ``credit_within_space_a``, proved without a depth bound
    * - Progress after a loss
-     - rx_reorder.nak, rx_reorder.order, tx_seq
-     - ``nak_first_a``, ``renak_progress_a``, ``release_progress_a`` and
-       ``nak_replay_bound_a``, with the bounds given below
+     - rx_reorder.nak, rx_reorder.renak, rx_reorder.order, tx_seq
+     - ``nak_first_a``, ``renak_progress_a``, ``nak_ahead_bound_a``,
+       ``release_progress_a`` and ``nak_replay_bound_a``, with the bounds
+       given below
 
-The receiver knows that E is missing once a flit ahead of it is stored.
+The wrapper gives the engine an outgoing flit (``flit_sent_i``) in any cycle
+the solver picks, and that flit takes the NAK on offer, as the control fill
+does. The receiver knows that E is missing once a flit ahead of it is stored.
 ``nak_first_a`` checks that a NAK for E is then on ``nak_o`` in the first
 or second cycle after that flit's beat, unless a NAK for E was already taken.
 The NAK tracker loads a new mark straight into its head register, and when a
 re-NAK tick meets the mark the priority tree takes one more cycle. E is the
-lowest missing number, so no other NAK can go ahead of it (the interface
-specification, Receiver and reorder buffer). ``renak_progress_a`` covers a
-lost NAK: once a NAK for E has been taken, another is offered within
-2 x renak_interval + 2 cycles. The re-NAK follows one to two intervals after
-the NAK (the interface specification, Re-NAK and replay timer), the due bit
-reaches the head register a cycle later, and the head may be held back one
-more cycle after a pop. The property applies while renak_interval stays the
-same and is below 64.
+lowest missing number, so no other due number can go ahead of it (the
+interface specification, Receiver and reorder buffer). Two things can still
+delay it (the interface specification, NAK order and copy): a ripe copy of
+another number's first NAK, which waits on ``nak_o`` until an outgoing flit
+takes it, and the cycle after every NAK taken, in which nothing is offered.
+The wait therefore does not count cycles in which ``nak_o`` offers another
+number or which follow a NAK taken.
+
+``renak_progress_a`` covers a lost NAK. Once a NAK for E has been taken, E
+is due again 4Q + 1 to 5Q cycles later, with Q = ceil(I / 4) and I the
+register value plus three flit times of the width (5, 9, 18 or 35 cycles at
+x8, x4, x2 and x1), and it reaches ``nak_o`` two cycles after the tick that
+made it due (the interface specification, Re-NAK and replay timer). Counted
+from the cycle after the NAK taken, E is offered again by 5Q + 1 cycles. Up
+to 5Q every cycle counts, because other due numbers are NAKed before E is
+due again, and from 5Q on the cycles of another number's NAK and after a NAK
+taken do not count, as for the first NAK. ``nak_ahead_bound_a`` keeps those
+exceptions from hiding a stuck output: once E is due, at most nine NAKs of
+other numbers may be taken before E is offered, the eight of a full copy
+queue and one head NAK that was already on offer. The properties apply while
+renak_interval and the width stay as they were when the NAK was taken, for
+renak_interval from 1 to 1,023. A NAK taken for E includes its copy and a
+go-back-N NAK that names E. The nak task reaches no re-NAK within its depth,
+so ``renak_progress_a`` is proved only by the renak task, at renak_interval
+1 and x8 (I = 6 and Q = 2), where E is due again 9 to 10 cycles after its
+NAK. The Verilator runs check it at x1, x8 and changing widths.
 
 On the sending side, ``nak_replay_bound_a`` checks that a selective NAK for
 an unacknowledged flit that enters the NAK FIFO has that flit's replay at the
@@ -3124,7 +3205,23 @@ its slot. At MAX_LANES 8 with lane room in every cycle this is 6 cycles from
 the feedback that carried the NAK. The wrapper counts the FIFO itself from
 the same rules. The bound is not required when the link leaves active, at a
 resume or partner restart, or when an ack covers the flit first, because the
-FIFO entry is then dropped.
+FIFO entry is then dropped. Nor is it required for a NAK that the resend
+filter drops, that is, one whose number was resent in the W issue slots
+before the NAK's cycle, with W 12, 14, 16 or 20 at x1, x2, x4 and x8 (the
+interface specification, Resend filter). The wrapper learns that a flit was
+a resend from ``events_o.replay_flit``, a cycle after the flit's beat and
+three cycles after its issue, so it checks a watched NAK against the resends
+three cycles after the NAK came. Its FIFO count ignores the filter, which can
+only overstate the FIFO, so a NAK it counts as taken may be one the FIFO
+dropped as full, and the bound is then not checked. Without the filter rule
+the property failed 39 times in the Verilator run on this RTL. No property
+checks that the filter drops a NAK it should drop, or the replay count and
+its interval. The sequencer's own filter checks (``filtered_nak_resent_a``,
+``resent_nak_dropped_a``, ``unfiltered_nak_pushed_a`` and
+``unfiltered_nak_last_a``) sit in one block with bookkeeping of 1,024
+entries, and two of them use ``|=>``, which read_slang does not take, so the
+tx_seq and mutant_m16 proofs define SYNTHESIS to leave that block out. They
+run in simulation only.
 
 Deliberately broken copies
 --------------------------
@@ -3156,13 +3253,19 @@ failing assertion.
    * - nak_first_a
      - ``cll_rx_reorder.sv``: a stored flit ahead of E marks nothing for a
        NAK (``mark_valid = 1'b0``)
-     - formal (nak task): fails at step 4 (14 s). Verilator: 832 failures
+     - formal (nak task): fails at step 4 (14 s). Verilator: 832 failures.
+       On this version, with the copy queue and the free outgoing flit,
+       the nak task again fails at step 4 (340 s under load)
    * - renak_progress_a
-     - ``cll_rx_reorder_nak.sv``: an aged NAKed entry never becomes due again
-       at the tick
-     - formal (nak task): fails at step 8 (11 s). The single proof at
-       depth 8 had passed it, being too short for a pop and two ticks.
-       Verilator: 5 failures
+     - ``cll_rx_reorder_nak.sv``: a NAKed entry becomes due at the sixth
+       tick instead of the fifth (``AGE_LAST = AGE_W'(5)``)
+     - formal (renak task at depth 16): fails at step 15 (under 20 s).
+       Verilator: not run
+   * - renak_progress_a
+     - ``cll_rx_reorder_nak.sv``: the fifth tick clears the entry's NAK
+       state without making it due (``due_d[i] = 1'b0``)
+     - formal (renak task at depth 16): fails at step 15 (under 20 s).
+       Verilator: not run
    * - freed_by_covering_ack_a
      - ``cll_tx_seq.sv``: a moving ack frees one entry more than it covers
        (``acked_d = fb_i.ack + SEQ_W'(1)``)
@@ -3175,9 +3278,13 @@ failing assertion.
 The Verilator runs of the broken copies used the arguments of
 ``dv/formal_sva/runs.list`` with ``+verilator+error+limit`` raised, so that
 the unit's own assertions, which also fired on three of the copies, did not
-stop the run first. The sequencer copies were made from this version. The
-reorder copies were made before the last merge, which did not change the
-reorder engine.
+stop the run first. The first sequencer copies were made from an earlier
+version, and so were the reorder copies above the two re-NAK rows. The two
+re-NAK copies and the last nak_first_a run were made from this version, with
+the renak task as it stood in its trial (seq numbers near E and no retrain,
+then any stimulus for the nak_first_a run). A copy of the sequencer wrapper
+without its resend filter rule failed ``nak_replay_bound_a`` 39 times in the
+Verilator run on this RTL, as noted above.
 
 Depth of the reorder proof
 --------------------------
@@ -3190,9 +3297,23 @@ The order task reaches depth 12 and the nak task depth 10. Each step took
 two to three times as long as the one before, and the last step took 68 s
 (order) and 74 s (nak) in a trial run with other jobs on the machine, so we
 stopped there. The unit task keeps the engine's own assertions at depth 8,
-as before. The re-NAK property needs a depth of at least 9, because a NAK,
-two re-NAK ticks at the shortest interval and a wait past the bound take
-until step 8 (where its broken copy fails).
+as before. On this version the same tasks took 286 s, 281 s and 182 s under
+a load average of 17 to 23, the last step of nak alone about 55 s in a trial
+with less load.
+
+A re-NAK now comes no earlier than I + 1 cycles after its NAK, and I is at
+least 6 (renak_interval 1 at x8), so the re-NAK property needs 15 steps before
+a re-NAK one tick late shows, and the nak task at depth 10 reaches no re-NAK
+at all. The renak task therefore holds renak_interval at 1 and the width at x8
+and keeps ``renak_progress_a`` alone. With that one assertion its steps stay
+short up to step 14 and then double (15 s, 33 s), so depth 17 took 70 s in a
+trial without retrains and 74 s in the run above. The broken copies fail at
+step 15, so depth 17 leaves one step past the first that shows a late re-NAK.
+A trial at depth 22 with flits numbered near E took 91 s for step 18 alone and
+was stopped. The engine's own timing checks (``renak_early_a``,
+``renak_late_a``, ``gbn_lapse_early_a``, ``gbn_lapse_late_a``, and the copy
+queue's ``copy_spacing_a``, which needs nine outgoing flits after a first NAK)
+lie beyond the unit task's depth of 8, so they run in simulation only.
 
 We tried two other ways at depth 8 first. A 2-bit payload in place of the
 16-bit one took as long (193 s against 156 s, both with other jobs on the
@@ -3200,8 +3321,9 @@ machine), so the payload is not what makes the proof hard. The smtbmc engine
 with yices was slower than abc bmc3 from step 6 on. REORDER_DEPTH 16 or 8 is
 not possible, because the engine's own parameter check (``depth_range_a``)
 asks for 32 to 256. We did not try k-induction on the reorder engine. Its
-state includes the reorder RAM and four bits of NAK state per entry, and we
-have not written the helper invariants that an inductive proof would need.
+state includes the reorder RAM, the NAK state and a 3-bit age per entry and
+the copy queue, and we have not written the helper invariants that an
+inductive proof would need.
 
 Notes on the credit and reorder proofs
 --------------------------------------
@@ -3232,11 +3354,11 @@ it, so its entry is whole for the go-back-N after resume.
 Mutation testing
 ================
 
-``dv/mutants/mutants.tsv`` holds 46 one-line RTL faults. These are deliberate
+``dv/mutants/mutants.tsv`` holds 45 one-line RTL faults. These are deliberate
 test bugs, applied only to a copy of ``rtl/`` and never part of the product.
 Each row gives the unit, whether the line is control or data logic, the file
 and line, the old and the new text, and the test from ``dv/tests.list`` that
-must catch it. 24 of the rows are in control logic and 22 in data logic.
+must catch it. 24 of the rows are in control logic and 21 in data logic.
 
 .. list-table::
    :header-rows: 1
@@ -3278,9 +3400,9 @@ must catch it. 24 of the rows are in control logic and 22 in data logic.
      - 2
      - tx_seq
    * - rx_reorder
-     - m17, m18, m19, m36
+     - m17, m18, m36
      - 2
-     - 2
+     - 1
      - reorder
    * - rx_unpacker
      - m20, m21, m22, m37
@@ -3318,10 +3440,28 @@ must catch it. 24 of the rows are in control logic and 22 in data logic.
      - 0
      - link_regs_renak
    * - total
-     - 46
+     - 45
      - 24
-     - 22
+     - 21
      -
+
+Row m19 (rx_reorder, data, ``aged_d[i] = 1'b1;`` in
+``cll_rx_reorder_nak.sv``) has left the table, because its line was removed
+when the quarter-interval age count replaced the aged bit. The table keeps no
+placeholder for it, so a draw numbers a new row after the highest id in the
+table (m47 next), not after the row count, and no id is used twice.
+
+The split of link training into ``cll_ltssm``, ``cll_ltssm_phy_reset``,
+``cll_ltssm_select`` and ``cll_ltssm_causes`` moved no row to another file.
+m11, m13 and m34 stay in ``cll_ltssm.sv`` at lines 417, 488 and 376, and m12
+and m33 sit in ``cll_ltssm_lane_map.sv`` and ``cll_ltssm_ts_crc.sv``, which the
+split left alone. The text of m34 (``flush_d = 1'b1;``) appears three times in
+the new file, and the row still takes the one in the lock step's timeout
+branch at x1, where it was drawn. On this version every row finds its old
+text with the script's locate rule (``bash scripts/mutants.sh apply DIR ID``
+for each row). Twelve rows are found at other lines than the table records
+(m07, m09, m10, m14, m15, m16, m17, m18, m30, m35, m36 and m40), which the
+script reports when it judges them.
 
 Drawing rows
 ------------
@@ -3527,6 +3667,33 @@ assertion (stream_opens_with_first_a and resume_after_idle_a), which was shown
 to fire on a deliberately broken copy. Earlier survivors got the bench cases packer arbitration_order (m01),
 packer startup_fresh (m03), training configure timeout (m11), tx_seq
 flit_events (m15) and reorder nak_order_top_entry (m17).
+
+The loss recovery change (the NAK copy queue, the age count and the resend
+filter) and the link training split changed the reorder engine, the
+sequencer, link training and the registers. Their 14 rows were judged again
+with ``MUTANT_JOBS=1 VERILATOR_JOBS=2 nice -n 10 bash scripts/mutants.sh run
+build-formal/mutants m11 m12 m13 m14 m15 m16 m17 m18 m23 m24 m33 m34 m35
+m36`` (about 29 minutes next to the proofs). The regs, reorder and training
+baselines passed. The tx_seq baseline failed, in its case
+replay_limit_spacing alone, whose expected values predate the replay count
+interval that the specification now gives, so the four tx_seq rows were not
+judged and the script counted them as survivors.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Result
+     - Rows
+   * - killed
+     - 10 (m11, m12 and m34 by training checks, m13 by the link training
+       assertion ``resume_enters_active_a``, m33 by the training word CRC
+       check, m17 by reorder renak_order_wrap, m18 by ``due_and_naked_a``,
+       m36 by ``released_in_order_a``, m23 and m24 by register checks)
+   * - not judged, tx_seq baseline fails
+     - 4 (m14, m15, m16, m35)
+
+The other 31 rows were not run again on this version.
 
 Proofs of the unkilled rows
 ---------------------------

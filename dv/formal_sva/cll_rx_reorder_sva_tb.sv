@@ -137,7 +137,7 @@ module cll_rx_reorder_sva_tb
     void'($value$plusargs("seed=%d", seed));
     void'($value$plusargs("renak_interval=%d", renak_interval));
     width_fixed = $value$plusargs("width_log2=%d", width);
-    width_pick = WIDTH_LOG_W'(width);
+    width_pick  = WIDTH_LOG_W'(width);
     void'($urandom(seed));
     repeat (cycles) @(posedge clk);
     passed = 0;

@@ -9,20 +9,20 @@ module cll_rx_reorder_props
 ) (
     input logic clk_i,
 
-    input logic                  in_valid_raw_i,
-    input logic                  good_raw_i,
-    input logic                  is_data_raw_i,
-    input logic     [ SEQ_W-1:0] seq_raw_i,
-    input cll_lcw_t              lcw_raw_i,
-    input logic     [DATA_W-1:0] data_raw_i,
-    input logic                  flush_raw_i,
-    input logic                  resume_raw_i,
-    input logic                  fresh_raw_i,
-    input logic                  flit_sent_raw_i,
-    input logic     [      15:0] renak_interval_i,
+    input logic                       in_valid_raw_i,
+    input logic                       good_raw_i,
+    input logic                       is_data_raw_i,
+    input logic     [      SEQ_W-1:0] seq_raw_i,
+    input cll_lcw_t                   lcw_raw_i,
+    input logic     [     DATA_W-1:0] data_raw_i,
+    input logic                       flush_raw_i,
+    input logic                       resume_raw_i,
+    input logic                       fresh_raw_i,
+    input logic                       flit_sent_raw_i,
+    input logic     [           15:0] renak_interval_i,
     input logic     [WIDTH_LOG_W-1:0] width_pick_i,
-    input logic     [ SEQ_W-1:0] watched_pick_i,
-    input logic     [DATA_W-1:0] watched_data_pick_i
+    input logic     [      SEQ_W-1:0] watched_pick_i,
+    input logic     [     DATA_W-1:0] watched_data_pick_i
 );
 
   localparam logic [SEQ_W-1:0] HALF = SEQ_W'(SEQ_HALF);

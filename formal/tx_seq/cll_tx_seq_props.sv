@@ -8,23 +8,23 @@ module cll_tx_seq_props
 ) (
     input logic clk_i,
 
-    input logic                  flit_valid_i,
-    input logic [    DATA_W-1:0] payload_raw_i,
-    input logic [SLOT_CNT_W-1:0] slot_count_i,
-    input logic [           2:0] slot_vc_i,
-    input logic [FLIT_SLOTS-1:0] slot_last_i,
-    input logic                  fb_valid_i,
-    input logic [     SEQ_W-1:0] fb_ack_i,
-    input logic [     SEQ_W-1:0] fb_nak_seq_i,
-    input logic                  fb_nak_gbn_i,
-    input logic                  lane_room_i,
-    input logic                  retrain_raw_i,
-    input logic                  resume_raw_i,
-    input logic                  fresh_raw_i,
-    input logic [     SEQ_W-1:0] resume_seq_i,
-    input logic [           5:0] replay_timeout_i,
-    input logic [           2:0] replay_limit_i,
-    input logic [           5:0] renak_interval_i,
+    input logic                   flit_valid_i,
+    input logic [     DATA_W-1:0] payload_raw_i,
+    input logic [ SLOT_CNT_W-1:0] slot_count_i,
+    input logic [            2:0] slot_vc_i,
+    input logic [ FLIT_SLOTS-1:0] slot_last_i,
+    input logic                   fb_valid_i,
+    input logic [      SEQ_W-1:0] fb_ack_i,
+    input logic [      SEQ_W-1:0] fb_nak_seq_i,
+    input logic                   fb_nak_gbn_i,
+    input logic                   lane_room_i,
+    input logic                   retrain_raw_i,
+    input logic                   resume_raw_i,
+    input logic                   fresh_raw_i,
+    input logic [      SEQ_W-1:0] resume_seq_i,
+    input logic [            5:0] replay_timeout_i,
+    input logic [            2:0] replay_limit_i,
+    input logic [            5:0] renak_interval_i,
     input logic [WIDTH_LOG_W-1:0] width_pick_i
 );
 
@@ -295,7 +295,9 @@ module cll_tx_seq_props
   assign watched_resend_seen = issue_pipe_q[KIND_LAG-1] && events.replay_flit && beat_data_q &&
       beat_seq_q == watched_q;
   assign watched_filtered = push_pipe_q[KIND_LAG-1] && resend_known_q &&
-      (push_total_pipe_q[KIND_LAG-1] - resend_index_q) < filter_slots(width_q);
+      (push_total_pipe_q[KIND_LAG-1] - resend_index_q) < filter_slots(
+      width_q
+  );
 
   assign fields_zero = out_lcw.ack == '0 && out_lcw.nak_seq == '0 && !out_lcw.nak_gbn &&
       out_lcw.credit == '0 && out_lcw.credit_vc == '0;

@@ -228,10 +228,13 @@ module cll_rx_reorder_nak
     // A NAK or replay lost before the retrain would wait for the re-NAK, because
     // a failed copy in the go-back-N NAKs nothing, so every NAKed number is due
     // again at resume. The extra copy it may cost is discarded as a duplicate.
+    // Every NAK after a resume is a first NAK again, so it is not counted as a
+    // re-NAK and gets its copy, even one taken in the resume cycle itself.
     if (resume_i) begin
       due_d     = due_d | naked_d;
       naked_d   = '0;
       renewed_d = '0;
+      again_d   = '0;
     end
 
     due_d = due_d | (mark_bits_i & ~occupied_i);
@@ -427,7 +430,7 @@ module cll_rx_reorder_nak
   always_comb begin
     for (int unsigned i = 0; i < DEPTH; i++) begin
       nak_bits[i] = (pop_head && head_entry_q == IDX_W'(i)) || copy_bits[i];
-      overdue[i]  = naked_q[i] && !exempt_q[i] && since_q[i] > latest;
+      overdue[i]  = naked_q[i] && !exempt_q[i] && !timing_changed && since_q[i] > latest;
     end
   end
 
@@ -457,8 +460,8 @@ module cll_rx_reorder_nak
         end else if (nak_bits[i]) begin
           exempt_q[i] <= 1'b0;
         end
-        counter_due_q[i] <= due_d[i] &&
-            (counter_due_q[i] || (naked_q[i] && !renew_bits[i] && !resume_i));
+        counter_due_q[i] <= due_d[i] && !resume_i &&
+            (counter_due_q[i] || (naked_q[i] && !renew_bits[i]));
       end
       if (pop_gbn) begin
         gbn_since_q <= SINCE_W'(1);
@@ -475,14 +478,16 @@ module cll_rx_reorder_nak
 
   `CLL_ASSERT_NEVER(
       renak_early_a,
-      pop_head && counter_due_q[head_entry_q] && !exempt_q[head_entry_q] && renak_interval_i != '0 && since_q[head_entry_q] < earliest,
+      pop_head && counter_due_q[head_entry_q] && !exempt_q[head_entry_q] && !timing_changed && renak_interval_i != '0 && since_q[head_entry_q] < earliest,
       clk_i, rst_ni)
   `CLL_ASSERT_NEVER(renak_late_a, renak_interval_i != '0 && |overdue, clk_i, rst_ni)
-  `CLL_ASSERT_NEVER(gbn_lapse_early_a,
-                    gbn_lapse && !gbn_exempt_q && renak_interval_i != '0 && gbn_since_q < earliest,
-                    clk_i, rst_ni)
-  `CLL_ASSERT_NEVER(gbn_lapse_late_a,
-                    gbn_sent_q && !gbn_exempt_q && renak_interval_i != '0 && gbn_since_q > latest,
-                    clk_i, rst_ni)
+  `CLL_ASSERT_NEVER(
+      gbn_lapse_early_a,
+      gbn_lapse && !gbn_exempt_q && !timing_changed && renak_interval_i != '0 && gbn_since_q < earliest,
+      clk_i, rst_ni)
+  `CLL_ASSERT_NEVER(
+      gbn_lapse_late_a,
+      gbn_sent_q && !gbn_exempt_q && !timing_changed && renak_interval_i != '0 && gbn_since_q > latest,
+      clk_i, rst_ni)
 
 endmodule

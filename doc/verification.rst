@@ -3474,24 +3474,21 @@ In the sequencer run freed_by_covering_ack_a counted 450 numbers leaving
 the window and nak_replay_bound_a 34 replays that left after at least one
 flit slot of waiting.
 
-All three reorder runs fail on the engine's own assertions, and are listed in
-``formal/known_failures.list`` until the RTL is fixed. In each of them
-``renak_early_a`` fails (101, 151 and 132 times). We traced one failure at x8:
-a number that the re-NAK counter had made due was taken by an outgoing flit in
-the cycle of a resume, the resume made it due again at once, and it was NAKed
-again two cycles later. The specification (Re-NAK and replay timer, NAK order
-and copy) makes that second NAK a first NAK, with a copy and without a count
-in RX_RENAKS. The engine counts it as a re-NAK and gives it no copy, because
-the re-NAK mark of the entry survives the resume, and its assertion-only
-record does the same, so ``renak_early_a`` fires. In an earlier run at x8 with
-seed 1, each of its 165 failures came within 100 cycles of a re-NAK taken in a
-resume cycle. In rx_reorder_widths ``renak_late_a`` (1,172 times) and
-``gbn_lapse_late_a`` (414 times) fail as well. They compare the cycles since
-the last NAK with the interval of the new width from the cycle the width
-changes, while their exemption for a change is registered a cycle later. We
-traced one of each, at a resume that widened the link from x1 to x2 and at a
-partner restart from x1 to x8. By reading the code, a write that lowers
-renak_interval mid-run should trip them the same way.
+The three reorder runs first failed on the engine's own assertions. In
+each of them ``renak_early_a`` fired (101, 151 and 132 times). We traced one
+failure at x8: a number that the re-NAK counter had made due was taken by an
+outgoing flit in the cycle of a resume, the resume made it due again at
+once, and it was NAKed again two cycles later. The specification (Re-NAK and
+replay timer, NAK order and copy) makes that second NAK a first NAK, with a
+copy and without a count in RX_RENAKS, but the engine counted it as a re-NAK
+because the re-NAK mark of the entry survived the resume. In
+rx_reorder_widths ``renak_late_a`` (1,172 times) and ``gbn_lapse_late_a``
+(414 times) fired as well, because they compared the cycles since the last
+NAK with the interval of the new width from the cycle the width changed,
+while their exemption for a change was registered a cycle later. The engine
+now clears the re-NAK marks at a resume, and the four timing checks exempt
+the cycle of the change itself. All three runs then pass (17 wrapper checks
+each, no assertion fired), and ``formal/known_failures.list`` is empty.
 
 Sign-off properties
 -------------------

@@ -292,7 +292,11 @@ apart, and the output drains a beat every cycle. From this the worst case is
 
 The reorder engine passes a good in-order flit straight to the unpacker when
 nothing is buffered, and otherwise stores it and releases the run that became
-complete. It classifies a flit on its first beat but changes E, the stored
+complete. A flit that arrives while the flit before it is still being read out
+passes too, and its beats wait in a skid of BEATS_PER_FLIT + 1 beats until the
+release is out. The skid drains in the gaps between flits. Without it each flit
+under backlog would find the previous one in release, and the engine would
+never get back to the direct path. It classifies a flit on its first beat but changes E, the stored
 bits and the NAK state only on the last beat. The reorder RAM takes one beat
 written and one beat read every cycle.
 

@@ -879,10 +879,11 @@ sequence number s is handled as follows.
 
    * - Case
      - Action
-   * - s = E, nothing stored and no release under way (R = E)
-     - Pass the flit straight to the unpacker and advance E by one
-   * - s = E, flits stored or still being released, and s less than
-       REORDER_DEPTH ahead of R
+   * - s = E, nothing stored from E on, and either R = E or R = E - 1 with
+       flit E - 1 complete and its release started or able to start
+     - Pass the flit to the unpacker after every beat of the earlier flits,
+       and advance E and R past it on its last beat
+   * - s = E in any other case, and s less than REORDER_DEPTH ahead of R
      - Store the flit, advance E past it and the stored successors that follow
        it without a gap, and release them in order after the flits already
        being released
@@ -900,6 +901,16 @@ sequence number s is handled as follows.
 Note the second and fourth rows. A flit numbered E is stored only while it is
 less than REORDER_DEPTH ahead of R, because otherwise its entry still holds
 flit R, which is waiting for release.
+
+A passed flit never overtakes a released one. When flit E passes behind the
+release of flit E - 1, its beats wait in a skid of BEATS_PER_FLIT + 1 beats
+and reach the unpacker after the last released beat, and the beats of later
+passed flits queue behind them. The skid starts no new release while it holds
+beats, and once nothing is stored it drains one beat in every core cycle
+without a passed beat at the input. The receiver is then back on the direct
+path, where the first beat of a flit leaves the engine in the cycle after it
+arrives. Under backlog at x4 most flits leave such a cycle, because a flit
+takes two beats every 2.88 core cycles.
 
 A flit is classified on its first beat, but E, the stored entries and the NAK
 state change only on its last beat. The go-back-N NAK of a reorder overflow is

@@ -1,7 +1,10 @@
 // Receive reorder engine. A good data flit numbered E goes straight to the unpacker
 // while nothing is buffered, and any other good data flit inside the window is
 // written to the reorder RAM at entry seq mod REORDER_DEPTH and released in order once
-// E has passed it. A flit is classified on its first beat and committed on its last.
+// E has passed it. Flit E also passes while the release of E-1 is under way, with
+// its beats held in a small skid until the release is out, so that the receiver
+// gets back to pass-through under backlog. A flit is classified on its first beat
+// and committed on its last.
 // A failed flit NAKs the NAK front on its first beat, because it most often is the
 // next new data flit. The decode section finishes every flit it has started to emit,
 // so a flush never reaches this engine, and only a partner restart drops a flit in
@@ -51,6 +54,10 @@ module cll_rx_reorder
   localparam logic [SEQ_W-1:0] DEPTH_SEQ = SEQ_W'(REORDER_DEPTH);
   localparam logic [SEQ_W-1:0] HALF_SEQ = SEQ_W'(SEQ_HALF);
   localparam logic [BEAT_IDX_W-1:0] LAST_BEAT = BEAT_IDX_W'(BEATS_PER_FLIT - 1);
+  // A flit that passes behind the release of E-1 waits for at most the BEATS_PER_FLIT
+  // release beats, and one more beat of the next flit can arrive before the skid drains
+  localparam int unsigned SKID_DEPTH = BEATS_PER_FLIT + 1;
+  localparam int unsigned SKID_W = $clog2(SKID_DEPTH + 1);
 
   typedef enum logic [1:0] {
     ACT_DROP  = 2'd0,
@@ -118,6 +125,16 @@ module cll_rx_reorder
   logic [BEAT_IDX_W-1:0] read_beat_q;
   row_t read_data;
 
+  // Pass skid
+  cll_rx_beat_t skid_q[SKID_DEPTH];
+  cll_rx_beat_t skid_d[SKID_DEPTH];
+  logic [SKID_W-1:0] skid_count_q;
+  logic [SKID_W-1:0] skid_count_d;
+  logic skid_empty;
+
+  assign skid_empty = skid_count_q == '0;
+
+  logic read_enable;
   logic fresh;
   logic resume;
   assign fresh = link_ctrl_i.resume && link_ctrl_i.partner_fresh;
@@ -134,7 +151,9 @@ module cll_rx_reorder
   logic [SEQ_W-1:0] held;
   logic in_window;
   logic is_ahead;
-  logic ram_empty;
+  logic [REORDER_DEPTH-1:0] release_onehot;
+  logic others_stored;
+  logic pass_ready;
   logic class_pass;
   logic class_store;
   logic class_duplicate;
@@ -149,7 +168,16 @@ module cll_rx_reorder
   assign held = expected_q - release_q;
   assign in_window = from_release < DEPTH_SEQ;
   assign is_ahead = (ahead != '0) && (ahead < HALF_SEQ);
-  assign ram_empty = (held == '0) && !(|occupied_q) && !read_valid_q;
+  assign release_onehot = REORDER_DEPTH'(1) << entry_of(release_q);
+  assign others_stored = |(occupied_q & ~release_onehot);
+
+  // E may pass once every earlier flit is released or in its last release, which
+  // then ends by the flit's last beat. The release of E-1 starts only on an empty
+  // skid, so its beats are all older than the skid's.
+  assign pass_ready = !others_stored &&
+      ((held == '0) || ((held == SEQ_W'(1)) && complete_q[entry_of(
+      release_q
+  )] && skid_empty));
   assign seen_sent = (ahead < HALF_SEQ);
 
   always_comb begin
@@ -161,9 +189,9 @@ module cll_rx_reorder
     idle_behind     = 1'b0;
     if (in_i.lcw.is_data) begin
       if (ahead == '0) begin
-        class_pass = ram_empty;
-        class_store = !ram_empty && in_window;
-        class_overflow = !ram_empty && !in_window;
+        class_pass = pass_ready;
+        class_store = !pass_ready && in_window;
+        class_overflow = !pass_ready && !in_window;
       end else if (is_ahead) begin
         class_store = in_window && !occupied_q[entry_of(seq)];
         class_duplicate = in_window && occupied_q[entry_of(seq)];
@@ -251,6 +279,10 @@ module cll_rx_reorder
   assign failed_flit = in_valid_i && in_i.first && !in_i.status.good &&
       !in_i.status.train_seen && link_ctrl_i.active && !link_ctrl_i.resume;
   assign early_nak = failed_flit && new_data_q && ((nak_hi_q - release_q) < DEPTH_SEQ);
+
+  assign read_enable = (release_q != expected_q) && complete_q[entry_of(
+      release_q
+  )] && (skid_empty || release_beat_q != '0) && !fresh;
 
   // Missing numbers and window update
   logic mark_valid;
@@ -380,13 +412,14 @@ module cll_rx_reorder
       nak_hi_d = sent_d;
     end
 
-    // Release reads the oldest complete entry, one beat a cycle
-    if (release_q != expected_q && complete_q[entry_of(
-            release_q
-        )] && release_beat_q == LAST_BEAT) begin
+    // Release reads the oldest complete entry, one beat a cycle. A flit passing
+    // behind it commits no earlier than the last read, and then R moves past both.
+    if (read_enable && release_beat_q == LAST_BEAT) begin
       occupied_d[entry_of(release_q)] = 1'b0;
       complete_d[entry_of(release_q)] = 1'b0;
-      release_d = release_q + SEQ_W'(1);
+      if (!(commit && action == ACT_PASS)) begin
+        release_d = release_q + SEQ_W'(1);
+      end
     end
 
     if (fresh) begin
@@ -438,10 +471,7 @@ module cll_rx_reorder
 
   assign gbn_request = in_beat_valid && in_i.first && class_overflow && !fresh;
 
-  // Release read
-  logic read_enable;
-
-  assign read_enable = (release_q != expected_q) && complete_q[entry_of(release_q)] && !fresh;
+  // Release read, starting a flit only once the skid is out
   assign release_beat_d = fresh ? '0 :
       !read_enable ? release_beat_q :
       (release_beat_q == LAST_BEAT) ? '0 : release_beat_q + BEAT_IDX_W'(1);
@@ -499,22 +529,58 @@ module cll_rx_reorder
       .renak_o         (renak)
   );
 
-  // Output beat: pass-through or release
+  // Output beat: release, then skid, then pass-through. A passing beat goes into
+  // the skid while a release beat or an older skid beat is due or a release read
+  // starts, and the skid drains on cycles without a release beat.
+  logic pass_beat;
+  logic pass_direct;
+  logic skid_push;
+  logic skid_pop;
   logic out_valid_d;
   cll_rx_beat_t out_d;
+
+  assign pass_beat = in_beat_valid && action == ACT_PASS && !fresh;
+  assign pass_direct = pass_beat && skid_empty && !read_valid_q && !read_enable;
+  assign skid_push = pass_beat && !pass_direct;
+  assign skid_pop = !skid_empty && !read_valid_q;
 
   always_comb begin
     out_valid_d = 1'b0;
     out_d = in_i;
-    if (in_beat_valid && action == ACT_PASS && !fresh) begin
-      out_valid_d = 1'b1;
-    end else if (read_valid_q) begin
+    if (read_valid_q) begin
       out_valid_d = 1'b1;
       out_d.first = (read_beat_q == '0);
       out_d.last = (read_beat_q == LAST_BEAT);
       out_d.lcw = read_data.lcw;
       out_d.status = read_data.status;
       out_d.data = read_data.data;
+    end else if (!skid_empty) begin
+      out_valid_d = 1'b1;
+      out_d = skid_q[0];
+    end else if (pass_direct) begin
+      out_valid_d = 1'b1;
+    end
+  end
+
+  // Skid shifts toward entry 0, and a restart empties it
+  always_comb begin
+    logic [SKID_W-1:0] fill;
+    skid_d = skid_q;
+    fill   = skid_count_q;
+    if (skid_pop) begin
+      for (int unsigned i = 0; i + 1 < SKID_DEPTH; i++) begin
+        skid_d[i] = skid_q[i+1];
+      end
+      fill = skid_count_q - SKID_W'(1);
+    end
+    for (int unsigned i = 0; i < SKID_DEPTH; i++) begin
+      if (skid_push && fill == SKID_W'(i)) begin
+        skid_d[i] = in_i;
+      end
+    end
+    skid_count_d = fill + SKID_W'(skid_push);
+    if (fresh) begin
+      skid_count_d = '0;
     end
   end
 
@@ -564,6 +630,7 @@ module cll_rx_reorder
       seen_sent_q      <= 1'b0;
       is_data_q        <= 1'b0;
       release_beat_q   <= '0;
+      skid_count_q     <= '0;
       read_valid_q     <= 1'b0;
       read_beat_q      <= '0;
       write_valid_q    <= 1'b0;
@@ -589,6 +656,7 @@ module cll_rx_reorder
       complete_q     <= complete_d;
       action_q       <= action_d;
       release_beat_q <= release_beat_d;
+      skid_count_q   <= skid_count_d;
       read_valid_q   <= read_enable;
       read_beat_q    <= release_beat_q;
       out_valid_o    <= out_valid_d;
@@ -623,7 +691,8 @@ module cll_rx_reorder
     if (in_beat_valid) begin
       write_data_q <= write_data;
     end
-    out_o <= out_d;
+    skid_q <= skid_d;
+    out_o  <= out_d;
   end
 
   assign ack_o = release_q - SEQ_W'(1);
@@ -645,6 +714,26 @@ module cll_rx_reorder
     end
   end
 
+  // Back to pass-through. Once nothing is stored or being read, every cycle without
+  // a passing beat drains one skid beat and no cycle adds one, so the skid is out
+  // within SKID_DEPTH such cycles. Under backlog at x4 most flits bring one.
+  logic [SKID_W:0] drain_gaps_q;
+  logic settled;
+
+  assign settled = (held == '0) && !(|occupied_q) && !read_valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      drain_gaps_q <= '0;
+    end else if (!settled || skid_empty || fresh) begin
+      drain_gaps_q <= '0;
+    end else if (!pass_beat && drain_gaps_q <= (SKID_W + 1)'(SKID_DEPTH)) begin
+      drain_gaps_q <= drain_gaps_q + 1'b1;
+    end
+  end
+
+  `CLL_ASSERT(back_to_pass_a, drain_gaps_q <= (SKID_W + 1)'(SKID_DEPTH), clk_i, rst_ni)
+
   `CLL_ASSERT_INIT(depth_power_of_two_a, REORDER_DEPTH == (1 << IDX_W))
   `CLL_ASSERT_INIT(depth_range_a, REORDER_DEPTH >= 32 && REORDER_DEPTH <= 256)
   `CLL_ASSERT(released_in_order_a,
@@ -661,8 +750,12 @@ module cll_rx_reorder
               clk_i, rst_ni)
   `CLL_ASSERT_NEVER(store_twice_a, commit && action == ACT_STORE && occupied_q[entry_of(commit_seq
                     )], clk_i, rst_ni)
-  `CLL_ASSERT_NEVER(output_collision_a,
-                    in_beat_valid && action == ACT_PASS && !fresh && read_valid_q, clk_i, rst_ni)
+  `CLL_ASSERT_NEVER(skid_overflow_a, skid_push && !skid_pop && skid_count_q == SKID_W'(SKID_DEPTH),
+                    clk_i, rst_ni)
+  `CLL_ASSERT(
+      pass_after_release_a,
+      !(commit && action == ACT_PASS) || (held == '0) || ((held == SEQ_W'(1)) && read_enable && release_beat_q == LAST_BEAT),
+      clk_i, rst_ni)
   `CLL_ASSERT_NEVER(write_read_same_entry_a,
                     write_valid_q && read_enable && write_entry_q == entry_of(release_q), clk_i,
                     rst_ni)
@@ -680,7 +773,7 @@ module cll_rx_reorder
   // recalled from the unpacker.
   `CLL_ASSERT(
       passed_flit_whole_a,
-      !(action_q == ACT_PASS && in_valid_i) || fresh || (in_beat_valid && !in_i.first && out_valid_d),
+      !(action_q == ACT_PASS && in_valid_i) || fresh || (in_beat_valid && !in_i.first && (pass_direct || skid_push)),
       clk_i, rst_ni)
 
 endmodule

@@ -131,8 +131,8 @@ on the release RTL.
 
 | Unit | Cells | Macros | Worst setup slack alone | Worst path alone | In the whole design |
 |---|---|---|---|---|---|
-| Sequencer with replay RAM and control fill (`cll_tx_seq`) | 15,744 | 4 | +949.2 ps (+591.9 ps on the release RTL) | `cfg_i[49]` to `timer_q[13]` | +1,071.2 ps |
-| Reorder engine (`cll_rx_reorder`) | 23,277 | 36 | +677.9 ps (current RTL) | `in_i[1102]` to `u_nak.again_q[44]` | +711.6 ps |
+| Sequencer with replay RAM and control fill (`cll_tx_seq`) | 16,605 (current RTL) | 4 | +592.5 ps (current RTL with the resend filter; +591.9 ps on the release RTL) | the ack feedback to `gbn_q` | +1,071.2 ps |
+| Reorder engine (`cll_rx_reorder`) | 45,168 (current RTL) | 36 | +744.0 ps (current RTL with the NAK copy queue, the age counts and the pass skid; +677.7 ps without the skid, 27,520 cells) | `in_i[1102]` to `u_nak.again_q[44]` before these changes, not recorded since | +711.6 ps |
 | Aligner (`cll_rx_aligner`) | 20,561 | 24 | +922.8 ps (deskew buffers in RAM) | `word_i[6]` to `g_buf[2].u_deskew.ram_count_q[1]` | +1,261.8 ps |
 | De-striper (`cll_lane_destripe`) | 10,565 | 0 | +1,420.9 ps | `col_first_i` to `beat_o[1025]` | +2,247.2 ps |
 | Decode section (`cll_rx_decode`) | 86,226 | 23 | +1,348.2 ps (read port without `flush_i`) | a syndrome register through the clean check and the 23-load read enable to a macro's `ren_in` | +1,368.8 ps |
@@ -159,6 +159,8 @@ lane clock.
 | Reorder engine (`cll_rx_reorder`) | earlier | 26,008 | 34 | -141.3 ps | | the NAK front update from `release_q` (-814.9 ps before the restructure) |
 | Reorder engine (`cll_rx_reorder`) | once-only renewal, before the mark decode change | 26,624 | 34 | +36.6 ps | | `release_q[6]` to `u_nak.again_q[76]` |
 | Reorder engine (`cll_rx_reorder`) | mark ranges decoded side by side | 27,794 | 34 | +778.9 ps | | `in_i[2126]` to `u_nak.aged_q[0]` |
+| Reorder engine (`cll_rx_reorder`) | NAK copy queue and age counts | 30,742 | 34 | +194.2 ps | | `release_q[4]` (an unbuffered net of 43 loads) to `u_nak.head_seq_q[9]` |
+| Reorder engine (`cll_rx_reorder`) | current: also the pass skid | 54,501 | 34 | +202.6 ps | | not recorded |
 | Unpacker (`cll_rx_unpacker`) | earlier, banks in flops | stopped after 70 minutes in ABC | | | | |
 | Unpacker (`cll_rx_unpacker`) | banks of 4,096 bits in macros | 113,697 | 192 | +1,561.5 ps | | `read_ptr_q` of a channel to a bank macro's `ren_in` |
 | Aligner (`cll_rx_aligner`) | deskew buffers in RAM | 41,579 | 48 | +922.0 ps | | `word_i[1296]` to `g_buf[5].u_deskew.read_ptr_q[1]` |
@@ -166,7 +168,8 @@ lane clock.
 | CRC-64 checker (`cll_crc64_chk`) | current | 31,954 | 0 | +1,546.7 ps | | `beat_i[870]` to `residue_o[30]` |
 | FEC encoder (`cll_fec_enc`) | current | 26,312 | 0 | +1,640.4 ps | | `beat_i[1606]` to `beat_o[1987]` |
 | Control fill (`cll_tx_ctrl_fill`) | current | 4,377 | 0 | +1,218.6 ps | | `rx_ack_i[1]` to `beat_o[1885]` |
-| Sequencer with replay RAM and control fill (`cll_tx_seq`) | current | 18,754 | 32 | +452.5 ps | | `fb_i[24]` to `gbn_q` |
+| Sequencer with replay RAM and control fill (`cll_tx_seq`) | before the resend filter | 18,754 | 32 | +452.5 ps | | `fb_i[24]` to `gbn_q` |
+| Sequencer with replay RAM and control fill (`cll_tx_seq`) | current: resend filter and the count interval by width | 19,909 | 32 | +678.8 ps | | the ack feedback to `gbn_q` |
 | Receive lane adapter (`cll_lane_adapter_rx`) | current | 94,492 | 0 | +1,953.0 ps | +2,567.5 ps | `flush_i` to `g_lane[0].u_fifo.r_pending_q` (core), `r_state_q[0]` to `u_to_write_sync.meta_q[5]` of lane 0 (lane) |
 | Transmit lane adapter (`cll_lane_adapter_tx`), modules kept | current | 236,277 | 0 | +1,373.6 ps | +2,326.6 ps | `train_mode_i` to `room_o` (core), a lane FIFO word to `phy_tx_data_o[1000]` (lane) |
 | Packer (`cll_tx_packer`) | current | 137,637 | 0 | +928.6 ps | | `s_axis_tkeep_i[41]` to `events_o[6]` |

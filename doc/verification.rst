@@ -602,8 +602,9 @@ the entries link, link_resets, link_reorder_overflow and link_goodput to
 link_goodput_s5. The later ones run in link_cases and link_fresh_retry in the
 default build, and in link_lanes8_cases, link_lanes8_rate and
 link_lanes2_rate in the MAX_LANES 8 and 2 builds. lost_flit_run,
-credit_start, empty_tlast, nak_train_lost, configure_race,
-stale_replay_wrap, lane_loss_sweep and lane_loss_remask run in link_plan,
+credit_start, empty_tlast, nak_train_lost, nak_train_copies_lost,
+configure_race, stale_replay_wrap, lane_loss_sweep and lane_loss_remask run
+in link_plan,
 credit_start also in link_depth32, gbn_resend_lost, gbn_nak_lost and
 gbn_nak_lost_timer in link_gbn, which is built like link_unequal, and
 ack_behind_resume in link_lanes2_d256, a build at MAX_LANES 2 with
@@ -622,9 +623,10 @@ link_lanes2_regs_meet, link_lanes8_regs_meet and link_vc8_regs_meet.
 
 Each status is the result at seed 1 in the last full ``make test`` run, with
 the entry that ran it. lost_flit_run, credit_start, empty_tlast,
-nak_train_lost, configure_race, stale_replay_wrap, ack_behind_resume,
-lane_loss_sweep, lane_loss_remask and the three gbn tests are newer than that
-run, and their status is from their entries' commands run alone at seed 1,
+nak_train_lost, nak_train_copies_lost, configure_race, stale_replay_wrap,
+ack_behind_resume, lane_loss_sweep, lane_loss_remask and the three gbn tests
+are newer than that run, and their status is from their entries' commands
+run alone at seed 1,
 as is the status of regs_top_meet, regs_top_merge and regs_top_control. The
 status of disable_in_lock, disable_in_configure, disable_in_configure_ready
 and reset_ack_withheld is from runs of the harness binary at seeds 1 and 2
@@ -760,9 +762,11 @@ repeated on this version and are not given here.
    * - gbn_nak_lost
      - As gbn_resend_lost, and the first selective NAK of X that B sends
        after the pass starts is lost. At the default RENAK_INTERVAL of 200
-       the next NAK of X, or a good copy of X from A, must follow within two
-       register intervals and 8 cycles of the lost NAK, which is looser than
-       the specification's latest re-NAK of 1.25 I + 3.75 cycles after it
+       the next NAK of X, or a good copy of X from A, must follow the lost
+       NAK within 5Q + 3 cycles, 8 cycles for the lane FIFO crossing and one
+       flit time for the wait for an outgoing flit (two at x8). Q is
+       ceil(I / 4), with I RENAK_INTERVAL plus three flit times of the
+       trained width
      - Re-NAK
      - passes (link_gbn)
    * - gbn_nak_lost_timer
@@ -880,10 +884,11 @@ repeated on this version and are not given here.
        flits. The re-NAK brings 960 back. A's window as seen at its port must
        reach exactly REPLAY_DEPTH and never pass it. The window stays full
        until one round trip after the copy of 960 that gets through, and the
-       re-NAK follows the first NAK by at least one RENAK_INTERVAL, so A must
-       send at least N idle flits while full. N is the larger of floor((resend
-       + round trip - window full) / flit time) - 3 and floor((RENAK_INTERVAL
-       + round trip) / flit time) - (REPLAY_DEPTH + 1) - 3, with times at A's
+       re-NAK follows the first NAK by more than I (RENAK_INTERVAL plus
+       three flit times of the width), so A must send at least N idle flits
+       while full. N is the larger of floor((resend + round trip - window
+       full) / flit time) - 3 and floor((I + round trip) / flit time) -
+       (REPLAY_DEPTH + 1) - 3, with times at A's
        port and the least round trip measured in the same run (136 at x4, 4
        at x2 and 814 at x8 at seed 1). B's acks must then land on both sides of the wrap,
        and the protocol error counters of both ends must stay at zero.
@@ -939,16 +944,26 @@ repeated on this version and are not given here.
    * - nak_train_lost
      - Backlog from start-up with A's replay timer off. A's flits 200 to 203
        are lost and so is the first NAK of each on its way back (design
-       review DR-5). Each number's second NAK must follow its first by one
-       to two register intervals (within 16 cycles either way), which was
-       the re-NAK rule before the loss recovery change. Under the changed
-       rule that second NAK is the copy, 9 or 10 outgoing flits after the
-       first, so the case fails at seed 1 on the changed RTL until it loses
-       the copies as well. All four must come within one interval,
-       RX_RENAKS must move by 4, each flit must be sent exactly twice and B
-       must count no duplicate
-     - Re-NAK of several numbers in one interval
+       review DR-5). The copy of each first NAK must leave B 9 or 10 of its
+       outgoing flits after the first (9 to 11 at x8) and bring the flit
+       back. Each flit must be sent exactly twice, each number NAKed exactly
+       twice while missing, RX_RENAKS must not move and B must count no
+       duplicate
+     - NAK train lost, recovered by the copies
      - passes (link_plan)
+   * - nak_train_copies_lost
+     - As nak_train_lost, and the copy of each first NAK is lost as well, so
+       only the re-NAK can bring the flits back. Each re-NAK must leave B
+       4Q + 3 to 5Q + 2 cycles after the lost copy, within 8 cycles for the
+       lane FIFO crossing, plus one outgoing flit for itself and one for each
+       lower number's re-NAK (two at x8, for the hold after each NAK). Q is
+       ceil(I / 4), with I RENAK_INTERVAL plus three flit times of the
+       trained width. The four re-NAKs must come within one interval I,
+       RX_RENAKS must move by 4, each number must be NAKed exactly three
+       times while missing, each flit sent exactly twice and B must count no
+       duplicate
+     - Re-NAK of several numbers in one interval
+     - STATUS_COPIES_LOST
    * - configure_race
      - TRAIN_TIMEOUT 20000 at both ends and a retrain requested at B under
        traffic. A's training words are lost until A has sent TS_CONFIG for

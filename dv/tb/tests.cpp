@@ -18,7 +18,7 @@ int test_window_wrap(Checks& checks, uint64_t seed, bool trace);
 int test_lost_flit_run(Checks& checks, uint64_t seed, bool trace);
 int test_credit_start(Checks& checks, uint64_t seed, bool trace);
 int test_empty_tlast(Checks& checks, uint64_t seed, bool trace);
-int test_nak_train_lost(Checks& checks, uint64_t seed, bool trace);
+int test_nak_train_lost(Checks& checks, uint64_t seed, bool trace, bool lose_copies);
 int test_configure_race(Checks& checks, uint64_t seed, bool trace);
 int test_stale_replay_wrap(Checks& checks, uint64_t seed, bool trace);
 int test_ack_behind_resume(Checks& checks, uint64_t seed, bool trace);
@@ -933,7 +933,8 @@ const std::vector<TestEntry>& registry() {
       {"lost_flit_run", test_lost_flit_run},
       {"credit_start", test_credit_start},
       {"empty_tlast", test_empty_tlast},
-      {"nak_train_lost", test_nak_train_lost},
+      {"nak_train_lost", [](Checks& c, uint64_t s, bool t) { return test_nak_train_lost(c, s, t, false); }},
+      {"nak_train_copies_lost", [](Checks& c, uint64_t s, bool t) { return test_nak_train_lost(c, s, t, true); }},
       {"configure_race", test_configure_race},
       {"stale_replay_wrap", test_stale_replay_wrap},
       {"ack_behind_resume", test_ack_behind_resume},

@@ -142,16 +142,26 @@ int test_gbn_pass(Checks& checks, uint64_t seed, bool trace, bool lose_renewal, 
                  nak_lost ? "lost at " + std::to_string(to_cycles(nak_lost_time - pass_start)) + " cycles into the pass"
                           : "B sent no selective NAK of the flit after the pass started");
     if (!renak_off) {
-      // The re-NAK counter marks the number at its first tick after the lost
-      // NAK and NAKs it again at the second, one to two intervals later. A
-      // timer replay that comes first ends the wait as well.
+      // The re-NAK is due 4Q + 1 to 5Q cycles after the lost NAK, reaches the
+      // NAK output 2 cycles later and leaves on the next outgoing flit, or the
+      // one after at x8 because of the hold after each NAK. Q is a quarter of
+      // I, the register value plus three flit times of the trained width. A
+      // go-back-N NAK or a good copy that comes first ends the wait as well.
       uint64_t end = next_nak;
       if (good_copy > nak_lost_time && (!end || good_copy < end)) end = good_copy;
       double wait = end ? to_cycles(end - nak_lost_time) : -1.0;
-      double limit = 2.0 * double(interval) + double(NakBound::kSlackCycles);
+      const int width = pair.monitor[1].width();
+      const uint64_t three_flits = width >= 8 ? 5 : width == 4 ? 9 : width == 2 ? 18 : 35;
+      const uint64_t quarter = (interval + three_flits + 3) / 4;
+      const double flits = width >= 8 ? 2.0 : 1.0;
+      double limit = double(5 * quarter + 3 + NakBound::kSlackCycles) +
+                     flits * to_cycles(cases::flit_time_ps(width));
       std::snprintf(text, sizeof(text),
-                    "%s of %d %.0f cycles after the lost NAK (at most %.0f)",
-                    end && end == next_nak ? "next NAK" : "good copy", target, wait, limit);
+                    "%s of %d %.0f cycles after the lost NAK (at most 5Q + 3 + %llu + %.0f flit times = %.0f, x%d, "
+                    "I %llu)",
+                    end && end == next_nak ? "next NAK" : "good copy", target, wait,
+                    (unsigned long long)NakBound::kSlackCycles, flits, limit, width,
+                    (unsigned long long)(interval + three_flits));
       std::printf("MEASURED %s: %s\n", name.c_str(), text);
       checks.check(end && wait <= limit, "re-NAK after the lost NAK", text);
     } else {

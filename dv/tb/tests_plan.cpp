@@ -5,9 +5,11 @@
 #include <cstdio>
 #include <map>
 #include <set>
+#include <vector>
 
 #include "case_tests.h"
 #include "cll_regs.h"
+#include "nak_bound.h"
 #include "register_map.h"
 
 #ifndef TB_RX_VC_SLOTS
@@ -412,12 +414,15 @@ int test_empty_tlast(Checks& checks, uint64_t seed, bool trace) {
   return 0;
 }
 
-// Flits 200 to 203 of A lost, and the first NAK of each lost on the way back
-int test_nak_train_lost(Checks& checks, uint64_t seed, bool trace) {
-  LinkPair pair(checks, options(seed, trace, "nak_train_lost"));
+// Flits 200 to 203 of A lost, and the first NAK of each lost on the way back.
+// With lose_copies the copy of each first NAK is lost too, so only the re-NAK
+// can bring the flits back.
+int test_nak_train_lost(Checks& checks, uint64_t seed, bool trace, bool lose_copies) {
+  const std::string name = lose_copies ? "nak_train_copies_lost" : "nak_train_lost";
+  LinkPair pair(checks, options(seed, trace, name));
   if (!bring_up(pair, "training")) return 1;
 
-  // The replay timer is off, so only the re-NAK can bring the flits back
+  // Replay timer off at A
   bool written = write_reg(pair, 0, CLL_REG_REPLAY_TIMEOUT, 0);
   uint32_t interval = 0;
   read_reg(pair, 1, CLL_REG_RENAK_INTERVAL, &interval);
@@ -427,69 +432,105 @@ int test_nak_train_lost(Checks& checks, uint64_t seed, bool trace) {
   counts(pair, 0, {CLL_CNT_TX_REPLAY_TIMEOUTS}, &before[0]);
   counts(pair, 1, {CLL_CNT_RX_RENAKS, CLL_CNT_RX_DUPLICATES}, &before[1]);
 
+  // Copy spacing in B's outgoing flits, and the re-NAK interval I and its
+  // quarter Q in core cycles, at the trained width
+  const int width = pair.monitor[1].width();
+  const uint64_t copy_latest = width >= 8 ? 11 : 10;
+  const uint64_t three_flits = width >= 8 ? 5 : width == 4 ? 9 : width == 2 ? 18 : 35;
+  const uint64_t full_interval = uint64_t(interval) + three_flits;
+  const uint64_t quarter = (full_interval + 3) / 4;
+  const uint64_t flit_cycles = (flit_time_ps(width) + kCorePeriod - 1) / kCorePeriod;
+
   constexpr uint16_t kFirstLost = 200;
   constexpr size_t kLostFlits = 4;
   struct Lost {
-    int copies = 0, naks = 0;
-    uint64_t first_nak = 0, renak = 0;  // core cycles of B, flit leaving its PHY port
+    int copies = 0;
+    bool acked = false;
+    std::vector<uint64_t> flits, cycles;  // B's outgoing flit count and core cycle of each NAK
   };
   std::map<uint16_t, Lost> lost;
   for (uint16_t seq = kFirstLost; seq < kFirstLost + kLostFlits; seq++) lost[seq] = Lost();
   int other_replays = 0;
+  uint64_t b_flits = 0;
   pair.corrupt_hook = [&](const FlitInfo& info) {
     const cll_ref::Lcw& lcw = info.lcw;
     if (info.side == 0) {
       if (!lcw.is_data) return false;
       auto entry = lost.find(lcw.seq);
-      if (entry == lost.end()) {
+      if (entry == lost.end() || entry->second.acked) {
         other_replays += info.is_replay;
         return false;
       }
       return ++entry->second.copies == 1;
     }
+
+    // B's flits, counted whether or not they carry a NAK
+    uint64_t flit = b_flits++;
+    for (auto& entry : lost)
+      if (entry.second.copies && !ahead_of(entry.first, lcw.ack)) entry.second.acked = true;
     if (lcw.nak_seq == lcw.ack || lcw.nak_gbn) return false;
     auto entry = lost.find(lcw.nak_seq);
-    if (entry == lost.end()) return false;
+    if (entry == lost.end() || entry->second.acked) return false;
     Lost& item = entry->second;
-    uint64_t cycle = info.first_time / kCorePeriod;
-    if (++item.naks == 1) {
-      item.first_nak = cycle;
-      return true;
-    }
-    if (item.naks == 2) item.renak = cycle;
-    return false;
+    item.flits.push_back(flit);
+    item.cycles.push_back(info.first_time / kCorePeriod);
+    return item.flits.size() == 1 || (lose_copies && item.flits.size() == 2);
   };
   traffic(pair, 1.0, 1.0);
   auto recovered = [&] {
     for (const auto& entry : lost)
-      if (entry.second.copies < 2) return false;
+      if (!entry.second.acked) return false;
     return true;
   };
-  // The hook stops before the numbers come round again
   bool done = pair.run_until(recovered, 40000);
-  pair.corrupt_hook = nullptr;
   pair.run_cycles(3000);
+  pair.corrupt_hook = nullptr;
 
+  // The copy leaves 9 or 10 outgoing flits after the first NAK (9 to 11 at x8).
+  // A re-NAK is due 4Q + 1 to 5Q cycles after the copy and reaches the NAK
+  // output 2 cycles later. It then waits for an outgoing flit behind the
+  // re-NAKs of the lower numbers, each of which can cost two flits at x8
+  // because of the hold after every NAK.
   std::string detail;
-  bool timing = true, once = true;
+  bool copy_timing = true, renak_timing = true, once = true;
   uint64_t earliest = UINT64_MAX, latest = 0;
+  size_t ahead = 0;
+  const size_t expected_naks = lose_copies ? 3 : 2;
   for (const auto& entry : lost) {
     const Lost& item = entry.second;
-    uint64_t after = item.renak > item.first_nak ? item.renak - item.first_nak : 0;
-    detail += text_of(" %u: %d copies, %d NAKs, re-NAK %llu cycles after the first;", entry.first, item.copies,
-                      item.naks, (unsigned long long)after);
-    // One to two intervals, with the transmit queue and clock crossings on top
-    timing = timing && item.renak && after + 16 >= interval && after <= 2 * uint64_t(interval) + 16;
-    once = once && item.copies == 2 && item.naks == 2;
-    earliest = std::min(earliest, item.renak);
-    latest = std::max(latest, item.renak);
+    uint64_t spacing = item.flits.size() >= 2 ? item.flits[1] - item.flits[0] : 0;
+    detail += text_of(" %u: sent %d times, %zu NAKs, copy %llu flits after the first", entry.first, item.copies,
+                      item.flits.size(), (unsigned long long)spacing);
+    copy_timing = copy_timing && spacing >= 9 && spacing <= copy_latest;
+    once = once && item.copies == 2 && item.flits.size() == expected_naks;
+    if (lose_copies) {
+      uint64_t after = item.cycles.size() >= 3 ? item.cycles[2] - item.cycles[1] : 0;
+      uint64_t low = 4 * quarter + 3 - NakBound::kSlackCycles;
+      uint64_t high = 5 * quarter + 3 + NakBound::kSlackCycles + (width >= 8 ? 2 : 1) * (ahead + 1) * flit_cycles;
+      detail += text_of(", re-NAK %llu cycles after the copy (%llu to %llu)", (unsigned long long)after,
+                        (unsigned long long)low, (unsigned long long)high);
+      renak_timing = renak_timing && item.cycles.size() >= 3 && after >= low && after <= high;
+      if (item.cycles.size() >= 3) {
+        earliest = std::min(earliest, item.cycles[2]);
+        latest = std::max(latest, item.cycles[2]);
+      }
+    }
+    detail += ";";
+    ahead++;
   }
   checks.check(done, "four flits lost and recovered", detail);
-  checks.check(done && timing, "re-NAK one to two intervals after the lost NAK", detail);
-  bool together = done && latest - earliest < interval;
-  checks.check(together, "re-NAKs in one interval",
-               text_of("re-NAKs of the four numbers within %llu cycles", (unsigned long long)(latest - earliest)));
-  if (together) pair.wire_cover.renak_several++;
+  checks.check(done && copy_timing, "copy of each first NAK", detail);
+  if (lose_copies) {
+    checks.check(done && renak_timing, "re-NAK 4Q + 3 to 5Q + 2 cycles after the lost copy",
+                 text_of("x%d, I %llu, Q %llu;", width, (unsigned long long)full_interval,
+                         (unsigned long long)quarter) +
+                     detail);
+    bool together = done && latest >= earliest && latest - earliest < full_interval;
+    checks.check(together, "re-NAKs in one interval",
+                 text_of("re-NAKs of the four numbers within %llu cycles",
+                         (unsigned long long)(latest >= earliest ? latest - earliest : 0)));
+    if (together) pair.wire_cover.renak_several++;
+  }
 
   std::map<unsigned, uint32_t> after[kSides];
   bool readable = counts(pair, 0, {CLL_CNT_TX_REPLAY_TIMEOUTS}, &after[0]) &&
@@ -497,11 +538,13 @@ int test_nak_train_lost(Checks& checks, uint64_t seed, bool trace) {
   uint32_t renaks = after[1][CLL_CNT_RX_RENAKS] - before[1][CLL_CNT_RX_RENAKS];
   uint32_t duplicates = after[1][CLL_CNT_RX_DUPLICATES] - before[1][CLL_CNT_RX_DUPLICATES];
   uint32_t timeouts = after[0][CLL_CNT_TX_REPLAY_TIMEOUTS] - before[0][CLL_CNT_TX_REPLAY_TIMEOUTS];
-  checks.check(readable && renaks == kLostFlits && once, "re-NAK counted",
-               text_of("RX_RENAKS +%u, expected %zu", renaks, kLostFlits));
-  checks.check(readable && duplicates == 0 && other_replays == 0 && timeouts == 0, "one resend each",
-               text_of("B duplicates +%u, %d other replays from A, A replay timeouts +%u", duplicates, other_replays,
-                       timeouts));
+  const uint32_t expected_renaks = lose_copies ? kLostFlits : 0;
+  checks.check(readable && renaks == expected_renaks, "re-NAKs counted",
+               text_of("RX_RENAKS +%u, expected %u", renaks, expected_renaks));
+  checks.check(readable && once && duplicates == 0 && other_replays == 0 && timeouts == 0, "one resend each",
+               text_of("B duplicates +%u, %d other replays from A, A replay timeouts +%u;", duplicates,
+                       other_replays, timeouts) +
+                   detail);
   write_reg(pair, 0, CLL_REG_REPLAY_TIMEOUT, CLL_REPLAY_TIMEOUT_RESET);
   check_protocol_clean(pair, checks);
   pair.drain(300000);

@@ -118,13 +118,16 @@ int test_window_wrap(Checks& checks, uint64_t seed, bool trace) {
   pair.flit_observer = nullptr;
 
   // Idle flits while full. B NAKs the target again no sooner than one re-NAK
-  // interval after its first NAK, and A fills the window in REPLAY_DEPTH + 1
-  // flit times from the target, its first replay included. The window opens
-  // one round trip after the copy that gets through, so A must send an idle
-  // flit in every flit time until then, less the last data flit, that copy and
-  // one for the flit boundaries.
+  // interval I (the register value plus three flit times) after the copy of
+  // its first NAK, and A fills the window in REPLAY_DEPTH + 1 flit times from
+  // the target, its first replay included. The window opens one round trip
+  // after the copy that gets through, so A must send an idle flit in every
+  // flit time until then, less the last data flit, that copy and one for the
+  // flit boundaries.
   const double round_trip = pair.rtt_samples ? double(pair.rtt_min) : 0;
-  const double interval = double(CLL_RENAK_INTERVAL_RESET) * double(kCorePeriod);
+  const int width = pair.monitor[1].width();
+  const uint64_t three_flits = width >= 8 ? 5 : width == 4 ? 9 : width == 2 ? 18 : 35;
+  const double interval = double(CLL_RENAK_INTERVAL_RESET + three_flits) * double(kCorePeriod);
   int64_t from_interval = int64_t((interval + round_trip) / double(flit)) - (depth + 1) - 3;
   int64_t from_resend =
       resend_end && full_seen ? int64_t((double(resend_end) + round_trip - double(full_since)) / double(flit)) - 3 : 0;

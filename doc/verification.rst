@@ -4298,10 +4298,12 @@ reading the code.
        is also checked with an ack forged 100 behind in regs_top
    * - window_wrap fills its window at x2 only through the re-NAK phase
      - At x2 A needs 2,064 ns from the lost flit to fill its 128-flit window,
-       while the re-NAK may follow the first NAK after one RENAK_INTERVAL
-       (1,422 ns at the earlier default of 512, with which seeds 1 and 2
-       were measured, and 556 ns at 200) and the copy that gets through is acked one round trip
-       later. The bound that the specification gives alone is then below
+       while the re-NAK may follow the copy of the first NAK after I + 1
+       cycles (I is 218 cycles at x2 at the default RENAK_INTERVAL of 200,
+       so the re-NAK can come about 750 ns after the first NAK, with the 9
+       flit times of the copy) and the copy that gets through is acked one
+       round trip later. Seeds 1 and 2 were measured at the earlier default
+       of 512 before the loss recovery change. The bound that the specification gives alone is then below
        zero, and at seeds 1 and 2 the copy that got through left 340 ns and
        372 ns before the window was full. A seed whose re-NAK comes soon
        after the first NAK may never fill the window and would fail the

@@ -762,11 +762,11 @@ repeated on this version and are not given here.
    * - gbn_nak_lost
      - As gbn_resend_lost, and the first selective NAK of X that B sends
        after the pass starts is lost. At the default RENAK_INTERVAL of 200
-       the next NAK of X, or a good copy of X from A, must follow the lost
-       NAK within 5Q + 3 cycles, 8 cycles for the lane FIFO crossing and one
-       flit time for the wait for an outgoing flit (two at x8). Q is
-       ceil(I / 4), with I RENAK_INTERVAL plus three flit times of the
-       trained width
+       the next selective NAK of X, or a good copy of X from A, must follow
+       the lost NAK within 5Q + 3 cycles, 8 cycles for the lane FIFO
+       crossing and one flit time for the wait for an outgoing flit (two at
+       x8). Q is ceil(I / 4), with I RENAK_INTERVAL plus three flit times of
+       the trained width
      - Re-NAK
      - passes (link_gbn)
    * - gbn_nak_lost_timer
@@ -879,18 +879,19 @@ repeated on this version and are not given here.
      - passes (link_plan)
    * - window_wrap
      - Backlog. The first copy of A's flit 960 and its first replay are lost,
-       so B stores what follows and its ack stays at 959 while A fills its
+       and so is every later replay sent before A's window is full, so B
+       stores what follows and its ack stays at 959 while A fills its
        128-flit window from 960 across the wrap to 63 and then sends idle
-       flits. The re-NAK brings 960 back. A's window as seen at its port must
+       flits. A re-NAK brings 960 back. A's window as seen at its port must
        reach exactly REPLAY_DEPTH and never pass it. The window stays full
        until one round trip after the copy of 960 that gets through, and the
        re-NAK follows the first NAK by more than I (RENAK_INTERVAL plus
        three flit times of the width), so A must send at least N idle flits
        while full. N is the larger of floor((resend + round trip - window
        full) / flit time) - 3 and floor((I + round trip) / flit time) -
-       (REPLAY_DEPTH + 1) - 3, with times at A's
-       port and the least round trip measured in the same run (136 at x4, 4
-       at x2 and 814 at x8 at seed 1). B's acks must then land on both sides of the wrap,
+       (REPLAY_DEPTH + 1) - 3, with times at A's port and the least round
+       trip measured in the same run (N_SEED1). B's acks must then land on
+       both sides of the wrap,
        and the protocol error counters of both ends must stay at zero.
        Scoreboard and wire monitor
      - Full window across the wrap. Stale replay taken as old (hit by
@@ -963,7 +964,7 @@ repeated on this version and are not given here.
        times while missing, each flit sent exactly twice and B must count no
        duplicate
      - Re-NAK of several numbers in one interval
-     - STATUS_COPIES_LOST
+     - passes (link_plan)
    * - configure_race
      - TRAIN_TIMEOUT 20000 at both ends and a retrain requested at B under
        traffic. A's training words are lost until A has sent TS_CONFIG for
@@ -4296,19 +4297,17 @@ reading the code.
        in its own build (link_lanes2_d256), which adds one harness build to
        ``make test``. The rule that such an ack is ignored without a count
        is also checked with an ack forged 100 behind in regs_top
-   * - window_wrap fills its window at x2 only through the re-NAK phase
+   * - window_wrap loses the target until A's window is full
      - At x2 A needs 2,064 ns from the lost flit to fill its 128-flit window,
-       while the re-NAK may follow the copy of the first NAK after I + 1
-       cycles (I is 218 cycles at x2 at the default RENAK_INTERVAL of 200,
-       so the re-NAK can come about 750 ns after the first NAK, with the 9
-       flit times of the copy) and the copy that gets through is acked one
-       round trip later. Seeds 1 and 2 were measured at the earlier default
-       of 512 before the loss recovery change. The bound that the specification gives alone is then below
-       zero, and at seeds 1 and 2 the copy that got through left 340 ns and
-       372 ns before the window was full. A seed whose re-NAK comes soon
-       after the first NAK may never fill the window and would fail the
-       full-window check. The loss pattern is kept as at x4, because losing
-       more copies at x2 would tune the errors to the width
+       while the re-NAK can follow the copy of the first NAK after I + 1
+       cycles (I is 218 cycles at x2 at the default RENAK_INTERVAL of 200),
+       about 750 ns after the first NAK. With only the first copy and the
+       first replay lost, the replay for that re-NAK arrived at B before the
+       window was full, and at seed 1 A reached 117 outstanding flits and
+       the case failed. Every replay of the target sent before the window is
+       full is therefore lost at every width. At x4 and x8 the window fills
+       before the first re-NAK's replay leaves, so the loss pattern there is
+       the one the case had before
    * - window_wrap runs at REPLAY_DEPTH 128 only
      - It runs at MAX_LANES 2, 4 and 8 with 128-flit buffers. It fills the
        window with full flits under backlog. At REPLAY_DEPTH 256

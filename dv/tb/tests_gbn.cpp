@@ -81,7 +81,7 @@ int test_gbn_pass(Checks& checks, uint64_t seed, bool trace, bool lose_renewal, 
     if (info.side == 1 && target >= 0 && names(lcw, target)) {
       if (nak_lost) {
         naks_after_loss++;
-        if (!next_nak) next_nak = info.time;
+        if (!next_nak && !lcw.nak_gbn) next_nak = info.time;
       } else if (lose_renewal && pass_seen && !lcw.nak_gbn) {
         nak_lost = true;
         nak_lost_time = info.time;
@@ -146,7 +146,7 @@ int test_gbn_pass(Checks& checks, uint64_t seed, bool trace, bool lose_renewal, 
       // NAK output 2 cycles later and leaves on the next outgoing flit, or the
       // one after at x8 because of the hold after each NAK. Q is a quarter of
       // I, the register value plus three flit times of the trained width. A
-      // go-back-N NAK or a good copy that comes first ends the wait as well.
+      // good copy that comes first ends the wait as well.
       uint64_t end = next_nak;
       if (good_copy > nak_lost_time && (!end || good_copy < end)) end = good_copy;
       double wait = end ? to_cycles(end - nak_lost_time) : -1.0;
@@ -159,7 +159,7 @@ int test_gbn_pass(Checks& checks, uint64_t seed, bool trace, bool lose_renewal, 
       std::snprintf(text, sizeof(text),
                     "%s of %d %.0f cycles after the lost NAK (at most 5Q + 3 + %llu + %.0f flit times = %.0f, x%d, "
                     "I %llu)",
-                    end && end == next_nak ? "next NAK" : "good copy", target, wait,
+                    end && end == next_nak ? "next selective NAK" : "good copy", target, wait,
                     (unsigned long long)NakBound::kSlackCycles, flits, limit, width,
                     (unsigned long long)(interval + three_flits));
       std::printf("MEASURED %s: %s\n", name.c_str(), text);

@@ -61,15 +61,18 @@ int test_window_wrap(Checks& checks, uint64_t seed, bool trace) {
     }
   pair.set_ready_prob(1.0);
 
-  // The first copy and the first replay of the target are lost
+  // The first copy and the first replay of the target are lost, and so is
+  // every later replay until A's window is full. At x2 the re-NAK at the
+  // default interval brings the target back before A can fill the window.
   uint64_t new_flits = 0;
   int copies = 0;
+  bool full_seen = false;
   pair.corrupt_hook = [&](const FlitInfo& info) {
     if (info.side != 0 || !info.lcw.is_data) return false;
     if (info.is_new) new_flits++;
     if (info.lcw.seq != target || (copies == 0 && (!info.is_new || new_flits < 512))) return false;
     copies++;
-    return copies <= 2;
+    return copies <= 2 || !full_seen;
   };
 
   // A's window as A can know it: acks count once their flit has reached A
@@ -82,9 +85,9 @@ int test_window_wrap(Checks& checks, uint64_t seed, bool trace) {
   uint16_t ack_at_a = 1023;
   int most_outstanding = 0;
   uint64_t idle_at_full = 0, full_since = 0, full_flit_times = 0;
-  bool full_seen = false, ack_below_wrap = false, ack_above_wrap = false;
+  bool ack_below_wrap = false, ack_above_wrap = false;
   uint64_t resend_end = 0;  // last word of the copy that got through
-  pair.flit_observer = [&](const FlitInfo& info, bool, uint64_t received) {
+  pair.flit_observer = [&](const FlitInfo& info, bool corrupted, uint64_t received) {
     if (info.side == 1) {
       acks_on_way.push_back({received, info.lcw.ack});
       if (full_seen && cll_ref::seq_diff(info.lcw.ack, target) < depth) {
@@ -98,7 +101,7 @@ int test_window_wrap(Checks& checks, uint64_t seed, bool trace) {
       acks_on_way.pop_front();
     }
     if (info.is_replay) {
-      if (info.lcw.seq == target && copies >= 3 && !resend_end) resend_end = info.time;
+      if (info.lcw.seq == target && copies >= 3 && !corrupted && !resend_end) resend_end = info.time;
       return;
     }
     uint16_t next = info.lcw.is_data ? cll_ref::seq_add(info.lcw.seq, 1) : info.lcw.seq;
@@ -134,7 +137,8 @@ int test_window_wrap(Checks& checks, uint64_t seed, bool trace) {
   int64_t least_idle = std::max<int64_t>({from_interval, from_resend, 0});
 
   char text[520];
-  std::snprintf(text, sizeof(text), "flit %u sent %d times, the first two lost", target, copies);
+  std::snprintf(text, sizeof(text), "flit %u sent %d times, the first two and those before the window was full lost",
+                target, copies);
   checks.check(copies >= 3, "target flit lost and replayed", text);
   std::snprintf(text, sizeof(text),
                 "at most %d flits outstanding at A (REPLAY_DEPTH %d), full from %u to %u for %llu flit times, "

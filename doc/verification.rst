@@ -890,9 +890,9 @@ repeated on this version and are not given here.
        while full. N is the larger of floor((resend + round trip - window
        full) / flit time) - 3 and floor((I + round trip) / flit time) -
        (REPLAY_DEPTH + 1) - 3, with times at A's port and the least round
-       trip measured in the same run (N_SEED1). B's acks must then land on
-       both sides of the wrap,
-       and the protocol error counters of both ends must stay at zero.
+       trip measured in the same run (90 at x4, 49 at x2 and 305 at x8 at
+       seed 1). B's acks must then land on both sides of the wrap, and the
+       protocol error counters of both ends must stay at zero.
        Scoreboard and wire monitor
      - Full window across the wrap. Stale replay taken as old (hit by
        other tests, see `Coverage`_)
@@ -955,7 +955,7 @@ repeated on this version and are not given here.
    * - nak_train_copies_lost
      - As nak_train_lost, and the copy of each first NAK is lost as well, so
        only the re-NAK can bring the flits back. Each re-NAK must leave B
-       4Q + 3 to 5Q + 2 cycles after the lost copy, within 8 cycles for the
+       4Q + 3 to 5Q + 3 cycles after the lost copy, within 8 cycles for the
        lane FIFO crossing, plus one outgoing flit for itself and one for each
        lower number's re-NAK (two at x8, for the hold after each NAK). Q is
        ceil(I / 4), with I RENAK_INTERVAL plus three flit times of the
@@ -1987,9 +1987,10 @@ on the loaded machine).
    * - link_lanes8_replay
      - MAX_LANES 8, trained at x8
      - passes (lost_tail, wrap_replay, window_wrap, replay_timer,
-       credit_corrupt, lost_flit_run, nak_train_lost, stale_replay_wrap,
-       reversal, lane_corrupt, lane_corrupt_stall, lane_fail_replay,
-       lane_loss, retrain_stored, fresh_retry_hold, fresh_retry_marker)
+       credit_corrupt, lost_flit_run, nak_train_lost, nak_train_copies_lost,
+       stale_replay_wrap, reversal, lane_corrupt, lane_corrupt_stall,
+       lane_fail_replay, lane_loss, retrain_stored, fresh_retry_hold,
+       fresh_retry_marker)
      - 484 s, of which 352 s building the harness
    * - link_lanes8_lane_sweep
      - MAX_LANES 8, trained at x8
@@ -2003,9 +2004,9 @@ on the loaded machine).
    * - link_lanes2_replay
      - MAX_LANES 2, trained at x2
      - passes (lost_tail, wrap_replay, replay_timer, credit_corrupt,
-       nak_train_lost, stale_replay_wrap, reversal, lane_corrupt,
-       lane_corrupt_stall, lane_fail_replay, lane_loss, degrade,
-       lane_loss_sweep, fresh_retry_hold, fresh_retry_marker)
+       nak_train_lost, nak_train_copies_lost, stale_replay_wrap, reversal,
+       lane_corrupt, lane_corrupt_stall, lane_fail_replay, lane_loss,
+       degrade, lane_loss_sweep, fresh_retry_hold, fresh_retry_marker)
      - 388 s, of which 288 s building the harness
    * - link_lanes2_gbn
      - MAX_LANES 2, REORDER_DEPTH 32 at both ends

@@ -521,7 +521,7 @@ int test_nak_train_lost(Checks& checks, uint64_t seed, bool trace, bool lose_cop
   checks.check(done, "four flits lost and recovered", detail);
   checks.check(done && copy_timing, "copy of each first NAK", detail);
   if (lose_copies) {
-    checks.check(done && renak_timing, "re-NAK 4Q + 3 to 5Q + 2 cycles after the lost copy",
+    checks.check(done && renak_timing, "re-NAK 4Q + 3 to 5Q + 3 cycles after the lost copy",
                  text_of("x%d, I %llu, Q %llu;", width, (unsigned long long)full_interval,
                          (unsigned long long)quarter) +
                      detail);

@@ -660,8 +660,9 @@ the entries link, link_resets, link_reorder_overflow and link_goodput to
 link_goodput_s5. The later ones run in link_cases and link_fresh_retry in the
 default build, and in link_lanes8_cases, link_lanes8_rate and
 link_lanes2_rate in the MAX_LANES 8 and 2 builds. lost_flit_run,
-credit_start, empty_tlast, nak_train_lost, configure_race,
-stale_replay_wrap, lane_loss_sweep and lane_loss_remask run in link_plan,
+credit_start, empty_tlast, nak_train_lost, nak_train_copies_lost,
+configure_race, stale_replay_wrap, lane_loss_sweep and lane_loss_remask run
+in link_plan,
 credit_start also in link_depth32, gbn_resend_lost, gbn_nak_lost and
 gbn_nak_lost_timer in link_gbn, which is built like link_unequal, and
 ack_behind_resume in link_lanes2_d256, a build at MAX_LANES 2 with
@@ -681,9 +682,10 @@ link_lanes2_regs_meet, link_lanes8_regs_meet and link_vc8_regs_meet.
 
 Each status is the result at seed 1 in the last full ``make test`` run, with
 the entry that ran it. lost_flit_run, credit_start, empty_tlast,
-nak_train_lost, configure_race, stale_replay_wrap, ack_behind_resume,
-lane_loss_sweep, lane_loss_remask and the three gbn tests are newer than that
-run, and their status is from their entries' commands run alone at seed 1,
+nak_train_lost, nak_train_copies_lost, configure_race, stale_replay_wrap,
+ack_behind_resume, lane_loss_sweep, lane_loss_remask and the three gbn tests
+are newer than that run, and their status is from their entries' commands
+run alone at seed 1,
 as is the status of regs_top_meet, regs_top_merge and regs_top_control. The
 status of disable_in_lock, disable_in_configure, disable_in_configure_ready
 and reset_ack_withheld is from runs of the harness binary at seeds 1 and 2
@@ -821,9 +823,11 @@ repeated on this version and are not given here.
    * - gbn_nak_lost
      - As gbn_resend_lost, and the first selective NAK of X that B sends
        after the pass starts is lost. At the default RENAK_INTERVAL of 200
-       the next NAK of X, or a good copy of X from A, must follow within two
-       register intervals and 8 cycles of the lost NAK, which is looser than
-       the specification's latest re-NAK of 1.25 I + 3.75 cycles after it
+       the next selective NAK of X, or a good copy of X from A, must follow
+       the lost NAK within 5Q + 3 cycles, 8 cycles for the lane FIFO
+       crossing and one flit time for the wait for an outgoing flit (two at
+       x8). Q is ceil(I / 4), with I RENAK_INTERVAL plus three flit times of
+       the trained width
      - Re-NAK
      - passes (link_gbn)
    * - gbn_nak_lost_timer
@@ -936,18 +940,20 @@ repeated on this version and are not given here.
      - passes (link_plan)
    * - window_wrap
      - Backlog. The first copy of A's flit 960 and its first replay are lost,
-       so B stores what follows and its ack stays at 959 while A fills its
+       and so is every later replay sent before A's window is full, so B
+       stores what follows and its ack stays at 959 while A fills its
        128-flit window from 960 across the wrap to 63 and then sends idle
-       flits. The re-NAK brings 960 back. A's window as seen at its port must
+       flits. A re-NAK brings 960 back. A's window as seen at its port must
        reach exactly REPLAY_DEPTH and never pass it. The window stays full
        until one round trip after the copy of 960 that gets through, and the
-       re-NAK follows the first NAK by at least one RENAK_INTERVAL, so A must
-       send at least N idle flits while full. N is the larger of floor((resend
-       + round trip - window full) / flit time) - 3 and floor((RENAK_INTERVAL
-       + round trip) / flit time) - (REPLAY_DEPTH + 1) - 3, with times at A's
-       port and the least round trip measured in the same run (136 at x4, 4
-       at x2 and 814 at x8 at seed 1). B's acks must then land on both sides of the wrap,
-       and the protocol error counters of both ends must stay at zero.
+       re-NAK follows the first NAK by more than I (RENAK_INTERVAL plus
+       three flit times of the width), so A must send at least N idle flits
+       while full. N is the larger of floor((resend + round trip - window
+       full) / flit time) - 3 and floor((I + round trip) / flit time) -
+       (REPLAY_DEPTH + 1) - 3, with times at A's port and the least round
+       trip measured in the same run (90 at x4, 49 at x2 and 305 at x8 at
+       seed 1). B's acks must then land on both sides of the wrap, and the
+       protocol error counters of both ends must stay at zero.
        Scoreboard and wire monitor
      - Full window across the wrap. Stale replay taken as old (hit by
        other tests, see `Coverage`_)
@@ -1000,14 +1006,24 @@ repeated on this version and are not given here.
    * - nak_train_lost
      - Backlog from start-up with A's replay timer off. A's flits 200 to 203
        are lost and so is the first NAK of each on its way back (design
-       review DR-5). Each number's second NAK must follow its first by one
-       to two register intervals (within 16 cycles either way), which was
-       the re-NAK rule before the loss recovery change. Under the changed
-       rule that second NAK is the copy, 9 or 10 outgoing flits after the
-       first, so the case fails at seed 1 on the changed RTL until it loses
-       the copies as well. All four must come within one interval,
-       RX_RENAKS must move by 4, each flit must be sent exactly twice and B
-       must count no duplicate
+       review DR-5). The copy of each first NAK must leave B 9 or 10 of its
+       outgoing flits after the first (9 to 11 at x8) and bring the flit
+       back. Each flit must be sent exactly twice, each number NAKed exactly
+       twice while missing, RX_RENAKS must not move and B must count no
+       duplicate
+     - NAK train lost, recovered by the copies
+     - passes (link_plan)
+   * - nak_train_copies_lost
+     - As nak_train_lost, and the copy of each first NAK is lost as well, so
+       only the re-NAK can bring the flits back. Each re-NAK must leave B
+       4Q + 3 to 5Q + 3 cycles after the lost copy, within 8 cycles for the
+       lane FIFO crossing, plus one outgoing flit for itself and one for each
+       lower number's re-NAK (two at x8, for the hold after each NAK). Q is
+       ceil(I / 4), with I RENAK_INTERVAL plus three flit times of the
+       trained width. The four re-NAKs must come within one interval I,
+       RX_RENAKS must move by 4, each number must be NAKed exactly three
+       times while missing, each flit sent exactly twice and B must count no
+       duplicate
      - Re-NAK of several numbers in one interval
      - passes (link_plan)
    * - configure_race
@@ -2147,9 +2163,10 @@ on the loaded machine).
    * - link_lanes8_replay
      - MAX_LANES 8, trained at x8
      - passes (lost_tail, wrap_replay, window_wrap, replay_timer,
-       credit_corrupt, lost_flit_run, nak_train_lost, stale_replay_wrap,
-       reversal, lane_corrupt, lane_corrupt_stall, lane_fail_replay,
-       lane_loss, retrain_stored, fresh_retry_hold, fresh_retry_marker)
+       credit_corrupt, lost_flit_run, nak_train_lost, nak_train_copies_lost,
+       stale_replay_wrap, reversal, lane_corrupt, lane_corrupt_stall,
+       lane_fail_replay, lane_loss, retrain_stored, fresh_retry_hold,
+       fresh_retry_marker)
      - 484 s, of which 352 s building the harness
    * - link_lanes8_lane_sweep
      - MAX_LANES 8, trained at x8
@@ -2163,9 +2180,9 @@ on the loaded machine).
    * - link_lanes2_replay
      - MAX_LANES 2, trained at x2
      - passes (lost_tail, wrap_replay, replay_timer, credit_corrupt,
-       nak_train_lost, stale_replay_wrap, reversal, lane_corrupt,
-       lane_corrupt_stall, lane_fail_replay, lane_loss, degrade,
-       lane_loss_sweep, fresh_retry_hold, fresh_retry_marker)
+       nak_train_lost, nak_train_copies_lost, stale_replay_wrap, reversal,
+       lane_corrupt, lane_corrupt_stall, lane_fail_replay, lane_loss,
+       degrade, lane_loss_sweep, fresh_retry_hold, fresh_retry_marker)
      - 388 s, of which 288 s building the harness
    * - link_lanes2_gbn
      - MAX_LANES 2, REORDER_DEPTH 32 at both ends
@@ -4588,17 +4605,17 @@ reading the code.
        in its own build (link_lanes2_d256), which adds one harness build to
        ``make test``. The rule that such an ack is ignored without a count
        is also checked with an ack forged 100 behind in regs_top
-   * - window_wrap fills its window at x2 only through the re-NAK phase
+   * - window_wrap loses the target until A's window is full
      - At x2 A needs 2,064 ns from the lost flit to fill its 128-flit window,
-       while the re-NAK may follow the first NAK after one RENAK_INTERVAL
-       (1,422 ns at the earlier default of 512, with which seeds 1 and 2
-       were measured, and 556 ns at 200) and the copy that gets through is acked one round trip
-       later. The bound that the specification gives alone is then below
-       zero, and at seeds 1 and 2 the copy that got through left 340 ns and
-       372 ns before the window was full. A seed whose re-NAK comes soon
-       after the first NAK may never fill the window and would fail the
-       full-window check. The loss pattern is kept as at x4, because losing
-       more copies at x2 would tune the errors to the width
+       while the re-NAK can follow the copy of the first NAK after I + 1
+       cycles (I is 218 cycles at x2 at the default RENAK_INTERVAL of 200),
+       about 750 ns after the first NAK. With only the first copy and the
+       first replay lost, the replay for that re-NAK arrived at B before the
+       window was full, and at seed 1 A reached 117 outstanding flits and
+       the case failed. Every replay of the target sent before the window is
+       full is therefore lost at every width. At x4 and x8 the window fills
+       before the first re-NAK's replay leaves, so the loss pattern there is
+       the one the case had before
    * - window_wrap runs at REPLAY_DEPTH 128 only
      - It runs at MAX_LANES 2, 4 and 8 with 128-flit buffers. It fills the
        window with full flits under backlog. At REPLAY_DEPTH 256

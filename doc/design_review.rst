@@ -85,7 +85,9 @@ the verification plan.
        test, reorder). Top-level goodput on seeds 1 to 5 (make test,
        link_goodput and link_goodput_s2 to link_goodput_s5), after the
        shortened recovery loop of LR-1 to LR-12 below. Top-level
-       nak_train_lost, this case with the replay timer off (make test,
+       nak_train_lost, this case with the replay timer off, where the NAK
+       copies now bring the flits back, and nak_train_copies_lost, where the
+       copies are lost as well and the re-NAK recovers them (make test,
        link_plan)
    * - DR-6
      - A's core resets while B holds 400 undelivered slots and a

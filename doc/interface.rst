@@ -2111,7 +2111,7 @@ mark, and have not been run again since.
      - Both are kept. Re-NAK alone recovers every loss while flits flow, and
        the timer is the backstop for a link that returns nothing
      - reorder unit tests ``nak_list_and_renak`` and ``random_lost_naks``.
-       Top-level replay_timer and nak_train_lost
+       Top-level replay_timer, nak_train_lost and nak_train_copies_lost
    * - A stale ack behind the window counted as an error. After a retrain
        the partner's ack lags the E it advertised, so such acks are normal
      - An ack or NAK 1 to 512 behind the window is ignored without a count

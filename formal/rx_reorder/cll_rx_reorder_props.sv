@@ -354,10 +354,11 @@ module cll_rx_reorder_props
       ack_lead_a : assert (ack_lead <= SEQ_W'(3));
       window_a : assert ((expected - oldest) <= DEPTH_SEQ);
 
-      // Neither counter moves backwards
+      // Neither counter moves backwards. The ack moves by two when a flit that
+      // passed behind the release of E-1 ends in the cycle of that release.
       if (!fresh_q) begin
         monotonic_a :
-        assert ((ack - last_ack_q) <= SEQ_W'(1) && (expected - last_expected_q) < HALF);
+        assert ((ack - last_ack_q) <= SEQ_W'(2) && (expected - last_expected_q) < HALF);
       end
 
       // Once E is past the oldest unreleased number, the ack moves within three cycles
@@ -437,7 +438,7 @@ module cll_rx_reorder_props
   monotonic_a :
   assert property (@(posedge clk_i) disable iff (!rst_n) !fresh |=> (ack - $past(
       ack
-  )) <= SEQ_W'(1) && (expected - $past(
+  )) <= SEQ_W'(2) && (expected - $past(
       expected
   )) < HALF)
   else fail_count[9]++;

@@ -1,10 +1,11 @@
 -- Ack, NAK and replay protocol of one link direction at 3-bit sequence numbers.
 -- Left out: the reverse data direction (feedback flits carry no data), credits,
 -- core reset and fresh restart, training and lane widths, and timer values
--- (timer expiry outside the bad lane, re-NAK ticks and the end of a count
--- interval are free choices). A forward flit is either lost unseen or arrives
--- failed, which NAKs the NAK front at once. A failed feedback flit is modeled
--- as a lost one.
+-- (timer expiry outside the bad lane, re-NAK ticks, the end of a count
+-- interval, when a NAK copy leaves and whether the resend filter drops a NAK
+-- are free choices). A forward flit is either lost unseen or arrives failed,
+-- which NAKs the NAK front at once. A failed feedback flit is modeled as a
+-- lost one.
 
 const
   SEQ_SPACE : 8;
@@ -14,12 +15,14 @@ const
   REORDER_DEPTH : 2;
   ITEMS : 3;
   FIRST_SEQ : 6;         -- start near the top so the numbers wrap
-  CHANNEL_DEPTH : 2;
+  FWD_DEPTH : 2;         -- forward channel
+  BWD_DEPTH : 1;         -- feedback channel
   LOSS_BUDGET : 2;
-  RENEWAL_LOSS_BUDGET : 1; -- losses of a renewed number's copy or NAK
+  RENEWAL_LOSS_BUDGET : 1; -- losses of a renewed number's resend or NAK
   LANE_FAULT_BUDGET : 1; -- lane failures, each retraining at once or failing flits
   REPLAY_LIMIT : 1;
   TX_NAK_DEPTH : 1;      -- a second NAK before the first is resent is dropped
+  COPY_DEPTH : 1;        -- a second first NAK before the first copy leaves gets none
   USE_TIMER : true;
 
 type
@@ -43,18 +46,19 @@ type
     valid : boolean;
     item : item_t;
     due : boolean;       -- NAK waiting to be sent
+    first : boolean;     -- the due NAK is a first NAK and gets a copy
     naked : boolean;     -- NAK sent, number still missing
     aged : boolean;      -- one re-NAK tick has passed since the NAK
     renewed : boolean;   -- a resend has made the NAK due once already
-    naks_left : 0..2;    -- check only: selective NAKs still allowed by the bound
+    naks_left : 0..3;    -- check only: selective NAKs still allowed by the bound
   end;
 
 var
   -- channels, oldest at index 0
-  fwd : array [0..CHANNEL_DEPTH-1] of fwd_flit_t;
-  fwd_count : 0..CHANNEL_DEPTH;
-  bwd : array [0..CHANNEL_DEPTH-1] of bwd_flit_t;
-  bwd_count : 0..CHANNEL_DEPTH;
+  fwd : array [0..FWD_DEPTH-1] of fwd_flit_t;
+  fwd_count : 0..FWD_DEPTH;
+  bwd : array [0..BWD_DEPTH-1] of bwd_flit_t;
+  bwd_count : 0..BWD_DEPTH;
   losses : 0..LOSS_BUDGET;
   renewal_losses : 0..RENEWAL_LOSS_BUDGET;
   lane_faults : 0..LANE_FAULT_BUDGET;
@@ -72,6 +76,8 @@ var
   tx_timeout : boolean;
   tx_replays : 0..REPLAY_LIMIT+1;
   tx_retrain : boolean;
+  -- filter condition: resent since the receiver sent its first NAK, per entry
+  tx_resent : array [0..REPLAY_DEPTH-1] of boolean;
 
   -- receiver
   rx_expected : seq_t;
@@ -84,6 +90,8 @@ var
   rx_gbn_aged : boolean;
   rx_new_data : boolean; -- the last good data flit raised the sent bound
   rx_buf : array [0..REORDER_DEPTH-1] of ro_entry_t;
+  rx_copies : array [0..COPY_DEPTH-1] of seq_t;
+  rx_copy_count : 0..COPY_DEPTH;
   delivered : count_t;
 
 function dist(a : seq_t; b : seq_t) : seq_t;
@@ -115,14 +123,14 @@ end;
 
 procedure fwd_push(f : fwd_flit_t);
 begin
-  assert fwd_count < CHANNEL_DEPTH "forward channel overrun";
+  assert fwd_count < FWD_DEPTH "forward channel overrun";
   fwd[fwd_count] := f;
   fwd_count := fwd_count + 1;
 end;
 
 procedure fwd_pop();
 begin
-  for i : 0..CHANNEL_DEPTH-2 do
+  for i : 0..FWD_DEPTH-1 do
     if i + 1 < fwd_count then
       fwd[i] := fwd[i+1];
     end;
@@ -133,14 +141,14 @@ end;
 
 procedure bwd_push(f : bwd_flit_t);
 begin
-  assert bwd_count < CHANNEL_DEPTH "backward channel overrun";
+  assert bwd_count < BWD_DEPTH "backward channel overrun";
   bwd[bwd_count] := f;
   bwd_count := bwd_count + 1;
 end;
 
 procedure bwd_pop();
 begin
-  for i : 0..CHANNEL_DEPTH-2 do
+  for i : 0..BWD_DEPTH-1 do
     if i + 1 < bwd_count then
       bwd[i] := bwd[i+1];
     end;
@@ -164,6 +172,7 @@ begin
   f.seq := s;
   f.item := tx_buf[entry(s)];
   fwd_push(f);
+  tx_resent[entry(s)] := true;
   if s = inc(tx_acked) & (timer | tx_replays = 0 | ended) then
     if tx_replays = REPLAY_LIMIT then
       tx_retrain := true;
@@ -190,6 +199,7 @@ begin
   while tx_acked != a do
     tx_acked := inc(tx_acked);
     undefine tx_buf[entry(tx_acked)];
+    undefine tx_resent[entry(tx_acked)];
   end;
   tx_replays := 0;
   tx_timeout := false;
@@ -211,7 +221,7 @@ end;
 -- one flit slot of the mux: selective replay, timer, go-back-N, new, idle
 ruleset ended : boolean do
 rule "sender issues a flit"
-  fwd_count < CHANNEL_DEPTH & (!ended | tx_replays > 0)
+  fwd_count < FWD_DEPTH & (!ended | tx_replays > 0)
 ==>
 var f : fwd_flit_t;
     sent : boolean;
@@ -249,6 +259,7 @@ begin
   if !sent & tx_item < ITEMS & outstanding() < WINDOW then
     assert isundefined(tx_buf[entry(tx_next)]) "replay entry overwritten";
     tx_buf[entry(tx_next)] := tx_item;
+    tx_resent[entry(tx_next)] := false;
     f.is_data := true;
     f.seq := tx_next;
     f.item := tx_item;
@@ -286,8 +297,29 @@ begin
   tx_timeout := true;
 end;
 
+-- The resend filter drops a selective NAK of a flit resent in the last few
+-- issue slots. Without time we let it drop, or not, any selective NAK in the
+-- window whose flit was resent after the receiver sent its first NAK. The
+-- ack is applied before the NAK is measured, as in the sender.
+function nak_filterable(f : bwd_flit_t) : boolean;
+var acked : seq_t;
+    d : seq_t;
+begin
+  if f.nak_seq = f.ack | f.nak_gbn then
+    return false;
+  end;
+  acked := tx_acked;
+  d := dist(f.ack, tx_acked);
+  if d > 0 & d <= outstanding() then
+    acked := f.ack;
+  end;
+  d := dist(f.nak_seq, inc(acked));
+  return d < dist(tx_next, inc(acked)) & tx_resent[entry(f.nak_seq)];
+end;
+
+ruleset filtered : boolean do
 rule "sender takes feedback"
-  bwd_count > 0
+  bwd_count > 0 & (!filtered | nak_filterable(bwd[0]))
 ==>
 var f : bwd_flit_t;
     d : seq_t;
@@ -318,13 +350,16 @@ begin
     else
       -- a selective NAK of a failed flit may name a number not sent yet
       if d < outstanding() then
-        if tx_nak_count < TX_NAK_DEPTH then
+        if filtered then
+          cover "NAK filtered" true;
+        elsif tx_nak_count < TX_NAK_DEPTH then
           tx_naks[tx_nak_count] := f.nak_seq;
           tx_nak_count := tx_nak_count + 1;
         end;
       end;
     end;
   end;
+end;
 end;
 
 -- receiver
@@ -339,20 +374,62 @@ begin
   return false;
 end;
 
+-- a queued copy leaves only while its number waits on its NAK
+procedure rx_copy_drop(s : seq_t);
+var kept : 0..COPY_DEPTH;
+begin
+  kept := 0;
+  for i : 0..COPY_DEPTH-1 do
+    if i < rx_copy_count & rx_copies[i] != s then
+      rx_copies[kept] := rx_copies[i];
+      kept := kept + 1;
+    end;
+  end;
+  for i : 0..COPY_DEPTH-1 do
+    if i >= kept then
+      undefine rx_copies[i];
+    end;
+  end;
+  rx_copy_count := kept;
+end;
+
+procedure rx_copy_push(s : seq_t);
+begin
+  if rx_copy_count < COPY_DEPTH then
+    rx_copies[rx_copy_count] := s;
+    rx_copy_count := rx_copy_count + 1;
+  else
+    cover "NAK copy dropped on a full queue" true;
+  end;
+end;
+
+-- NAK due again after a resend or a re-NAK tick
+procedure rx_nak_again(s : seq_t);
+begin
+  rx_buf[slot(s)].naked := false;
+  rx_buf[slot(s)].aged := false;
+  rx_buf[slot(s)].due := true;
+  rx_copy_drop(s);
+end;
+
 procedure rx_clear_nak(s : seq_t);
 begin
+  rx_copy_drop(s);
   rx_buf[slot(s)].due := false;
+  rx_buf[slot(s)].first := false;
   rx_buf[slot(s)].naked := false;
   rx_buf[slot(s)].aged := false;
   rx_buf[slot(s)].renewed := false;
   undefine rx_buf[slot(s)].naks_left;
 end;
 
--- first NAK of a number: the first send and one renewal, plus one per re-NAK
+-- first NAK of a number: the first send, its copy and one renewal, plus one
+-- per re-NAK
 procedure rx_first_nak(s : seq_t);
 begin
   rx_buf[slot(s)].due := true;
-  rx_buf[slot(s)].naks_left := 2;
+  rx_buf[slot(s)].first := true;
+  rx_buf[slot(s)].naks_left := 3;
 end;
 
 procedure rx_deliver(i : item_t);
@@ -487,9 +564,7 @@ begin
             cover "resend above a renewed missing number" true;
             cover "resend above a renewed missing number during a go-back-N" tx_gbn;
           else
-            rx_buf[slot(n)].naked := false;
-            rx_buf[slot(n)].aged := false;
-            rx_buf[slot(n)].due := true;
+            rx_nak_again(n);
             rx_buf[slot(n)].renewed := true;
           end;
         end;
@@ -530,9 +605,26 @@ begin
   rx_release := inc(rx_release);
 end;
 
--- every outgoing flit takes one NAK: go-back-N first, then the oldest due
+-- a selective NAK of a number that is missing and waits on its NAK
+procedure rx_count_nak(s : seq_t);
+begin
+  assert dist(s, rx_expected) < dist(rx_nak_hi, rx_expected) & !rx_buf[slot(s)].valid
+    "selective NAK of a number not missing";
+  assert rx_buf[slot(s)].naks_left > 0 "selective NAKs of one number past the bound";
+  rx_buf[slot(s)].naks_left := rx_buf[slot(s)].naks_left - 1;
+  rx_buf[slot(s)].naked := true;
+  rx_buf[slot(s)].aged := false;
+end;
+
+-- Every outgoing flit takes one NAK: go-back-N first, then the copy at the
+-- queue head when it is ripe, then the oldest due. The copy leaves 9 or 10
+-- flits after its first NAK, so here on any later flit. A flit that carries
+-- a copy can also be lost as it leaves, so the cover point needs no copy flag
+-- in the feedback flits. A feedback flit lost later may carry a copy too.
+ruleset ripe : boolean; lost : boolean do
 rule "receiver sends feedback"
-  bwd_count < CHANNEL_DEPTH
+  bwd_count < BWD_DEPTH & (!ripe | (rx_copy_count > 0 & !rx_gbn)) &
+  (!lost | (ripe & losses < LOSS_BUDGET))
 ==>
 var f : bwd_flit_t;
     s : seq_t;
@@ -548,6 +640,12 @@ begin
     rx_gbn_sent := true;
     rx_gbn_seq := rx_expected;
     rx_gbn_aged := false;
+  elsif ripe then
+    s := rx_copies[0];
+    rx_copy_drop(s);
+    assert rx_buf[slot(s)].naked & !rx_buf[slot(s)].due "NAK copy of a number not waiting on its NAK";
+    rx_count_nak(s);
+    f.nak_seq := s;
   else
     s := rx_expected;
     found := false;
@@ -559,21 +657,33 @@ begin
       end;
     end;
     if found then
-      assert rx_buf[slot(s)].naks_left > 0 "selective NAKs of one number past the bound";
-      rx_buf[slot(s)].naks_left := rx_buf[slot(s)].naks_left - 1;
+      rx_count_nak(s);
       rx_buf[slot(s)].due := false;
-      rx_buf[slot(s)].naked := true;
-      rx_buf[slot(s)].aged := false;
+      if rx_buf[slot(s)].first then
+        rx_buf[slot(s)].first := false;
+        rx_copy_push(s);
+        if dist(s, inc(tx_acked)) < outstanding() then
+          tx_resent[entry(s)] := false;
+        end;
+      end;
       f.nak_seq := s;
     end;
   end;
-  bwd_push(f);
+  if lost then
+    cover "NAK copy lost" true;
+    losses := losses + 1;
+  else
+    cover "NAK copy sent" ripe;
+    bwd_push(f);
+  end;
+end;
 end;
 
 -- a NAK still unanswered after a full tick is queued again
 rule "re-NAK tick"
   rx_gbn_sent | exists i : 0..REORDER_DEPTH-1 do rx_buf[i].naked end
 ==>
+var n : seq_t;
 begin
   if rx_gbn_sent then
     if rx_gbn_aged then
@@ -583,15 +693,14 @@ begin
     end;
   end;
   for i : 0..REORDER_DEPTH-1 do
-    if rx_buf[i].naked then
-      if rx_buf[i].aged then
-        cover "re-NAK of a renewed number" rx_buf[i].renewed;
-        rx_buf[i].naked := false;
-        rx_buf[i].aged := false;
-        rx_buf[i].due := true;
-        rx_buf[i].naks_left := rx_buf[i].naks_left + 1;
+    n := (rx_release + i) % SEQ_SPACE;
+    if rx_buf[slot(n)].naked then
+      if rx_buf[slot(n)].aged then
+        cover "re-NAK of a renewed number" rx_buf[slot(n)].renewed;
+        rx_nak_again(n);
+        rx_buf[slot(n)].naks_left := rx_buf[slot(n)].naks_left + 1;
       else
-        rx_buf[i].aged := true;
+        rx_buf[slot(n)].aged := true;
       end;
     end;
   end;
@@ -599,8 +708,8 @@ end;
 
 -- faults
 
--- the flit is a copy of a number whose NAK a resend has renewed
-function renewed_copy(f : fwd_flit_t) : boolean;
+-- the flit is a resend of a number whose NAK a resend has renewed
+function renewed_resend(f : fwd_flit_t) : boolean;
 begin
   return f.is_data & dist(f.seq, rx_expected) < dist(rx_nak_hi, rx_expected) &
          rx_buf[slot(f.seq)].renewed;
@@ -654,21 +763,21 @@ end;
 -- One more loss, kept for a number whose NAK a resend has renewed. With two
 -- losses a renewal already uses both, and a third general loss costs too
 -- many states.
-rule "copy of a renewed number lost"
-  fwd_count > 0 & !lane_bad & renewal_losses < RENEWAL_LOSS_BUDGET & renewed_copy(fwd[0])
+rule "resend of a renewed number lost"
+  fwd_count > 0 & !lane_bad & renewal_losses < RENEWAL_LOSS_BUDGET & renewed_resend(fwd[0])
 ==>
 begin
-  cover "copy of a renewed number lost" true;
-  cover "copy of a renewed number lost during a go-back-N" tx_gbn;
+  cover "resend of a renewed number lost" true;
+  cover "resend of a renewed number lost during a go-back-N" tx_gbn;
   fwd_pop();
   renewal_losses := renewal_losses + 1;
 end;
 
-rule "copy of a renewed number fails"
-  fwd_count > 0 & !lane_bad & renewal_losses < RENEWAL_LOSS_BUDGET & renewed_copy(fwd[0])
+rule "resend of a renewed number fails"
+  fwd_count > 0 & !lane_bad & renewal_losses < RENEWAL_LOSS_BUDGET & renewed_resend(fwd[0])
 ==>
 begin
-  cover "copy of a renewed number fails" true;
+  cover "resend of a renewed number fails" true;
   fwd_pop();
   renewal_losses := renewal_losses + 1;
   rx_fail();
@@ -700,13 +809,22 @@ begin
   tx_replays := 0;
   tx_retrain := false;
   lane_bad := false;
+  undefine rx_copies;
+  rx_copy_count := 0;
 
   d := dist(rx_expected, inc(tx_acked));
   assert d <= outstanding() "resume point outside the window";
   if d > 0 then
     tx_retire((rx_expected + SEQ_SPACE - 1) % SEQ_SPACE);
   end;
-  -- every NAKed number is due again, the early NAKs beyond S are forgotten
+  for i : 0..WINDOW-1 do
+    if i < outstanding() then
+      tx_resent[entry((tx_acked + 1 + i) % SEQ_SPACE)] := false;
+    end;
+  end;
+
+  -- every NAKed number is due again as a first NAK, the early NAKs beyond S
+  -- are forgotten
   for i : 0..REORDER_DEPTH-1 do
     if rx_buf[i].naked then
       rx_buf[i].naked := false;
@@ -715,7 +833,8 @@ begin
     end;
     rx_buf[i].renewed := false;
     if rx_buf[i].due then
-      rx_buf[i].naks_left := 2;
+      rx_buf[i].first := true;
+      rx_buf[i].naks_left := 3;
     end;
   end;
   rx_pull_back();
@@ -767,6 +886,7 @@ begin
   tx_timeout := false;
   tx_replays := 0;
   tx_retrain := false;
+  undefine tx_resent;
 
   rx_expected := FIRST_SEQ;
   rx_release := FIRST_SEQ;
@@ -779,11 +899,14 @@ begin
     rx_buf[i].valid := false;
     undefine rx_buf[i].item;
     rx_buf[i].due := false;
+    rx_buf[i].first := false;
     rx_buf[i].naked := false;
     rx_buf[i].aged := false;
     rx_buf[i].renewed := false;
     undefine rx_buf[i].naks_left;
   end;
+  undefine rx_copies;
+  rx_copy_count := 0;
   delivered := 0;
 end;
 
@@ -823,6 +946,18 @@ invariant "renewed numbers below the sent bound"
   forall i : 0..REORDER_DEPTH-1 do
     rx_buf[slot((rx_release + i) % SEQ_SPACE)].renewed ->
       dist((rx_release + i) % SEQ_SPACE, rx_expected) < dist(rx_sent, rx_expected)
+  end;
+
+invariant "queued NAK copies wait on their NAK"
+  forall i : 0..COPY_DEPTH-1 do
+    i < rx_copy_count ->
+      (dist(rx_copies[i], rx_expected) < dist(rx_nak_hi, rx_expected) &
+       rx_buf[slot(rx_copies[i])].naked & !rx_buf[slot(rx_copies[i])].due)
+  end;
+
+invariant "first NAK mark only on a due number"
+  forall i : 0..REORDER_DEPTH-1 do
+    rx_buf[i].first -> rx_buf[i].due
   end;
 
 invariant "sender window"

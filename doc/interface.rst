@@ -1597,13 +1597,16 @@ requests collide and wraps the sequence numbers:
      - 2 entries
    * - Data items sent
      - 3 (numbers 6, 7 and 0, so they still wrap)
-   * - Channel in each direction
+   * - Forward channel
      - 2 flits
+   * - Feedback channel
+     - 1 flit. The receiver sends a feedback flit only once the sender has
+       taken the one before or it was lost
    * - Flits lost or failed
      - 2 in total. A forward flit is lost unseen or arrives failed, and a
-       feedback flit is lost
+       feedback flit is lost, in the channel or as it leaves with a NAK copy
    * - Losses of a renewed number
-     - 1 more. A copy of a number whose NAK a resend has renewed is lost
+     - 1 more. A resend of a number whose NAK a resend has renewed is lost
        unseen or arrives failed, or a selective NAK of that number is lost
    * - Lane faults
      - 1. Either a lane failure that retrains at once, or a lane that keeps
@@ -1615,6 +1618,10 @@ requests collide and wraps the sequence numbers:
        times
    * - Sender NAK FIFO
      - 1 entry
+   * - NAK copy queue
+     - 1 entry
+   * - NAKs ignored by the resend filter
+     - Any number, outside the loss budget
 
 It checks that the items are delivered exactly in the order 0, 1, 2 and so
 on, that a duplicate carries the payload already stored for its number, that
@@ -1625,9 +1632,12 @@ number not yet sent, and that the resume point lies inside the window. For
 the NAK of a failed flit it also checks that the sent bound lies between E and
 the sender's next number, that every number from E to F-1 is stored or NAKed,
 and that no number from F to the window end is stored or carries NAK state.
-It holds the new-data note, the pull-back at idle flits and at resume, the
-renewal of NAKs at resume and below a resend, and the go-back-N record with
-its re-NAK expiry.
+For the NAK copy it checks that every selective NAK sent, a copy included,
+names a number from E to F-1 that is not stored, and that a queued copy names
+a number that is NAKed, still missing and not due again. It holds the
+new-data note, the pull-back at idle flits and at resume, the renewal of NAKs
+at resume and below a resend, the NAK copy, the resend filter, and the
+go-back-N record with its re-NAK expiry.
 The liveness property is that from every reachable state a state can be
 reached in which all items are delivered and acknowledged.
 
@@ -1644,40 +1654,75 @@ REPLAY_TIMEOUT and every re-NAK resend restarts the timer (row LR2-4 of the
 design review). The liveness property then checks that the count interval
 never keeps a flit that fails on every copy from reaching the limit.
 
+The NAK copy follows `NAK of a failed flit`_. Each reorder entry notes whether
+its due NAK is a first NAK, which holds for the NAK of a failed flit, the NAK
+of a gap and every NAK made due at resume. Sending such a NAK puts its number
+in the copy queue, and when the queue is full that number gets no copy. The
+model has no flit count, so the copy at the head of the queue may leave on
+any later feedback flit, after a waiting go-back-N NAK and ahead of the due
+numbers. It is removed unsent when its flit is stored or passed, when its NAK
+state is cleared, when a resend or a re-NAK tick makes the number due again,
+and at resume. A copy restarts the re-NAK age of its number, is not a
+re-NAK and gets no copy of its own. The flit that carries it can be lost like
+any feedback flit.
+
+The resend filter has no time either. For each unacknowledged flit the
+sender model keeps whether the flit was resent after the receiver sent the
+first NAK of its number, and it may ignore or take any selective NAK in its
+window that names such a flit. This is the filter's rule without its window
+of 12 issue slots. An ignored NAK is a lost NAK to the rest of the protocol
+and uses no loss budget, so delivery, the invariants and the liveness
+property are checked with any number of ignored NAKs. The model lets the
+filter ignore any selective NAK that meets this rule, a renewal or a re-NAK
+as well as a copy, as can happen on a channel shorter than the
+specification's round trip.
+
 The renewal of a NAK by a resend is taken once per number, as in `Re-NAK and
 replay timer`_. Each reorder entry carries the renewed mark. A resend sets it
 when it makes the NAK of that number due, and a later resend then leaves the
 number alone. The mark is cleared when the flit is stored or passed, when the
 pull-back clears the NAK state and at resume, and a re-NAK tick leaves it set.
 Because the model has no time, we check the bound on selective NAKs as a
-count. From its first NAK a number may be NAKed selectively twice, plus once
-for each re-NAK tick that makes it due again, until its flit arrives, its NAK
-state is cleared or a resume, and an assertion fails on any further selective
-NAK of it. Go-back-N NAKs are not counted. Two invariants keep the mark on
+count. From its first NAK a number may be NAKed selectively three times (the
+first NAK, its copy and the one renewal), plus once for each re-NAK tick that
+makes it due again, until its flit arrives, its NAK state is cleared or a
+resume, and an assertion fails on any further selective NAK of it. Before the
+copy was added the count was two. Go-back-N NAKs are not counted. The re-NAK
+age is modeled as before. The first free re-NAK tick after a NAK marks the
+number and the second makes it due, so the ticks stand for the interval and
+not for the quarter ticks of the age count. Two invariants keep the mark on
 numbers that are NAKed, still missing and below the sent bound. The second
 shows that the pull-back, which clears only numbers from S on, never meets a
 renewed number.
 
 A renewal in the model takes both general losses, one for the flit and one
-for the copy of it that would have arrived ahead of the resend above it. A
-first run with only those two losses never lost a copy or a NAK of a renewed
-number, so the model keeps the extra loss of the table above for that case. The run fails unless
-each of these is reached at least once (rumur cover statements):
+for the resend of it that would have arrived ahead of the resend above it. A
+first run with only those two losses never lost a resend or a NAK of a
+renewed number, so the model keeps the extra loss of the table above for that
+case. The run fails unless each of these is reached at least once (rumur
+cover statements):
 
 - a resend above a renewed number that is still missing, which queues
   nothing,
 - the same while the sender is in a go-back-N,
 - a re-NAK tick that makes a renewed number due,
-- a copy of a renewed number lost unseen, also while the sender is in a
+- a resend of a renewed number lost unseen, also while the sender is in a
   go-back-N, and one that arrives failed,
-- a selective NAK of a renewed number lost.
+- a selective NAK of a renewed number lost,
+- a NAK copy sent, and one lost as it leaves,
+- a first NAK that finds the copy queue full,
+- a selective NAK ignored by the resend filter.
 
 The liveness property therefore covers a renewal whose resend is lost again
 during a go-back-N pass and a renewal whose NAK is lost. The search finds no
-counterexample against the once-only rule.
+counterexample against the once-only rule, the NAK copy or the filter.
+Deliberate faults of the copy and the filter, applied to copies of the model,
+and their results are in the Protocol model section of the verification plan.
 
 Each break below was applied to a copy of the model and run with the options
-of ``make model`` on two threads.
+of ``make model`` on two threads. These runs were made before the NAK copy
+and the resend filter were added, with two flits in each channel, and have
+not been repeated since.
 
 .. list-table::
    :header-rows: 1
@@ -1743,11 +1788,26 @@ loss the run explored 7,228,668 states in 401 s on two threads with packed
 states. Only three losses are checked, and the third only on a renewed
 number.
 
+The feedback channel holds one flit, so two feedback flits are never in
+flight together. A NAK and its copy never travel at once, and the receiver
+sends its next feedback flit only after the sender has taken the last one or
+it was lost. With two flits, the first model with the NAK copy and the filter
+ran past five minutes (see the verification plan).
+
+For the NAK copy and the resend filter the model leaves out every timing
+rule. These are the spacing of 9 or 10 outgoing flits, the drop of a copy
+that has not left by the tenth flit, the filter's 12 issue slots, the quarter
+tick and the age count of 3 bits. The copy queue holds one entry instead of
+eight. A copy that misses its tenth flit is a lost copy to the rest of the
+protocol, and the model covers that only within its loss budget. The model
+therefore cannot show that the filter ignores the copy of a NAK that the
+sender has already answered, or that it lets a renewal or a re-NAK through
+at the specification's round trip. Both depend on flit times, which the
+model does not have.
+
 Rumur uses every hardware thread unless MODEL_THREADS is set, and
 ``make model`` generates the checker with unpacked states, which trades
-memory for speed. With MODEL_THREADS=2 on a machine loaded well past its core
-count, ``make model`` explored 5,083,020 states and fired 29,382,150 rules,
-and found no error. Three such runs took 207 s to 255 s and used 350 MB.
+memory for speed. The run figures are in the verification plan.
 
 The invariant search finds no counterexample against the model as written.
 One-line variants of the model make the delivery order, duplicate payload,

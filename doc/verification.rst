@@ -609,16 +609,79 @@ result, so a break that misses a cover point says nothing about liveness.
 Breaks of the renewal rule were applied to copies of the model, and their
 results are in the Protocol model section of the interface specification.
 
+The NAK copy and the resend filter added a copy queue of one entry, a
+first-NAK note per reorder entry, the sender's note of which unacknowledged
+flits were resent since their first NAK, and free choices for when a copy
+leaves and whether the filter ignores a NAK. The first such model, with two
+flits in the feedback channel and a copy flag in every feedback flit for the
+cover points, explored 18,311,208 states in 487 s on eight threads and found
+no error, past the five-minute limit. With the flag replaced by the loss of a
+copy as it leaves, a search on three threads without the liveness property
+passed 13.8 million states in 889 s and was stopped. Taking out the extra
+loss of a renewed number as well still left 13,344,361 states for that
+search. The feedback channel was therefore cut to one flit, and the extra
+loss was kept.
+
 .. list-table::
    :header-rows: 1
    :widths: 30 70
 
    * - Run
      - Result
-   * - make model, MODEL_THREADS=2
-     - 5,083,020 states and 29,382,150 rules fired, with no invariant,
-       assertion, cover or liveness failure. Three runs on a machine loaded
-       well past its core count took 207 s to 255 s
+   * - make model, all eight threads
+     - 4,778,225 states and 26,416,100 rules fired, with no invariant,
+       assertion, cover or liveness failure. Two runs on a machine loaded
+       well past its core count took 183 s and 182 s (191 s and 188 s with
+       the C compile) and used 330 MB
+   * - make model, MODEL_THREADS=2, before the NAK copy and the filter
+     - 5,083,020 states and 29,382,150 rules fired, with no failure. Three
+       runs on a machine loaded well past its core count took 207 s to 255 s
+
+The faults below are deliberate test faults. Each was applied to a copy of
+the model, never to the committed model, and the copy was checked with the
+rumur and compiler options of ``make model`` on three threads.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Deliberate fault in a copy of the model
+     - Result
+   * - A queued copy is kept when its flit is stored or passed
+     - Invariant "queued NAK copies wait on their NAK" fails after 4,790
+       states
+   * - The same, with that invariant and the check at the copy's send taken
+       out, so the copy of a stored flit leaves and is counted against the
+       bound
+     - Assertion "selective NAK of a number not missing" after 5,614 states
+   * - A queued copy is kept when a resend or a re-NAK tick makes its number
+       due again
+     - Invariant "queued NAK copies wait on their NAK" fails after 336
+       states
+   * - Every NAK sent from the due numbers gets a copy, renewals and
+       re-NAKs included
+     - Bound assertion after 226,232 states. Number 0 is NAKed, and each
+       re-NAK after two ticks brings a copy of its own, so 0 is NAKed twice
+       per re-NAK
+   * - A copy stays at the head of its queue after it is sent
+     - Bound assertion after 11,862 states. A failed flit NAKs 7, and the
+       copy of 7 leaves three times
+   * - The bound starts at two, as before the copy
+     - Bound assertion after 144,397 states. Flit 6 is lost and 7 stored, a
+       lane failure retrains, and 6 is NAKed at resume with its copy. The
+       resend of 6 in the go-back-N is lost, and the resend of 7 renews the
+       NAK of 6, which is its third
+   * - The filter may ignore any selective NAK in the window, resent or not
+     - No error. 6,080,752 states, with every cover point reached
+   * - The filter may also ignore a go-back-N NAK of a resent flit
+     - No error. 5,189,403 states, with every cover point reached
+
+Neither filter fault is found, and none could be. An ignored NAK is a lost
+NAK, and the liveness property asks only that delivery can still be reached
+from every state, which holds through the runs in which the NAK is taken. A
+NAK ignored without cause costs time, because the number then waits for a
+renewal, a re-NAK or the replay timer, and the model has no time. So the
+model does not show that the filter's condition is needed.
 
 Top-level tests
 ===============

@@ -1654,9 +1654,9 @@ REPLAY_TIMEOUT and every re-NAK resend restarts the timer (row LR2-4 of the
 design review). The liveness property then checks that the count interval
 never keeps a flit that fails on every copy from reaching the limit.
 
-The NAK copy follows `NAK of a failed flit`_. Each reorder entry notes whether
-its due NAK is a first NAK, which holds for the NAK of a failed flit, the NAK
-of a gap and every NAK made due at resume. Sending such a NAK puts its number
+For the NAK copy each reorder entry notes whether its due NAK is a first NAK.
+That holds for the NAK of a failed flit, a NAK that a later flit queues for a
+gap, and every NAK made due at resume. Sending such a NAK puts its number
 in the copy queue, and when the queue is full that number gets no copy. The
 model has no flit count, so the copy at the head of the queue may leave on
 any later feedback flit, after a waiting go-back-N NAK and ahead of the due
@@ -1666,8 +1666,8 @@ and at resume. A copy restarts the re-NAK age of its number, is not a
 re-NAK and gets no copy of its own. The flit that carries it can be lost like
 any feedback flit.
 
-The resend filter has no time either. For each unacknowledged flit the
-sender model keeps whether the flit was resent after the receiver sent the
+The resend filter has no time in the model either. For each unacknowledged
+flit the sender model keeps whether the flit was resent after the receiver sent the
 first NAK of its number, and it may ignore or take any selective NAK in its
 window that names such a flit. This is the filter's rule without its window
 of 12 issue slots. An ignored NAK is a lost NAK to the rest of the protocol
@@ -1721,8 +1721,10 @@ and their results are in the Protocol model section of the verification plan.
 
 Each break below was applied to a copy of the model and run with the options
 of ``make model`` on two threads. These runs were made before the NAK copy
-and the resend filter were added, with two flits in each channel, and have
-not been repeated since.
+and the resend filter were added, with two flits in each channel. The first
+three breaks were run again on the current model on three threads and fail
+the same checks, after 1,119,000, 1,045,371 and 126,020 states. The other
+three have not been run again.
 
 .. list-table::
    :header-rows: 1

@@ -374,23 +374,15 @@ begin
   return false;
 end;
 
--- a queued copy leaves only while its number waits on its NAK
-procedure rx_copy_drop(s : seq_t);
-var kept : 0..COPY_DEPTH;
+procedure rx_copy_pop();
 begin
-  kept := 0;
   for i : 0..COPY_DEPTH-1 do
-    if i < rx_copy_count & rx_copies[i] != s then
-      rx_copies[kept] := rx_copies[i];
-      kept := kept + 1;
+    if i + 1 < rx_copy_count then
+      rx_copies[i] := rx_copies[i+1];
     end;
   end;
-  for i : 0..COPY_DEPTH-1 do
-    if i >= kept then
-      undefine rx_copies[i];
-    end;
-  end;
-  rx_copy_count := kept;
+  undefine rx_copies[rx_copy_count-1];
+  rx_copy_count := rx_copy_count - 1;
 end;
 
 procedure rx_copy_push(s : seq_t);
@@ -409,12 +401,18 @@ begin
   rx_buf[slot(s)].naked := false;
   rx_buf[slot(s)].aged := false;
   rx_buf[slot(s)].due := true;
-  rx_copy_drop(s);
 end;
 
+-- The copy of a number whose flit is stored or passed or whose NAK state is
+-- cleared is dropped here, where the receiver drops it as it comes up. A
+-- stale copy left in the queue costs many states and only withholds copies.
 procedure rx_clear_nak(s : seq_t);
 begin
-  rx_copy_drop(s);
+  if rx_copy_count > 0 then
+    if rx_copies[0] = s then
+      rx_copy_pop();
+    end;
+  end;
   rx_buf[slot(s)].due := false;
   rx_buf[slot(s)].first := false;
   rx_buf[slot(s)].naked := false;
@@ -616,23 +614,43 @@ begin
   rx_buf[slot(s)].aged := false;
 end;
 
+-- the copy's number is still missing, NAKed and not due again
+function copy_waits(s : seq_t) : boolean;
+begin
+  return dist(s, rx_expected) < dist(rx_nak_hi, rx_expected) & !rx_buf[slot(s)].valid &
+         rx_buf[slot(s)].naked & !rx_buf[slot(s)].due;
+end;
+
+function copy_goes() : boolean;
+begin
+  if rx_copy_count = 0 | rx_gbn then
+    return false;
+  end;
+  return copy_waits(rx_copies[0]);
+end;
+
 -- Every outgoing flit takes one NAK: go-back-N first, then the copy at the
--- queue head when it is ripe, then the oldest due. The copy leaves 9 or 10
--- flits after its first NAK, so here on any later flit. A flit that carries
--- a copy can also be lost as it leaves, so the cover point needs no copy flag
--- in the feedback flits. A feedback flit lost later may carry a copy too.
+-- queue head when it is ripe, then the oldest due. The copy is ripe 9 and 10
+-- flits after its first NAK, so here it comes up once, on any later flit. It
+-- is dropped when it comes up behind a go-back-N NAK, which stands for a copy
+-- that missed both its flits, or when its number is due again. A flit that
+-- carries a copy can also be lost as it leaves, so the cover point needs no
+-- copy flag in the feedback flits. A feedback flit lost later may carry a
+-- copy too.
 ruleset ripe : boolean; lost : boolean do
 rule "receiver sends feedback"
-  bwd_count < BWD_DEPTH & (!ripe | (rx_copy_count > 0 & !rx_gbn)) &
-  (!lost | (ripe & losses < LOSS_BUDGET))
+  bwd_count < BWD_DEPTH & (!ripe | rx_copy_count > 0) &
+  (!lost | (ripe & copy_goes() & losses < LOSS_BUDGET))
 ==>
 var f : bwd_flit_t;
     s : seq_t;
     found : boolean;
+    copy_sent : boolean;
 begin
   f.ack := (rx_release + SEQ_SPACE - 1) % SEQ_SPACE;
   f.nak_seq := f.ack;
   f.nak_gbn := false;
+  copy_sent := false;
   if rx_gbn then
     rx_gbn := false;
     f.nak_seq := rx_expected;
@@ -640,40 +658,54 @@ begin
     rx_gbn_sent := true;
     rx_gbn_seq := rx_expected;
     rx_gbn_aged := false;
-  elsif ripe then
-    s := rx_copies[0];
-    rx_copy_drop(s);
-    assert rx_buf[slot(s)].naked & !rx_buf[slot(s)].due "NAK copy of a number not waiting on its NAK";
-    rx_count_nak(s);
-    f.nak_seq := s;
+    if ripe then
+      cover "NAK copy dropped behind a go-back-N NAK" true;
+      rx_copy_pop();
+    end;
   else
-    s := rx_expected;
-    found := false;
-    while !found & s != rx_nak_hi do
-      if rx_buf[slot(s)].due then
-        found := true;
+    if ripe then
+      s := rx_copies[0];
+      rx_copy_pop();
+      if copy_waits(s) then
+        cover "NAK copy sent after a renewal of its number" rx_buf[slot(s)].renewed;
+        rx_count_nak(s);
+        f.nak_seq := s;
+        copy_sent := true;
       else
-        s := inc(s);
+        cover "NAK copy dropped as its number no longer waits" true;
       end;
     end;
-    if found then
-      rx_count_nak(s);
-      rx_buf[slot(s)].due := false;
-      if rx_buf[slot(s)].first then
-        rx_buf[slot(s)].first := false;
-        rx_copy_push(s);
-        if dist(s, inc(tx_acked)) < outstanding() then
-          tx_resent[entry(s)] := false;
+
+    if !copy_sent then
+      s := rx_expected;
+      found := false;
+      while !found & s != rx_nak_hi do
+        if rx_buf[slot(s)].due then
+          found := true;
+        else
+          s := inc(s);
         end;
       end;
-      f.nak_seq := s;
+      if found then
+        rx_count_nak(s);
+        rx_buf[slot(s)].due := false;
+        if rx_buf[slot(s)].first then
+          rx_buf[slot(s)].first := false;
+          rx_copy_push(s);
+          if dist(s, inc(tx_acked)) < outstanding() then
+            tx_resent[entry(s)] := false;
+          end;
+        end;
+        f.nak_seq := s;
+      end;
     end;
   end;
+
   if lost then
     cover "NAK copy lost" true;
     losses := losses + 1;
   else
-    cover "NAK copy sent" ripe;
+    cover "NAK copy sent" copy_sent;
     bwd_push(f);
   end;
 end;
@@ -948,11 +980,9 @@ invariant "renewed numbers below the sent bound"
       dist((rx_release + i) % SEQ_SPACE, rx_expected) < dist(rx_sent, rx_expected)
   end;
 
-invariant "queued NAK copies wait on their NAK"
-  forall i : 0..COPY_DEPTH-1 do
-    i < rx_copy_count ->
-      (dist(rx_copies[i], rx_expected) < dist(rx_nak_hi, rx_expected) &
-       rx_buf[slot(rx_copies[i])].naked & !rx_buf[slot(rx_copies[i])].due)
+invariant "NAK due or sent, never both"
+  forall i : 0..REORDER_DEPTH-1 do
+    !(rx_buf[i].due & rx_buf[i].naked)
   end;
 
 invariant "first NAK mark only on a due number"

@@ -1623,23 +1623,22 @@ requests collide and wraps the sequence numbers:
    * - NAKs ignored by the resend filter
      - Any number, outside the loss budget
 
-It checks that the items are delivered exactly in the order 0, 1, 2 and so
-on, that a duplicate carries the payload already stored for its number, that
-no freed entry is replayed and no live entry overwritten, that every
+It checks that the items are delivered exactly in the order 0, 1, 2 and so on,
+that a duplicate carries the payload already stored for its number, that no
+freed entry is replayed and no live entry overwritten, that every
 unacknowledged flit is held, that E and the NAK range stay inside the reorder
-window, that E never passes the sender, that ack and go-back-N NAK never name a
-number not yet sent, and that the resume point lies inside the window. For
+window, that E never passes the sender, that ack and go-back-N NAK never name
+a number not yet sent, and that the resume point lies inside the window. For
 the NAK of a failed flit it also checks that the sent bound lies between E and
 the sender's next number, that every number from E to F-1 is stored or NAKed,
 and that no number from F to the window end is stored or carries NAK state.
 For the NAK copy it checks that every selective NAK sent, a copy included,
-names a number from E to F-1 that is not stored, and that a queued copy names
-a number that is NAKed, still missing and not due again. It holds the
-new-data note, the pull-back at idle flits and at resume, the renewal of NAKs
-at resume and below a resend, the NAK copy, the resend filter, and the
-go-back-N record with its re-NAK expiry.
-The liveness property is that from every reachable state a state can be
-reached in which all items are delivered and acknowledged.
+names a number from E to F-1 that is not stored, and that no number is due for
+a NAK while it waits on one already sent. It holds the new-data note, the
+pull-back at idle flits and at resume, the renewal of NAKs at resume and below
+a resend, the NAK copy, the resend filter, and the go-back-N record with its
+re-NAK expiry. The liveness property is that from every reachable state a
+state can be reached in which all items are delivered and acknowledged.
 
 The replay count follows `Re-NAK and replay timer`_. A timer replay of the
 oldest flit always counts, and so does the first resend after the ack moves or
@@ -1658,23 +1657,27 @@ For the NAK copy each reorder entry notes whether its due NAK is a first NAK.
 That holds for the NAK of a failed flit, a NAK that a later flit queues for a
 gap, and every NAK made due at resume. Sending such a NAK puts its number
 in the copy queue, and when the queue is full that number gets no copy. The
-model has no flit count, so the copy at the head of the queue may leave on
-any later feedback flit, after a waiting go-back-N NAK and ahead of the due
-numbers. It is removed unsent when its flit is stored or passed, when its NAK
-state is cleared, when a resend or a re-NAK tick makes the number due again,
-and at resume. A copy restarts the re-NAK age of its number, is not a
-re-NAK and gets no copy of its own. The flit that carries it can be lost like
-any feedback flit.
+model has no flit count, so the copy at the head of the queue comes up once,
+on any later feedback flit, and then goes out ahead of the due numbers. It is
+dropped instead when a go-back-N NAK takes that flit, which stands for a copy
+that misses both its flits, or when a resend or a re-NAK tick has made its
+number due again, and then the due NAK goes out by the usual order. A copy
+can therefore follow a renewal or a re-NAK of its number that went out
+before it came up. The copy of a number whose flit is stored or passed, or
+whose NAK state is cleared, is dropped at once, where the receiver drops it
+as it comes up, and the queue is emptied at resume. A copy restarts the
+re-NAK age of its number, is not a re-NAK and gets no copy of its own. The
+flit that carries it can be lost like any feedback flit.
 
 The resend filter has no time in the model either. For each unacknowledged
-flit the sender model keeps whether the flit was resent after the receiver sent the
-first NAK of its number, and it may ignore or take any selective NAK in its
-window that names such a flit. This is the filter's rule without its window
-of 12 issue slots. An ignored NAK is a lost NAK to the rest of the protocol
-and uses no loss budget, so delivery, the invariants and the liveness
-property are checked with any number of ignored NAKs. The model lets the
-filter ignore any selective NAK that meets this rule, a renewal or a re-NAK
-as well as a copy, as can happen on a channel shorter than the
+flit the sender model keeps whether the flit was resent after the receiver
+sent the first NAK of its number, and it may ignore or take any selective NAK
+in its window that names such a flit. This is the filter's rule without its
+window of 12 to 20 issue slots. An ignored NAK is a lost NAK to the rest of
+the protocol and uses no loss budget, so delivery, the invariants and the
+liveness property are checked with any number of ignored NAKs. The model lets
+the filter ignore any selective NAK that meets this rule, a renewal or a re-
+NAK as well as a copy, as can happen on a channel shorter than the
 specification's round trip.
 
 The renewal of a NAK by a resend is taken once per number, as in `Re-NAK and
@@ -1709,7 +1712,10 @@ cover statements):
 - a resend of a renewed number lost unseen, also while the sender is in a
   go-back-N, and one that arrives failed,
 - a selective NAK of a renewed number lost,
-- a NAK copy sent, and one lost as it leaves,
+- a NAK copy sent, one sent after a renewal of its number, and one lost as
+  it leaves,
+- a NAK copy dropped as it comes up, behind a go-back-N NAK and because its
+  number is due again,
 - a first NAK that finds the copy queue full,
 - a selective NAK ignored by the resend filter.
 
@@ -1723,8 +1729,8 @@ Each break below was applied to a copy of the model and run with the options
 of ``make model`` on two threads. These runs were made before the NAK copy
 and the resend filter were added, with two flits in each channel. The first
 three breaks were run again on the current model on three threads and fail
-the same checks, after 1,119,000, 1,045,371 and 126,020 states. The other
-three have not been run again.
+the same checks, after 1,309,466, 878,737 and 38,579 states. The other three
+have not been run again.
 
 .. list-table::
    :header-rows: 1
@@ -1797,15 +1803,18 @@ it was lost. With two flits, the first model with the NAK copy and the filter
 ran past five minutes (see the verification plan).
 
 For the NAK copy and the resend filter the model leaves out every timing
-rule. These are the spacing of 9 or 10 outgoing flits, the drop of a copy
-that has not left by the tenth flit, the filter's 12 issue slots, the quarter
-tick and the age count of 3 bits. The copy queue holds one entry instead of
-eight. A copy that misses its tenth flit is a lost copy to the rest of the
-protocol, and the model covers that only within its loss budget. The model
-therefore cannot show that the filter ignores the copy of a NAK that the
-sender has already answered, or that it lets a renewal or a re-NAK through
-at the specification's round trip. Both depend on flit times, which the
-model does not have.
+rule: the ripe flits 9 and 10, the filter's window of 12 to 20 issue slots,
+the quarter tick and the age count of 3 bits. The copy queue holds one entry
+instead of eight. Because the model drops the copy of a stored, passed or
+cleared number at once, such a copy never holds the queue entry and keeps no
+later first NAK from getting a copy. A copy misses its flits in the model
+only behind a go-back-N NAK. One that misses them for another reason, such
+as the hold after a NAK, is a lost copy to the rest of the protocol, which
+the model covers only within its loss budget. The model therefore cannot
+show that the filter ignores the copy of a NAK that the sender has already
+answered, or that it lets a renewal or a re-NAK through at the
+specification's round trip. Both depend on flit times, which the model does
+not have.
 
 Rumur uses every hardware thread unless MODEL_THREADS is set, and
 ``make model`` generates the checker with unpacked states, which trades

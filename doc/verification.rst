@@ -620,7 +620,13 @@ copy as it leaves, a search on three threads without the liveness property
 passed 13.8 million states in 889 s and was stopped. Taking out the extra
 loss of a renewed number as well still left 13,344,361 states for that
 search. The feedback channel was therefore cut to one flit, and the extra
-loss was kept.
+loss was kept. That model, with a copy dropped at once whenever its number
+stopped waiting on its NAK, explored 4,778,225 states in 182 s and 183 s on
+eight threads with no error. With the copy dropped only as it comes up, as
+in the receiver, ``make model`` explored 7,854,163 states and found no error
+in 172 s under a lighter load, which we judged too close to the limit. The
+model now drops the copy of a stored, passed or cleared number at once and
+checks as the copy comes up only whether its number is due again.
 
 .. list-table::
    :header-rows: 1
@@ -629,10 +635,10 @@ loss was kept.
    * - Run
      - Result
    * - make model, all eight threads
-     - 4,778,225 states and 26,416,100 rules fired, with no invariant,
-       assertion, cover or liveness failure. Two runs on a machine loaded
-       well past its core count took 183 s and 182 s (191 s and 188 s with
-       the C compile) and used 330 MB
+     - 5,458,451 states and 30,049,065 rules fired, with no invariant,
+       assertion, cover or liveness failure. On a machine loaded about
+       twice past its core count the run took 119 s (128 s with the C
+       compile) and used 370 MB
    * - make model, MODEL_THREADS=2, before the NAK copy and the filter
      - 5,083,020 states and 29,382,150 rules fired, with no failure. Three
        runs on a machine loaded well past its core count took 207 s to 255 s
@@ -647,34 +653,30 @@ rumur and compiler options of ``make model`` on three threads.
 
    * - Deliberate fault in a copy of the model
      - Result
-   * - A queued copy is kept when its flit is stored or passed
-     - Invariant "queued NAK copies wait on their NAK" fails after 4,790
-       states
-   * - The same, with that invariant and the check at the copy's send taken
-       out, so the copy of a stored flit leaves and is counted against the
-       bound
-     - Assertion "selective NAK of a number not missing" after 5,614 states
-   * - A queued copy is kept when a resend or a re-NAK tick makes its number
-       due again
-     - Invariant "queued NAK copies wait on their NAK" fails after 336
-       states
+   * - The copy of a stored flit stays in the queue and leaves without the
+       check of its number as it comes up
+     - Assertion "selective NAK of a number not missing" after 1,723 states.
+       A failed flit NAKs 7, the resend of 7 is stored, and the copy of 7
+       leaves
+   * - The check as the copy comes up does not look at whether its number
+       is due again
+     - Invariant "NAK due or sent, never both" fails after 2,181 states
    * - Every NAK sent from the due numbers gets a copy, renewals and
        re-NAKs included
-     - Bound assertion after 226,232 states. Number 0 is NAKed, and each
-       re-NAK after two ticks brings a copy of its own, so 0 is NAKed twice
-       per re-NAK
+     - Bound assertion after 50,635 states. A failed flit NAKs 7, and the
+       re-NAK after two ticks brings a copy of its own
    * - A copy stays at the head of its queue after it is sent
-     - Bound assertion after 11,862 states. A failed flit NAKs 7, and the
-       copy of 7 leaves three times
+     - Bound assertion after 5,784 states. A failed flit NAKs 7, and the
+       copy of 7 comes up three times
    * - The bound starts at two, as before the copy
-     - Bound assertion after 144,397 states. Flit 6 is lost and 7 stored, a
+     - Bound assertion after 158,148 states. Flit 6 is lost and 7 stored, a
        lane failure retrains, and 6 is NAKed at resume with its copy. The
        resend of 6 in the go-back-N is lost, and the resend of 7 renews the
        NAK of 6, which is its third
    * - The filter may ignore any selective NAK in the window, resent or not
-     - No error. 6,080,752 states, with every cover point reached
+     - No error. 7,008,851 states, with every cover point reached
    * - The filter may also ignore a go-back-N NAK of a resent flit
-     - No error. 5,189,403 states, with every cover point reached
+     - No error. 5,933,405 states, with every cover point reached
 
 Neither filter fault is found, and none could be. An ignored NAK is a lost
 NAK, and the liveness property asks only that delivery can still be reached

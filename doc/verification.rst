@@ -636,9 +636,10 @@ checks as the copy comes up only whether its number is due again.
      - Result
    * - make model, all eight threads
      - 5,458,451 states and 30,049,065 rules fired, with no invariant,
-       assertion, cover or liveness failure. On a machine loaded about
-       twice past its core count the run took 119 s (128 s with the C
-       compile) and used 370 MB
+       assertion, cover or liveness failure, in 110 s (118 s with the C
+       compile) and 370 MB, at a load average of 16 to 25 on eight cores.
+       Two runs before a rewrite of the copy removal, which left the state
+       count unchanged, took 99 s and 119 s
    * - make model, MODEL_THREADS=2, before the NAK copy and the filter
      - 5,083,020 states and 29,382,150 rules fired, with no failure. Three
        runs on a machine loaded well past its core count took 207 s to 255 s

@@ -385,6 +385,26 @@ begin
   rx_copy_count := rx_copy_count - 1;
 end;
 
+procedure rx_copy_remove(s : seq_t);
+var kept : 0..COPY_DEPTH;
+begin
+  kept := 0;
+  for i : 0..COPY_DEPTH-1 do
+    if i < rx_copy_count then
+      if rx_copies[i] != s then
+        rx_copies[kept] := rx_copies[i];
+        kept := kept + 1;
+      end;
+    end;
+  end;
+  for i : 0..COPY_DEPTH-1 do
+    if i >= kept then
+      undefine rx_copies[i];
+    end;
+  end;
+  rx_copy_count := kept;
+end;
+
 procedure rx_copy_push(s : seq_t);
 begin
   if rx_copy_count < COPY_DEPTH then
@@ -408,11 +428,7 @@ end;
 -- stale copy left in the queue costs many states and only withholds copies.
 procedure rx_clear_nak(s : seq_t);
 begin
-  if rx_copy_count > 0 then
-    if rx_copies[0] = s then
-      rx_copy_pop();
-    end;
-  end;
+  rx_copy_remove(s);
   rx_buf[slot(s)].due := false;
   rx_buf[slot(s)].first := false;
   rx_buf[slot(s)].naked := false;

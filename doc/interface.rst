@@ -1729,8 +1729,8 @@ Each break below was applied to a copy of the model and run with the options
 of ``make model`` on two threads. These runs were made before the NAK copy
 and the resend filter were added, with two flits in each channel. The first
 three breaks were run again on the current model on three threads and fail
-the same checks, after 1,309,466, 878,737 and 38,579 states. The other three
-have not been run again.
+the same checks, after 405,322, 600,277 and 122,325 states in one run each.
+The other three have not been run again.
 
 .. list-table::
    :header-rows: 1

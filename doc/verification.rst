@@ -645,8 +645,10 @@ checks as the copy comes up only whether its number is due again.
        runs on a machine loaded well past its core count took 207 s to 255 s
 
 The faults below are deliberate test faults. Each was applied to a copy of
-the model, never to the committed model, and the copy was checked with the
-rumur and compiler options of ``make model`` on three threads.
+the committed model, never to the model itself, and the copy was checked
+with the rumur and compiler options of ``make model`` on three threads.
+Because the search runs on several threads, the number of states before a
+failure differs from run to run.
 
 .. list-table::
    :header-rows: 1
@@ -656,24 +658,22 @@ rumur and compiler options of ``make model`` on three threads.
      - Result
    * - The copy of a stored flit stays in the queue and leaves without the
        check of its number as it comes up
-     - Assertion "selective NAK of a number not missing" after 1,723 states.
+     - Assertion "selective NAK of a number not missing" after 1,084 states.
        A failed flit NAKs 7, the resend of 7 is stored, and the copy of 7
        leaves
    * - The check as the copy comes up does not look at whether its number
        is due again
-     - Invariant "NAK due or sent, never both" fails after 2,181 states
+     - Invariant "NAK due or sent, never both" fails after 3,562 states
    * - Every NAK sent from the due numbers gets a copy, renewals and
        re-NAKs included
-     - Bound assertion after 50,635 states. A failed flit NAKs 7, and the
-       re-NAK after two ticks brings a copy of its own
+     - Bound assertion after 139,944 states. A number is NAKed with its
+       copy, and each re-NAK after two ticks brings a copy of its own
    * - A copy stays at the head of its queue after it is sent
-     - Bound assertion after 5,784 states. A failed flit NAKs 7, and the
-       copy of 7 comes up three times
+     - Bound assertion after 3,431 states. The copy of one number comes up
+       three times
    * - The bound starts at two, as before the copy
-     - Bound assertion after 158,148 states. Flit 6 is lost and 7 stored, a
-       lane failure retrains, and 6 is NAKed at resume with its copy. The
-       resend of 6 in the go-back-N is lost, and the resend of 7 renews the
-       NAK of 6, which is its third
+     - Bound assertion after 102,897 states. The first NAK of a number, one
+       renewal and its copy make three
    * - The filter may ignore any selective NAK in the window, resent or not
      - No error. 7,008,851 states, with every cover point reached
    * - The filter may also ignore a go-back-N NAK of a resent flit

@@ -638,16 +638,82 @@ result, so a break that misses a cover point says nothing about liveness.
 Breaks of the renewal rule were applied to copies of the model, and their
 results are in the Protocol model section of the interface specification.
 
+The NAK copy and the resend filter added a copy queue of one entry, a
+first-NAK note per reorder entry, the sender's note of which unacknowledged
+flits were resent since their first NAK, and free choices for when a copy
+leaves and whether the filter ignores a NAK. The first such model, with two
+flits in the feedback channel and a copy flag in every feedback flit for the
+cover points, explored 18,311,208 states in 487 s on eight threads and found
+no error, past the five-minute limit. With the flag replaced by the loss of a
+copy as it leaves, a search on three threads without the liveness property
+passed 13.8 million states in 889 s and was stopped. Taking out the extra
+loss of a renewed number as well still left 13,344,361 states for that
+search. The feedback channel was therefore cut to one flit, and the extra
+loss was kept. That model, with a copy dropped at once whenever its number
+stopped waiting on its NAK, explored 4,778,225 states in 182 s and 183 s on
+eight threads with no error. With the copy dropped only as it comes up, as
+in the receiver, ``make model`` explored 7,854,163 states and found no error
+in 172 s under a lighter load, which we judged too close to the limit. The
+model now drops the copy of a stored, passed or cleared number at once and
+checks as the copy comes up only whether its number is due again.
+
 .. list-table::
    :header-rows: 1
    :widths: 30 70
 
    * - Run
      - Result
-   * - make model, MODEL_THREADS=2
-     - 5,083,020 states and 29,382,150 rules fired, with no invariant,
-       assertion, cover or liveness failure. Three runs on a machine loaded
-       well past its core count took 207 s to 255 s
+   * - make model, all eight threads
+     - 5,458,451 states and 30,049,065 rules fired, with no invariant,
+       assertion, cover or liveness failure, in 110 s (118 s with the C
+       compile) and 370 MB, at a load average of 16 to 25 on eight cores.
+       Two runs before a rewrite of the copy removal, which left the state
+       count unchanged, took 99 s and 119 s
+   * - make model, MODEL_THREADS=2, before the NAK copy and the filter
+     - 5,083,020 states and 29,382,150 rules fired, with no failure. Three
+       runs on a machine loaded well past its core count took 207 s to 255 s
+
+The faults below are deliberate test faults. Each was applied to a copy of
+the committed model, never to the model itself, and the copy was checked
+with the rumur and compiler options of ``make model`` on three threads.
+Because the search runs on several threads, the number of states before a
+failure differs from run to run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Deliberate fault in a copy of the model
+     - Result
+   * - The copy of a stored flit stays in the queue and leaves without the
+       check of its number as it comes up
+     - Assertion "selective NAK of a number not missing" after 1,084 states.
+       A failed flit NAKs 7, the resend of 7 is stored, and the copy of 7
+       leaves
+   * - The check as the copy comes up does not look at whether its number
+       is due again
+     - Invariant "NAK due or sent, never both" fails after 3,562 states
+   * - Every NAK sent from the due numbers gets a copy, renewals and
+       re-NAKs included
+     - Bound assertion after 139,944 states. A number is NAKed with its
+       copy, and each re-NAK after two ticks brings a copy of its own
+   * - A copy stays at the head of its queue after it is sent
+     - Bound assertion after 3,431 states. The copy of one number comes up
+       three times
+   * - The bound starts at two, as before the copy
+     - Bound assertion after 102,897 states. The first NAK of a number, one
+       renewal and its copy make three
+   * - The filter may ignore any selective NAK in the window, resent or not
+     - No error. 7,008,851 states, with every cover point reached
+   * - The filter may also ignore a go-back-N NAK of a resent flit
+     - No error. 5,933,405 states, with every cover point reached
+
+Neither filter fault is found, and none could be. An ignored NAK is a lost
+NAK, and the liveness property asks only that delivery can still be reached
+from every state, which holds through the runs in which the NAK is taken. A
+NAK ignored without cause costs time, because the number then waits for a
+renewal, a re-NAK or the replay timer, and the model has no time. So the
+model does not show that the filter's condition is needed.
 
 Top-level tests
 ===============

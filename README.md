@@ -160,13 +160,14 @@ PHY receive port, is 400 to 408 ns.
 | Both directions loaded at once: goodput with 1% of flits uncorrectable in bursts (A to B / B to A, the shorter of the two round trips at 400 to 408 ns), slot fill, receive latency | goodput 98.71%/98.90%, 98.89%/98.89% and 98.08%/98.46% at seeds 1 to 3 on the design with the NAK copy, fill 100.00% both ways, latency at most 12 cycles at A under light traffic and at most 9 at A and B under backlog (release RTL) | `make test` (link_duplex and link_duplex_s2 to s3, the link_soak_duplex entries, duplex_goodput, duplex_latency) |
 | Seed soak: goodput and duplex_goodput at seeds 2 to 40, with the other seed sweeps of `dv/soak.list` | on the design with the NAK copy, goodput 97.90% to 99.22% and duplex_goodput 97.77% to 99.18% at seeds 1 to 40; seven runs fail only their round trip check and are known failures. Those entries were run one by one with their commands, three at a time, and `make soak` as a whole has not been run. The other sweeps were run before the release's changes and not since | `make soak` |
 | Mean time from a loss to the ack that frees its replay entry, against the 128-flit window | 117.2 to 127.6 flit times over seeds 1 to 5, both directions | `make test` (link_goodput to link_goodput_s5) |
-| Selective NAKs of one missing flit while a go-back-N passes a REORDER_DEPTH 32 receiver, against the specification's bound of 2 + floor(T / renak_interval) | 2 (bound 2) with its resend lost, 3 over 2,976 ns (bound 4) with a NAK lost as well, and at most 2 for any number in the errors test | `make test` (link_gbn, link_unequal) |
+| Selective NAKs of one missing number against the specification's bound of 3 + floor(T / I), with I the RENAK_INTERVAL plus three flit times of the trained width | within the bound for every number in the errors, go-back-N, unequal-depth and loss recovery tests | `make test` (link, link_gbn, link_unequal, link_recovery) |
+| Lost NAKs and lost resends at the default registers: the NAK copy, the re-NAK after a lost copy, and the loss to the freeing ack | copy 9 outgoing flits after the first NAK, lost_first_nak freed 1,052 ns after the loss (bound 1,090 ns), lost_both re-NAKed 233 cycles after the copy (allowed 207 to 279), a NAK train whose copies were lost re-NAKed 259 cycles after the copies at x4, 271 at x2 and 248 to 250 at x8; every case at x4, x2 and x1 within the specification's bounds | `make test` (link_recovery, link_lanes2_recovery, link_plan nak_train_copies_lost) |
 | RTL line and branch coverage, test plan cover points | 98.65% of lines and branches (1,171 of 1,187, 26 excluded, in the default and REORDER_DEPTH 32 builds), 43 of 43 cover points over 266 test runs of every link entry, failing runs left out | `make test COVERAGE=1`, then `make coverage` |
 | Formal proofs | 7 proved by k-induction (credit manager: the sender's credit never exceeds the receiver's free space, at two sizes; the m32 mutant proofs of the transmit lane adapter; the m16 mutant proof of the sequencer at MAX_LANES 4, 2 and 8, with its cover task) and 1 by PDR (the m10 mutant proof of the de-striper, with its cover task), 8 bounded proofs pass (lane FIFO at depth 40 and 44; credit manager at 16; reorder engine in-order exactly-once release at 12, NAK progress after a loss at 10, its own assertions at 8; sequencer, with no replay entry freed without a covering ack and a NAKed flit replayed within four flit slots, at 14), and the 7 SVA runs of the same properties in Verilator pass | `make formal` |
 | One-line RTL faults (24 in control logic, 22 in data paths) | 43 killed, 3 proved equivalent in use (m10, m16, m32, by the mutant proofs of `make formal`), none waived | `make mutants` |
-| Protocol model at 3-bit sequence numbers, with the once-only NAK renewal | no error, 5,083,020 states and 29,382,150 rules fired in 207 s to 255 s on two threads | `make model` |
+| Protocol model at 3-bit sequence numbers, with the once-only NAK renewal, the NAK copy and the resend filter | no error, 5,458,451 states and 30,049,065 rules fired in 110 s (118 s with the compile) at a load of 16 to 25 on eight cores | `make model` |
 | Netlist of the whole default build in Icarus, two instances facing each other | every control output known after a reset from X; 96 of 96 messages delivered intact at x4 in 316 core cycles | `make netlist` |
-| Layout, every net routed, no DRC violation, no negative setup or hold slack at WC and BC | pass for the registers, de-striper, link training, credit manager, control fill, FEC encoder, CRC-64 generator, FEC decoder and the transmit adapter's lane FIFO and lane part with the current SDC, and for the receive lane adapter (MAX_LANES 2) with an earlier one. The sequencer, reorder engine and unpacker (NUM_VC 2) are listed misses after their attempts. The packer channel lane, CRC-64 checker, aligner and the transmit adapter's core part have not passed a layout (see `syn/README.md`) | `make pnr` |
+| Layout, every net routed, no DRC violation, no negative setup or hold slack at WC and BC | pass for the registers, de-striper, link training, credit manager, control fill, FEC encoder, CRC-64 generator, FEC decoder, CRC-64 checker and the transmit adapter's lane FIFO and lane part with the current SDC, and for the receive lane adapter (MAX_LANES 2) with an earlier one. The sequencer, reorder engine and unpacker (NUM_VC 2) are listed misses after their attempts. The packer channel lane, aligner and the transmit adapter's core part have not passed a layout (see `syn/README.md`) | `make pnr` |
 
 A rate above 100% means that the test counted one more new data flit than
 whole flit times in its window.
@@ -259,32 +260,34 @@ Not run, or run only in part:
 - With train_timeout at 0, a lane that fails in detect or lock before it has
   ever been left out is waited for until it is set in lane_disable, because
   only a timeout leaves such a lane out (design review LR3-2).
-- Layout is not closed (`syn/README.md`, Layout). Nine units and the
-  transmit adapter's lane FIFO and lane part pass `make pnr`. Three units
-  are misses after their attempts. The sequencer (four attempts) meets hold
-  at CTS and passes global routing with no negative slack, but no attempt
-  finished detail routing (4,427 violations after the router's first pass
-  of the fourth, at 12.6 GB). The reorder engine and the unpacker (NUM_VC 2)
-  failed global routing on congestion in both attempts of the earlier RTL (a
-  total overflow of 245 and 65), and have not been laid out again with their
-  new placement entries and RTL. Still without a finished attempt are the
-  packer's channel lane, the CRC-64 checker, the transmit adapter's core part
-  (28,936 cells) and the aligner, and the receive lane adapter has not run
-  with the current SDC. The aligner's first attempt failed hold after global
-  routing (-71.3 ps at the deskew macros' write data, where one clock leaf
-  fed four macro clock pins with a 628 ps slew). With a 4 um macro halo the
-  same flow up to global routing leaves no hold violation, but the full
-  layout has not run. Detail routing of a unit of 20,000 to 30,000 cells
-  takes one and a half to two and a half hours and 8 to 13 GB here, so only
-  one runs at a time.
+- Layout is not closed (`syn/README.md`, Layout). Ten units and the
+  transmit adapter's lane FIFO and lane part pass `make pnr`, the CRC-64
+  checker among them since this release. The sequencer was laid out a fifth
+  time on its RTL with the resend filter (see `syn/README.md` for how far it
+  got). The reorder engine now holds a pass skid of three beats and maps to
+  45,168 cells alone at the default build, past the 40,000 cells that `make
+  pnr` takes in one piece, so it needs a split (the skid or the NAK tracker
+  as a layout part of its own) or a reduced build before it can be laid out
+  again. It and the unpacker (NUM_VC 2) failed global routing on congestion
+  in both attempts of the earlier RTL (a total overflow of 245 and 65). Still
+  without a finished attempt are the packer's channel lane, the transmit
+  adapter's core part (28,936 cells) and the aligner, and the receive lane
+  adapter has not run with the current SDC. The aligner's first attempt
+  failed hold after global routing (-71.3 ps at the deskew macros' write
+  data); with a 4 um macro halo the same flow up to global routing leaves no
+  hold violation, but the full layout has not run. Detail routing of a unit
+  of 15,000 to 30,000 cells takes one to two and a half hours and 8 to 13 GB
+  here, so only one runs at a time.
 - The netlist simulation (`make netlist`) passed on the RTL before the split
   of the transmit lane adapter, the retrain on lost deskew, the silencing
-  of disabled lanes, and this release's changes to the link training (the
-  PHY reset request held until its acknowledge, a lane_disable bit set in
-  training) and to the error log merge. The split was proved equivalent to
-  the RTL before it (`formal/equiv/run.sh`). The whole design was last
-  synthesized (`make synth`) before this release's changes, and neither that
-  netlist nor one of the release RTL has been simulated.
+  of disabled lanes, the earlier changes to the link training and the error
+  log merge, and this release's loss recovery change (NAK copy, resend
+  filter, re-NAK ages, pass skid) and link training split. The splits were
+  proved equivalent to the RTL before them (`formal/equiv/run.sh`). The
+  whole design was last synthesized (`make synth`) before these changes, and
+  neither that netlist nor one of the current RTL has been simulated. The
+  reorder engine and the sequencer were synthesized alone on the current
+  RTL and meet the core clock at the default build and at MAX_LANES 8.
 - A receiver with REORDER_DEPTH 32 facing a 128-flit window falls back to
   go-back-N at every reorder overflow. Nothing is lost or repeated and the
   NAKs of each number stay within the specification's bound, but the errors
@@ -305,13 +308,13 @@ Not run, or run only in part:
   flits leave in 92.93% and 93.46% of flit times there, against 100.00% at the
   specification's 400 ns round trip. Every flit time in which the window had
   room carried a new data flit (`make test`, link_lanes8_rate).
-- At MAX_LANES 2, window_wrap reaches a full window only through the phase
-  of the re-NAK counter, because the 128-flit window takes 2,064 ns to fill
-  and the re-NAK can follow the first NAK after 1,422 ns. It passes at seeds
-  1 and 2 (`make test`, link_lanes2_flit_counts). The flit counts of
-  window_wrap, lost_flit_run and retrain_stored are derived per width, and
-  retrain_stored now checks only that A sends a flit every flit time over
-  its span and that B holds the new ones.
+- At MAX_LANES 2 the 128-flit window takes 2,064 ns to fill and the re-NAK
+  now follows a lost resend after about 750 ns, so window_wrap reaches a full
+  window only because it loses every resend of its target flit sent before
+  A's window is full (`make test`, link_lanes2_flit_counts). The flit counts
+  of window_wrap, lost_flit_run and retrain_stored are derived per width, and
+  retrain_stored checks only that A sends a flit every flit time over its
+  span and that B holds the new ones.
 - Outside the default build the credit of the receive buffers can bind
   before the window does. At NUM_VC 2 the two 512-slot buffers hold 73 full
   flits, fewer than the 124 flit times a loss takes on average to be acked,
@@ -335,28 +338,54 @@ Not run, or run only in part:
 - The ack behind the window after a resume is reached only at MAX_LANES 2
   with 256-flit buffers (link_lanes2_d256), because at x4 the receiver
   releases its stored run before training ends.
-- The protocol model sends three data items and has a one-entry sender NAK
-  FIFO, because four items, or two entries with the extra loss of a renewed
-  number, ran past five minutes. Its lane that fails every flit comes only
-  before any other loss, and it checks three losses, the third only on a
-  renewed number. It took 207 s to 255 s at a load of 23 to 26 on eight
-  cores, close to its five-minute limit. A copy of the model that keeps the
-  renewed mark across a resume still passed, so the model does not show
-  that this clear is needed.
+- The protocol model sends three data items, has a one-entry sender NAK
+  FIFO, a one-entry copy queue and a feedback channel of one flit, because a
+  model with two feedback flits in flight ran 487 s, past its five-minute
+  limit. It has no timing, so it cannot show that the resend filter drops an
+  answered copy or lets a renewal through, and a filter that drops every
+  selective NAK, or go-back-N NAKs too, still passes it, because a dropped
+  NAK is a lost NAK and the model checks only that delivery can still be
+  reached. Its lane that fails every flit comes only before any other loss.
+  A copy of the model that keeps the renewed mark across a resume still
+  passed, so the model does not show that this clear is needed.
 - `make ci` took 53 minutes 32 seconds on an eight-core machine that was
   also running a layout for most of it, against the half hour it aims at,
   with 87 test entries. The last landing's CI took 1,477 s. It has not been
   timed on an otherwise idle machine.
-- A lane_disable bit set while a side is in configure after it has chosen
-  its width costs a training failure and the width cap, against the training
-  specification (Lane loss during training). The partner has already started
-  its marker on older words, the side's configure step then times out, and
-  the link comes up at x2 only after TRAIN_TIMEOUT and stays at x2 once the
-  bit is cleared (`make test`, link_lane_training_ready, a known failure).
-- The register description of STATUS.LANE_LOCKED does not say whether a
-  receive lane left out of training but still carrying training words is
-  shown as locked. The design shows it locked, and the lane training tests
-  do not judge that bit.
+- A forward burst of 10 or more failed flits at x4 sends the first NAKs of
+  its last numbers up to 8 flit times (23 core cycles) late, behind the
+  copies of its first numbers, which puts the recovery loop at or past the
+  128-flit window and can stall the sender for about that long (design
+  review RV-2). The goodput tests model bursts of 1 to 8 flits, so no test
+  measures it.
+- When the first NAK of a lower missing number is lost and that of a higher
+  number gets through, the resend of the higher number renews the lower one
+  less than a round trip after the lower one's own resend. That costs one
+  duplicate resend at x2 to x8, and at x1 the renewal can be dropped by the
+  resend filter and left to the re-NAK (design review RV-3). No test covers
+  the case.
+- At MAX_LANES 2 the reset RENAK_INTERVAL leaves about one cycle of margin
+  at x1 and two at x2 before the deeper transmit queue is counted, so with
+  FEC corrections on both the NAK's flit and the resend a re-NAK can leave
+  just before the resend arrives and cost one duplicate and one counted
+  replay (design review RV-6). No test covers the case.
+- A copy of a NAK that reaches the sender while the first NAK of the same
+  number still waits in the NAK FIFO is not filtered, because the filter
+  looks only at resends already issued, so the flit is resent twice and the
+  receiver discards the second. In the reorder engine a copy queued behind a
+  head whose number has stopped waiting loses one cycle while that head is
+  dropped, and in rare timing misses its last flit.
+- While the reorder engine drains a recovered run, flits that pass behind
+  the release of the previous flit wait in the pass skid for up to
+  BEATS_PER_FLIT + 1 cycles. The latency target is measured on clean runs
+  only, so this added latency during catch-up is not measured against it.
+- An ack that covers every flit in the cycle the replay timer expires leaves
+  the scheduled replay standing, so the next new flit is resent once as a
+  timer replay right after its first send and counted (interface
+  specification, Re-NAK and replay timer). The receiver discards the copy.
+- The reorder engine's re-NAK bound is proved only at RENAK_INTERVAL 1 and
+  x8 (the renak task, depth 17); at other values and widths it is checked in
+  simulation by the engine's own assertions and the SVA runs.
 
 The verification plan lists these with the weaknesses of the tests
 themselves, under Known issues and weaknesses.

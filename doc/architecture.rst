@@ -902,8 +902,24 @@ turnaround. At seed 1, for example, the least round trip is 402 ns over the 244
 flits acked before the first recovery and 410 ns after it, so the test's
 least round trip catches the shift only where no flit is acked before it.
 That happened at seeds 4, 8, 18, 21 and 31 of goodput and 4 and 34 of
-duplex_goodput, which fail their round trip check. No run of the design
+duplex_goodput, which failed their round trip check. No run of the design
 fell below 97%.
+
+The stage was the reorder engine. A flit equal to E passed straight through
+only when nothing was stored and no release was under way. Under backlog at
+x4 a flit arrives every 2.88 cycles, while a stored flit takes its write,
+two release reads and a cycle of read data, so after the first recovery
+every flit E found the release of E-1 under way and was stored too. In the
+errored run at seed 4, 6,233 flits numbered E were stored, and 5,580 of them
+found E-1 written and its read starting. Each paid the store and release,
+and the ack, which names the last released flit, trailed by a flit. The
+engine now lets E pass behind the release of E-1 and holds its beats in a
+skid until the release is out (see the reorder engine above), so the
+receiver is back on the pass-through path a few flits after the last
+release. With it the errored runs at seeds 1 and 4 leave their acks as the
+error-free runs do (least ack turnarounds 36 and 40 ns) at a least round
+trip of 402 ns, and every goodput and duplex_goodput run of seeds 2 to 40
+passes its round trip check (``make soak``).
 
 Recovery timer settings
 =======================

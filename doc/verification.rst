@@ -818,11 +818,9 @@ repeated on this version and are not given here.
        No retrain in either run. The recovery loop is measured at the PHY
        ports (see `Recovery loop`_)
      - Re-NAK. Window full
-     - passes at seeds 1, 2, 3 and 5 (link_goodput, link_goodput_s2,
-       link_goodput_s3, link_goodput_s5) and at seeds 22 and 24
-       (link_soak_goodput_s22, link_soak_goodput_s24). Fails its round trip
-       check at seed 4 (link_goodput_s4, a known failure) and at seeds 8,
-       18, 21 and 31 of ``make soak`` (see `Seed soak`_)
+     - passes at seeds 1 to 5 (link_goodput, link_goodput_s2 to s5) and at
+       seeds 22 and 24 (link_soak_goodput_s22, link_soak_goodput_s24), and
+       at seeds 2 to 40 of ``make soak`` (see `Seed soak`_)
    * - duplex_goodput
      - The goodput stimulus and error model, judged in both directions. The
        channel delays of both runs are searched on the error-free run as in
@@ -2899,9 +2897,15 @@ these sweeps, with goodput and duplex_goodput at seeds 2 to 40, outside CI
 from ``dv/soak.list``, and its expected failures are listed in
 ``dv/soak_known_failures.list``. On the design with the NAK copy and the
 resend filter, goodput and duplex_goodput at seeds 1 to 40 gave 97.90% to
-99.22% and 97.77% to 99.18%, and only the round trip check failed (see
-`Known issues and weaknesses`_). The other sweeps of the list have not been
-run on that design. The table below and the rest of this section are from
+99.22% and 97.77% to 99.18%, and seven runs failed only their round trip
+check, because the receiver stayed on its store path after the first
+recovery (see Traced goodput misses in the architecture document). With the
+pass skid of the reorder engine the 78 goodput and duplex_goodput entries of
+``dv/soak.list`` (seeds 2 to 40) all pass, run as a list through
+``scripts/test.sh`` three at a time: goodput 97.89% to 99.23% with every
+errored run's least round trip at 401.2 to 405.8 ns, and duplex_goodput
+97.77% to 99.19% in each direction. The other sweeps of the list have not
+been run on these designs. The table below and the rest of this section are from
 the soak of the design before it. Two runs went at a
 time, and the wall times below are those of one run with the harness already
 built, except the first reorder_overflow run, which took 145 s because it
@@ -4540,11 +4544,10 @@ Known issues and weaknesses
 ===========================
 
 ``dv/mutants/survivors.list`` is empty, and ``dv/known_failures.list``
-holds link_goodput_s4. link_lane_training_ready left the list with the
-configure restart on a partner marker at another width.
-``dv/soak_known_failures.list`` holds the seven soak entries that fail their
-round trip check on the design with the NAK copy (goodput at seeds 4, 8,
-18, 21 and 31, duplex_goodput at seeds 4 and 34). The six link_soak entries
+and ``dv/soak_known_failures.list`` are empty. link_goodput_s4 and the seven
+soak entries that failed their round trip check left them with the pass
+skid of the reorder engine, and link_lane_training_ready with the configure
+restart on a partner marker at another width. The six link_soak entries
 that stay in ``make test`` failed in the soak and pass on the release RTL
 and on that design. The rows below are known from the runs above or from
 reading the code.
@@ -4555,18 +4558,14 @@ reading the code.
 
    * - Issue
      - Reason and status
-   * - Acks leave a flit time later after the first recovery
+   * - Acks left a flit time later after the first recovery
      - In the errored goodput and duplex_goodput runs of seeds 1 to 40 the
-       acks leave one flit time later than in the error-free run at the same
-       channel delays, at both ends except at seeds 10 and 33 (one end), and
-       where we followed it over time, from the first recovery to the end of
-       the run (see Traced goodput misses in the architecture document). The least round trip of a run is 8 ns longer where no flit
-       was acked before it, so goodput at seeds 4, 8, 18, 21 and 31 and
-       duplex_goodput at seeds 4 and 34 fail their round trip check. At the
-       other seeds the check passes on the flits acked before the first
-       recovery, so the errored run is measured at a round trip 8 ns above
-       the error-free run's for most of its window. The stage that holds the
-       flit is not known. Known failures, open
+       acks left one flit time later than in the error-free run from the
+       first recovery on, because every flit E found the release of E-1
+       under way and was stored rather than passed. Goodput at seeds 4, 8,
+       18, 21 and 31 and duplex_goodput at seeds 4 and 34 failed their round
+       trip check. The reorder engine now passes flit E behind the release
+       of E-1 through a skid, and all of those runs pass. Closed
    * - The goodput target was missed at some seeds before the NAK copy
      - goodput missed 97% at seeds 1, 22 and 24 and duplex_goodput at seeds
        6, 16, 20, 22, 24 and 28, because first NAKs lost in a burst of

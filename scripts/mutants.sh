@@ -73,12 +73,14 @@ test_command() {
   awk -v name="$1" '$1 == name {$1 = ""; print}' dv/tests.list
 }
 
-# Runs one test against an RTL copy; prints the exit status
+# Runs one test against an RTL copy; prints the exit status. The limit covers
+# a harness build from scratch, which took over 900 s at the start of a CI run
+# on a loaded machine.
 run_test() {
   local name=$1 rtl=$2 build=$3 log=$4 command status
   command=$(test_command "$name")
   set +e
-  RTL_DIR="$rtl" BUILD_DIR="$build" timeout 900 bash -c "$command" > "$log" 2>&1
+  RTL_DIR="$rtl" BUILD_DIR="$build" timeout "${MUTANT_TIMEOUT:-1800}" bash -c "$command" > "$log" 2>&1
   status=$?
   set -e
   echo "$status"

@@ -146,9 +146,9 @@ PHY receive port, is 400 to 408 ns.
 | Target | Required | Result | Make target (entry, test) |
 |---|---|---|---|
 | Payload slots filled under backlog, 16 to 256-byte messages over four channels | at least 97% | 100.00% in all four traffic phases, both directions | `make test` (link, fill) |
-| Goodput with 1% of flits uncorrectable in bursts of 1 to 8, 400 ns round trip, against error-free | at least 97% | 98.89%, 98.91%, 98.79%, 98.77% and 98.99% at seeds 1 to 5 on the design with the NAK copy. Seed 4 fails its round trip check (410 ns, see Known issues) and is a known failure. Each entry's command was run alone, not `make test` as a whole | `make test` (link_goodput and link_goodput_s2 to s5, goodput) |
+| Goodput with 1% of flits uncorrectable in bursts of 1 to 8, 400 ns round trip, against error-free | at least 97% | 98.90%, 98.91%, 98.80%, 98.77% and 99.00% at seeds 1 to 5, every errored run's least round trip 401.2 to 405.3 ns | `make test` (link_goodput and link_goodput_s2 to s5, goodput) |
 | Corrupted payloads accepted over 200,000 flits with random and burst symbol errors | zero | 0 | `make test` (fec_soak) |
-| Last lane word of a clean flit to its first message word | at most 12 core cycles | at most 12, mean 9.02, over 2,512 flits | `make test` (link, latency) |
+| Last lane word of a clean flit to its first message word | at most 12 core cycles | at most 11, mean 9.02, over 2,462 flits | `make test` (link, latency) |
 | Setup slack at 360 MHz core and 250 MHz lane clock, ASAP7 slow corner, before placement | no negative slack | core +711.6 ps, lane +2,331.6 ps (599,220 cells, 151 macros, 121,489 um^2) | `make synth` |
 
 | Other figure | Result | Make target (entry) |
@@ -157,17 +157,17 @@ PHY receive port, is 400 to 408 ns.
 | The same at the 400 ns round trip | x2 99.98% and 100.01%, x4 100.00% and 100.01%, x8 100.00% and 100.00% | `make test` (link_lanes2_rate_rt400, link_rate_rt400, link_lanes8_rate_rt400, rate_rt400) |
 | Setup slack at MAX_LANES 8 of every unit whose width grows with MAX_LANES, synthesized alone, before placement | every one meets the core and lane clocks, the least margins +380.3 ps (decode section) and +452.5 ps (sequencer) | `bash syn/run.sh synth DIR UNIT` with `CLL_DEFINES="-D CLL_MAX_LANES=8"`, the flow of `make synth` (`syn/README.md`, Units) |
 | Receive latency at MAX_LANES 8 (the target is stated at x4) | at most 13 core cycles, mean 9.02, over 2,571 flits | `make test` (link_lanes8_rate, latency) |
-| Both directions loaded at once: goodput with 1% of flits uncorrectable in bursts (A to B / B to A, the shorter of the two round trips at 400 to 408 ns), slot fill, receive latency | goodput 98.71%/98.90%, 98.89%/98.89% and 98.08%/98.46% at seeds 1 to 3 on the design with the NAK copy, fill 100.00% both ways, latency at most 12 cycles at A under light traffic and at most 9 at A and B under backlog (release RTL) | `make test` (link_duplex and link_duplex_s2 to s3, the link_soak_duplex entries, duplex_goodput, duplex_latency) |
-| Seed soak: goodput and duplex_goodput at seeds 2 to 40, with the other seed sweeps of `dv/soak.list` | on the design with the NAK copy, goodput 97.90% to 99.22% and duplex_goodput 97.77% to 99.18% at seeds 1 to 40; seven runs fail only their round trip check and are known failures. Those entries were run one by one with their commands, three at a time, and `make soak` as a whole has not been run. The other sweeps were run before the release's changes and not since | `make soak` |
+| Both directions loaded at once: goodput with 1% of flits uncorrectable in bursts (A to B / B to A, the shorter of the two round trips at 400 to 408 ns), slot fill, receive latency | goodput 98.70%/98.91%, 98.89%/98.89% and 98.08%/98.46% at seeds 1 to 3, fill 100.00% both ways, latency at most 12 cycles at A under light traffic and at most 9 at A and B under backlog (release RTL) | `make test` (link_duplex and link_duplex_s2 to s3, the link_soak_duplex entries, duplex_goodput, duplex_latency) |
+| Seed soak: goodput and duplex_goodput at seeds 2 to 40, with the other seed sweeps of `dv/soak.list` | goodput 97.89% to 99.23% with every errored run's least round trip at 401.2 to 405.8 ns, duplex_goodput 97.77% to 99.19% each way, 78 of 78 entries pass. They ran as one list through `scripts/test.sh`, three at a time, on the RTL before the last reorder engine change (the resume clear of the re-NAK marks and its timing checks), and `make soak` as a whole, with the other sweeps of its list, has not been run | `make soak` (its goodput and duplex_goodput entries) |
 | Mean time from a loss to the ack that frees its replay entry, against the 128-flit window | 117.2 to 127.6 flit times over seeds 1 to 5, both directions | `make test` (link_goodput to link_goodput_s5) |
 | Selective NAKs of one missing number against the specification's bound of 3 + floor(T / I), with I the RENAK_INTERVAL plus three flit times of the trained width | within the bound for every number in the errors, go-back-N, unequal-depth and loss recovery tests | `make test` (link, link_gbn, link_unequal, link_recovery) |
 | Lost NAKs and lost resends at the default registers: the NAK copy, the re-NAK after a lost copy, and the loss to the freeing ack | copy 9 outgoing flits after the first NAK, lost_first_nak freed 1,052 ns after the loss (bound 1,090 ns), lost_both re-NAKed 233 cycles after the copy (allowed 207 to 279), a NAK train whose copies were lost re-NAKed 259 cycles after the copies at x4, 271 at x2 and 248 to 250 at x8; every case at x4, x2 and x1 within the specification's bounds | `make test` (link_recovery, link_lanes2_recovery, link_plan nak_train_copies_lost) |
-| RTL line and branch coverage, test plan cover points | 98.65% of lines and branches (1,171 of 1,187, 26 excluded, in the default and REORDER_DEPTH 32 builds), 43 of 43 cover points over 266 test runs of every link entry, failing runs left out | `make test COVERAGE=1`, then `make coverage` |
-| Formal proofs | 7 proved by k-induction (credit manager: the sender's credit never exceeds the receiver's free space, at two sizes; the m32 mutant proofs of the transmit lane adapter; the m16 mutant proof of the sequencer at MAX_LANES 4, 2 and 8, with its cover task) and 1 by PDR (the m10 mutant proof of the de-striper, with its cover task), 8 bounded proofs pass (lane FIFO at depth 40 and 44; credit manager at 16; reorder engine in-order exactly-once release at 12, NAK progress after a loss at 10, its own assertions at 8; sequencer, with no replay entry freed without a covering ack and a NAKed flit replayed within four flit slots, at 14), and the 7 SVA runs of the same properties in Verilator pass | `make formal` |
-| One-line RTL faults (24 in control logic, 22 in data paths) | 43 killed, 3 proved equivalent in use (m10, m16, m32, by the mutant proofs of `make formal`), none waived | `make mutants` |
+| RTL line and branch coverage, test plan cover points | 98.55% of lines and branches (1,294 of 1,313, 26 excluded, in the default and REORDER_DEPTH 32 builds), 43 of 43 cover points over 290 test runs of every link entry, failing runs left out | `make test COVERAGE=1`, then `make coverage` |
+| Formal proofs | 7 proved by k-induction (credit manager: the sender's credit never exceeds the receiver's free space, at two sizes; the m32 mutant proofs of the transmit lane adapter; the m16 mutant proof of the sequencer at MAX_LANES 4, 2 and 8, with its cover task) and 1 by PDR (the m10 mutant proof of the de-striper, with its cover task), 9 bounded proofs pass (lane FIFO at depth 40 and 44; credit manager at 16; reorder engine in-order exactly-once release at 12, NAK progress after a loss at 10, the re-NAK within 5Q + 1 cycles at RENAK_INTERVAL 1 and x8 at 17, its own assertions at 8; sequencer, with the resend filter modeled, no replay entry freed without a covering ack and a NAKed flit replayed within four flit slots, at 14), and the 9 SVA runs of the same properties in Verilator pass, the reorder runs at x1, x8 and changing widths | `make formal` |
+| One-line RTL faults (24 in control logic, 21 in data paths, m19 gone with its line) | 42 killed, 3 proved equivalent in use (m10, m16, m32, by the mutant proofs of `make formal`), none waived | `make mutants` |
 | Protocol model at 3-bit sequence numbers, with the once-only NAK renewal, the NAK copy and the resend filter | no error, 5,458,451 states and 30,049,065 rules fired in 110 s (118 s with the compile) at a load of 16 to 25 on eight cores | `make model` |
 | Netlist of the whole default build in Icarus, two instances facing each other | every control output known after a reset from X; 96 of 96 messages delivered intact at x4 in 316 core cycles | `make netlist` |
-| Layout, every net routed, no DRC violation, no negative setup or hold slack at WC and BC | pass for the registers, de-striper, link training, credit manager, control fill, FEC encoder, CRC-64 generator, FEC decoder, CRC-64 checker and the transmit adapter's lane FIFO and lane part with the current SDC, and for the receive lane adapter (MAX_LANES 2) with an earlier one. The sequencer, reorder engine and unpacker (NUM_VC 2) are listed misses after their attempts. The packer channel lane, aligner and the transmit adapter's core part have not passed a layout (see `syn/README.md`) | `make pnr` |
+| Layout, every net routed, no DRC violation, no negative setup or hold slack at WC and BC | pass for the registers, de-striper, link training, credit manager, control fill, FEC encoder, CRC-64 generator, FEC decoder, CRC-64 checker and the transmit adapter's lane FIFO and lane part with the current SDC, and for the receive lane adapter (MAX_LANES 2) with an earlier one. The sequencer (hold at BC -18.8 ps on its fifth attempt), reorder engine and unpacker (NUM_VC 2) are listed misses after their attempts. The packer channel lane, aligner and the transmit adapter's core part have not passed a layout (see `syn/README.md`) | `make pnr` |
 
 A rate above 100% means that the test counted one more new data flit than
 whole flit times in its window.
@@ -175,21 +175,24 @@ whole flit times in its window.
 ## What was run
 
 The test, coverage, formal and mutant figures come from one run of `bash
-.ci/run` on a clean clone of the release RTL and tests, with an empty HOME,
-on an eight-core machine that was also running a layout for its first 38
-minutes. It took 53 min 32 s and failed in `make test` on link_goodput and
-link_goodput_s4, which are now listed as known failures (see Known issues),
-so `make coverage` was then run alone on its counts. After that run only
-`dv/known_failures.list` (those two added, six soak entries that passed
-removed, two figures updated) and the documents changed, and CI has not
-been run again. In the same run `make lint` found every shipped
-build clean under Verilator and slang, `make elab` found no latch, loop,
-undriven or multiply driven net, the 25 formal tasks and SVA runs passed,
-and `make mutants` killed 43 rows and found 3 proved. `make model` ran on the release's model, and `make synth` on the RTL
-before this release's changes to the link training, the error log and the
-top's wiring of the transmit lane adapter's silenced lanes. The
-verification plan lists every test with its status and `make test` entry,
-and `syn/README.md` gives the timing and layout of each unit.
+.ci/run` on a clean clone of this release's RTL and tests, with an empty
+HOME, on an eight-core machine that was also running a layout and a seed
+soak for most of it. It took 3,075 s (51 min 15 s). `make lint` found every
+shipped build clean under Verilator and slang, `make elab` found no latch,
+loop, undriven or multiply driven net, the 19 proof tasks and 9 SVA runs of
+`make formal` passed, `make test` passed all 92 entries (link_goodput_s4,
+then still listed as a known failure, among them), and `make coverage` gave
+the figures above. `make mutants` killed 40 rows and found 3 proved, but
+could not judge m41 and m42, because the baseline run of their test
+(link_regs_renak), which builds a harness from scratch, passed its 900 s
+limit at the start of the run. The limit is now 1,800 s, and `bash
+scripts/mutants.sh run DIR m41 m42` then killed both against a passing
+baseline. After that run the mutant time limit, the two known-failure lists
+(now empty) and the documents changed. `make model` ran on this release's model. `make synth`
+ran on the RTL before this release's loss recovery change, pass skid and
+link training split. The verification plan lists every test with its status
+and `make test` entry, and `syn/README.md` gives the timing and layout of
+each unit.
 
 Not run, or run only in part:
 
@@ -221,20 +224,15 @@ Not run, or run only in part:
 
 ## Known issues
 
-- On the design with the NAK copy and the resend filter, goodput and
-  duplex_goodput reach 97% at every seed from 1 to 40, where earlier designs
-  missed at seeds 1, 22 and 24 and duplex_goodput at 6, 16, 20, 22, 24 and
-  28 (first NAKs lost in a burst of corrupted flits waited for the re-NAK
-  while the window stood full). Both runs of a seed now use the same channel
-  delays, and in the errored runs the acks leave one flit time later than
-  error-free from the first recovery on (at both ends at every seed but 10
-  and 33). Where no flit was acked
-  before it, the errored run's least round trip is 410 to 411 ns against the
-  400 to 408 ns required, so goodput at seeds 4, 8, 18, 21 and 31 and
-  duplex_goodput at seeds 4 and 34 fail that check. They are listed in
-  `dv/known_failures.list` (link_goodput_s4) and
-  `dv/soak_known_failures.list`. The stage that holds the extra flit time is
-  not known (architecture, Traced goodput misses).
+- Goodput and duplex_goodput reach 97% with the least round trip at 400 to
+  408 ns at every seed from 1 to 40, where earlier designs missed at seeds
+  1, 22 and 24 and duplex_goodput at 6, 16, 20, 22, 24 and 28 (first NAKs
+  lost in a burst of corrupted flits waited for the re-NAK while the window
+  stood full), and later failed the round trip check at seven seeds (the
+  receiver stayed on its store path after the first recovery). The soak
+  figures come from its goodput and duplex_goodput entries alone, on the RTL
+  before the last change to the reorder engine's NAK tracker (a resume
+  now clears the re-NAK marks, which no goodput run reaches after training).
 - Mutants m10 (de-striper), m16 (the sequencer leaves its stage A abort flag
   clear at a partner restart) and m32 (the transmit lane adapter never marks
   a flit torn) survive every test and are proved equivalent in use by
@@ -262,9 +260,11 @@ Not run, or run only in part:
   only a timeout leaves such a lane out (design review LR3-2).
 - Layout is not closed (`syn/README.md`, Layout). Ten units and the
   transmit adapter's lane FIFO and lane part pass `make pnr`, the CRC-64
-  checker among them since this release. The sequencer was laid out a fifth
-  time on its RTL with the resend filter (see `syn/README.md` for how far it
-  got). The reorder engine now holds a pass skid of three beats and maps to
+  checker among them since this release. The sequencer, laid out a fifth
+  time on its RTL with the resend filter, routed with no DRC violation and
+  met setup at both corners and hold at WC for the first time, but missed
+  hold at BC by 18.8 ps (total -821.8 ps) at the address and write data of
+  one replay macro, and stays a listed miss. The reorder engine now holds a pass skid of three beats and maps to
   45,168 cells alone at the default build, past the 40,000 cells that `make
   pnr` takes in one piece, so it needs a split (the skid or the NAK tracker
   as a layout part of its own) or a reduced build before it can be laid out
@@ -348,10 +348,10 @@ Not run, or run only in part:
   reached. Its lane that fails every flit comes only before any other loss.
   A copy of the model that keeps the renewed mark across a resume still
   passed, so the model does not show that this clear is needed.
-- `make ci` took 53 minutes 32 seconds on an eight-core machine that was
-  also running a layout for most of it, against the half hour it aims at,
-  with 87 test entries. The last landing's CI took 1,477 s. It has not been
-  timed on an otherwise idle machine.
+- `make ci` took 51 minutes 15 seconds on an eight-core machine that was
+  also running a layout and a seed soak for most of it, against the half
+  hour it aims at, with 92 test entries. It has not been timed on an
+  otherwise idle machine.
 - A forward burst of 10 or more failed flits at x4 sends the first NAKs of
   its last numbers up to 8 flit times (23 core cycles) late, behind the
   copies of its first numbers, which puts the recovery loop at or past the

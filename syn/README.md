@@ -514,6 +514,7 @@ the repair that follows global routing, so its figures are those after CTS.
 | Sequencer (`cll_tx_seq`) | default | second attempt, release RTL with the allowance, stopped at CTS | 15,557 cells. The hold repair reached the buffer limit after 4,101 buffers on 2,251 failing endpoints, with the worst hold at WC moved from -317.8 ps to -275.2 ps, again on `flit_q` |
 | Sequencer (`cll_tx_seq`) | default | third attempt, reference flop, hold met at CTS, stopped in detail routing after 27 min 8 s, to free memory for a netlist simulation and because it could not finish in the time left | 15,557 cells. The hold repair at CTS fixed all 287 failing endpoints (worst -30.4 ps, at RAM macro write data) with 543 buffers, and the one after global routing added 1,407. Global routing left no overflow. The detailed router had reached 40% of its first iteration with 986 violations, at 8.3 GB. After global routing: setup WC +111.9 ps, hold WC +53.4 ps, setup BC +1,057.1 ps, hold BC +6.2 ps. The worst input hold path (`flit_i[1262]` to `flit_q[1262]`) had +54.6 ps at BC, with the reference flop's clock at 312.1 ps. Least clock latency 273.1 ps at BC (371.1 ps at WC) |
 | Sequencer (`cll_tx_seq`) | default | fourth attempt, current RTL and SDC, 30%, 0.45 and 4 um halos, `NUM_CORES=4`, stopped in detail routing in its second pass, with the session that ran it | 15,557 cells. The hold repair at CTS fixed its one failing endpoint with one buffer, and the one after global routing fixed 321 with 458 buffers. Global routing left no overflow. The detailed router ended its first pass with 4,427 violations after about 21 minutes and had started the second, at 12.6 GB. After global routing: setup WC +169.0 ps (at `gbn_q`), hold WC +67.2 ps, setup BC +1,107.0 ps, hold BC +22.1 ps (at replay macro write data), no negative slack. Least clock latency 239.8 ps at BC (343.7 ps at WC) |
+| Sequencer (`cll_tx_seq`) | default | fifth attempt, RTL with the resend filter and current SDC, 30%, 0.45 and 4 um halos, `NUM_CORES=4`, finished in 81 min at a peak of 14.1 GB and failed only hold at BC | 16,605 cells. Every net routed with no DRC violation. Setup WC +179.0 ps, hold WC +66.8 ps, setup BC +1,273.2 ps, hold BC -18.8 ps (total -821.8 ps), at the address and write data inputs of one replay macro (`g_col[1]`), whose clock pin the tree reaches at 249.6 ps at WC against 366.4 ps for the latest flop, 116.7 ps of skew. Least clock latency 169.9 ps at BC, at a macro |
 | Packer channel lane (`cll_tx_pack_lane`) | default | not run | |
 | Transmit lane adapter (`cll_lane_adapter_tx`) | core part | not run | 28,936 cells after synthesis (see above). The lane FIFO and the lane part pass (table above) |
 | Aligner (`cll_rx_aligner`) | default | first attempt, release RTL and current SDC, 40%, 0.55, 2 um halos, `NUM_CORES=4`, still in detail routing at the release, with 6,010 violations after the router's first pass and 982 after its second | 20,561 cells and 24 macros. The hold repair at CTS fixed 43 failing endpoints with 61 buffers. Global routing left no overflow (27% of the routing resources used). The hold repair after global routing found 186 failing endpoints and stopped with 83 buffers and "unable to repair all hold violations" (RSZ-0066), leaving -71.3 ps and a total of -1,266.9 ps, all at the write data of lane 2's deskew macros. The global route report then gives hold BC -61.7 ps, from `word_i[695]` through seven buffers to a macro's `wdata_in`: the macro's clock pin is reached at 414.7 ps through a leaf buffer that drives four macro clock pins with a 628 ps slew and 264 ps of wire. No setup violation at either repair |

@@ -4827,21 +4827,26 @@ and the longest proofs start first. ``make test`` starts its entries in the
 order of ``dv/tests.order``, and the Verilator builds go through ccache, with
 the cache in ``build/ccache``.
 
-Its last run, on a clean clone of the release with an empty HOME on an
-eight-core machine that was also running a layout, took 3,212 s and failed
-only on link_goodput and link_goodput_s4, which are now known failures (see
-the README). The figures below are from the run before it, which passed in
-2,857 s (47 min 37 s). ``make lint`` found every shipped
+Its last run beside other work, on a clean clone of this release with an
+empty HOME on an eight-core machine that was also running a layout and a
+seed soak, took 3,075 s (51 min 15 s). ``make lint`` found every shipped
 build clean under Verilator and slang, ``make elab`` found no latch, loop,
-undriven or multiply driven net, ``make test`` passed all 60 entries with no
-known failure listed (link took 1,333 s and link_reorder_overflow 1,174 s),
-``make coverage`` gave the figures of `Coverage`_, ``make formal`` passed
-its 14 proof tasks and 7 Verilator runs (``credit_mgr.fresh_field`` the
-longest at 272 s), and ``make mutants`` killed 43 rows, counted m10 and m32
-as proved equivalent and m16 as waived. The run before that, beside a layout
-and two syntheses, passed in 3,237 s. The run before it, on a machine that was laying out three units, passed in
-1,900 s, and one on a machine also running a synthesis, two layouts and a
-netlist simulation in 2,558 s. The run
+undriven or multiply driven net, ``make test`` passed all 92 entries
+(link_recovery 2,180 s and link 1,236 s, most of it waiting for the default
+harness build), ``make coverage`` gave the figures of `Coverage`_, ``make
+formal`` passed its 19 proof tasks and 9 Verilator runs, and ``make
+mutants`` killed 40 rows and counted m10, m16 and m32 as proved equivalent.
+It failed on m41 and m42, which it could not judge because the baseline run
+of link_regs_renak, which builds its own harness, passed the 900 s limit of
+``scripts/mutants.sh`` at the start of the run. The limit is now 1,800 s,
+and a run of those two rows alone then killed both against a passing
+baseline. The run after that change, on a clean clone of the release with an
+empty HOME on the same machine with nothing else running, passed in 1,576 s
+(26 min 16 s) with the same results, mutants 42 killed and 3 proved
+equivalent (link_recovery 762 s, the longest entry). Earlier runs: 3,212 s and 2,857 s beside a layout,
+3,237 s beside a layout and two syntheses, 1,900 s on a machine laying out
+three units, and 2,558 s beside a synthesis, two layouts and a netlist
+simulation. The run
 before the stages were put side by side took 2,181 s with lint and elab about
 1.5 minutes, ``make test COVERAGE=1`` about 15 minutes, ``make formal`` about
 6.5 minutes and ``make mutants`` about 13.5 minutes.

@@ -174,10 +174,11 @@ whole flit times in its window.
 
 ## What was run
 
-The test, coverage, formal and mutant figures come from one run of `bash
-.ci/run` on a clean clone of this release's RTL and tests, with an empty
-HOME, on an eight-core machine that was also running a layout and a seed
-soak for most of it. It took 3,075 s (51 min 15 s). `make lint` found every
+The test, coverage, formal and mutant figures come from `bash .ci/run` on a
+clean clone of this release's RTL and tests, with an empty HOME, on an
+eight-core machine. Its last run, with nothing else running, passed in
+1,576 s (26 min 16 s) with the figures below. The run before it, beside a
+layout and a seed soak, took 3,075 s (51 min 15 s). `make lint` found every
 shipped build clean under Verilator and slang, `make elab` found no latch,
 loop, undriven or multiply driven net, the 19 proof tasks and 9 SVA runs of
 `make formal` passed, `make test` passed all 92 entries (link_goodput_s4,
@@ -188,7 +189,9 @@ could not judge m41 and m42, because the baseline run of their test
 limit at the start of the run. The limit is now 1,800 s, and `bash
 scripts/mutants.sh run DIR m41 m42` then killed both against a passing
 baseline. After that run the mutant time limit, the two known-failure lists
-(now empty) and the documents changed. `make model` ran on this release's model. `make synth`
+(now empty) and the documents changed, and the last run on that state
+passed every stage, with `make mutants` killing 42 rows and finding 3
+proved. Only the documents changed after it. `make model` ran on this release's model. `make synth`
 ran on the RTL before this release's loss recovery change, pass skid and
 link training split. The verification plan lists every test with its status
 and `make test` entry, and `syn/README.md` gives the timing and layout of
@@ -348,10 +351,9 @@ Not run, or run only in part:
   reached. Its lane that fails every flit comes only before any other loss.
   A copy of the model that keeps the renewed mark across a resume still
   passed, so the model does not show that this clear is needed.
-- `make ci` took 51 minutes 15 seconds on an eight-core machine that was
-  also running a layout and a seed soak for most of it, against the half
-  hour it aims at, with 92 test entries. It has not been timed on an
-  otherwise idle machine.
+- `make ci` takes 26 minutes 16 seconds (1,576 s) on an otherwise idle
+  eight-core machine with 92 test entries, within the half hour it aims at,
+  and 51 minutes beside a layout and a seed soak.
 - A forward burst of 10 or more failed flits at x4 sends the first NAKs of
   its last numbers up to 8 flit times (23 core cycles) late, behind the
   copies of its first numbers, which puts the recovery loop at or past the

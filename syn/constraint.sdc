@@ -1,17 +1,23 @@
 # Caddis-LL timing constraints, ASAP7 (times in ps)
 
-# The flow passes the first clk_period setting to ABC as its delay target
-set clk_period 2780
+# 360 MHz and 250 MHz. The flow passes the first clk_period setting to ABC as
+# its delay target.
+set clk_period 2777.777
 set lane_period 4000
 
 # Clock and reset ports
 #
-# The async FIFO laid out alone has a write clock and a read clock in place of
-# clk_i and lane_clk_i. CLL_WRITE_CLOCK (core or lane) says which of the two
-# is the core clock, and the ports of the lane clock's side go with it.
+# Every port is timed against the clock of the logic behind it. In cll_link
+# the PHY data ports, the reset request and the lane reset belong to the lane
+# clock, while lock, signal detect and the reset acknowledge go straight into
+# core synchronizers, so they belong to the core clock like every other port.
+# A unit without lane_clk_i (the link training) has every port on the core
+# clock. The async FIFO laid out alone has a write clock and a read clock in
+# place of clk_i and lane_clk_i. CLL_WRITE_CLOCK (core or lane) says which of
+# the two is the core clock, and the ports of the lane clock's side go with it.
 set core_clock_name clk_i
 set lane_clock_name lane_clk_i
-set lane_port_pattern phy_*
+set lane_port_patterns {phy_tx_* phy_rx_* phy_rst_req_o lane_rst_ni}
 set reset_names {rst_ni lane_rst_ni}
 if {[llength [get_ports -quiet wclk_i]] > 0} {
   set write_clock {}
@@ -21,11 +27,11 @@ if {[llength [get_ports -quiet wclk_i]] > 0} {
   if {$write_clock eq "core"} {
     set core_clock_name wclk_i
     set lane_clock_name rclk_i
-    set lane_port_pattern r*
+    set lane_port_patterns {r*}
   } elseif {$write_clock eq "lane"} {
     set core_clock_name rclk_i
     set lane_clock_name wclk_i
-    set lane_port_pattern w*
+    set lane_port_patterns {w*}
   } else {
     error "CLL_WRITE_CLOCK must be core or lane for a design with a wclk_i port"
   }
@@ -33,7 +39,16 @@ if {[llength [get_ports -quiet wclk_i]] > 0} {
 } elseif {[llength [get_ports -quiet clk_i]] == 0} {
   # A part on the lane clock alone (the transmit adapter's cll_lane_tx_phy)
   # has every port on that clock
-  set lane_port_pattern *
+  set lane_port_patterns {*}
+}
+
+proc cll_on_lane_side {name patterns} {
+  foreach pattern $patterns {
+    if {[string match $pattern $name]} {
+      return 1
+    }
+  }
+  return 0
 }
 
 # Clocks
@@ -43,9 +58,11 @@ if {[llength $lane_clock_port] > 0} {
   create_clock -name lane_clk -period $lane_period $lane_clock_port
 }
 
-# Port groups. Ports of the lane side belong to the lane clock, every other
-# port to the core clock.
+# Port groups. Without a lane clock every port belongs to the core clock.
 set reset_ports [get_ports -quiet $reset_names]
+if {[llength $lane_clock_port] == 0} {
+  set lane_port_patterns {}
+}
 set core_inputs {}
 set lane_inputs {}
 foreach port [all_inputs] {
@@ -53,7 +70,7 @@ foreach port [all_inputs] {
   if {$name eq $core_clock_name || $name eq $lane_clock_name} {
     continue
   }
-  if {[string match $lane_port_pattern $name]} {
+  if {[cll_on_lane_side $name $lane_port_patterns]} {
     lappend lane_inputs $port
   } else {
     lappend core_inputs $port
@@ -62,7 +79,7 @@ foreach port [all_inputs] {
 set core_outputs {}
 set lane_outputs {}
 foreach port [all_outputs] {
-  if {[string match $lane_port_pattern [get_full_name $port]]} {
+  if {[cll_on_lane_side [get_full_name $port] $lane_port_patterns]} {
     lappend lane_outputs $port
   } else {
     lappend core_outputs $port

@@ -141,6 +141,20 @@ if [[ $mode == synth ]]; then
       continue
     fi
 
+    unconstrained=0
+    for label in "cll: inputs without delay" "cll: outputs without delay" \
+      "cll: unconstrained endpoints" "cll: unknown warnings"; do
+      value=$(value_after "$label" "$log") || true
+      if [[ $value != 0 ]]; then
+        echo "synth: $design FAILED: ${label#cll: } ${value:-not reported} (see $log)"
+        unconstrained=1
+      fi
+    done
+    ((unconstrained == 0)) || {
+      failed=1
+      continue
+    }
+
     cells=$(value_after "cll: cells" "$log") || true
     macros=$(value_after "cll: macros" "$log") || true
     slack=$(value_after "cll: worst setup slack WC" "$log") || true
@@ -242,7 +256,9 @@ for unit in "${units[@]}"; do
   report=$out/$unit/signoff.log
   unit_failed=0
   for label in "cll: drc violations" "cll: unrouted nets" "cll: setup slack WC" \
-    "cll: hold slack WC" "cll: setup slack BC" "cll: hold slack BC"; do
+    "cll: hold slack WC" "cll: setup slack BC" "cll: hold slack BC" \
+    "cll: inputs without delay" "cll: outputs without delay" \
+    "cll: unconstrained endpoints" "cll: unknown warnings"; do
     value=$(value_after "$label" "$report") || true
     if [[ -z $value || $value == none ]]; then
       echo "pnr: $unit FAILED: no \"$label\" line in $report"

@@ -11,6 +11,10 @@ if {[file exists $spef]} {
 }
 set_propagated_clock [all_clocks]
 
+# Every port has a delay and every endpoint a check
+source [file join [file dirname $::env(SDC_FILE)] unconstrained.tcl]
+cll_report_unconstrained
+
 # Router DRC, counted from the final detailed route report
 set drc_report $::env(REPORTS_DIR)/5_route_drc.rpt
 if {[file exists $drc_report]} {

@@ -5,6 +5,10 @@ source $::env(SCRIPTS_DIR)/load.tcl
 # 1_2_yosys.sdc is a plain copy of constraint.sdc, so its pre-placement rule still applies
 load_design 1_synth.odb 1_2_yosys.sdc
 
+# Every port has a delay and every endpoint a check
+source [file join [file dirname $::env(SDC_FILE)] unconstrained.tcl]
+cll_report_unconstrained
+
 puts "cll: cells [llength [get_cells *]]"
 puts "cll: macros [llength [get_cells -quiet -filter "ref_name =~ fake*" *]]"
 

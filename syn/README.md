@@ -260,11 +260,15 @@ for that table and for the check value assertion.
 
 | Clock | Port | Period |
 |---|---|---|
-| `core_clk` | `clk_i` | 2,780 ps (360 MHz) |
+| `core_clk` | `clk_i` | 2,777.777 ps (360 MHz) |
 | `lane_clk` | `lane_clk_i` | 4,000 ps (250 MHz) |
 
-PHY ports (`phy_*`) are timed against the lane clock and every other port
-against the core clock. The lane FIFO laid out alone (`cll_async_fifo`, see
+Every port is timed against the clock of the logic that drives or receives
+it. The PHY data ports (`phy_tx_*`, `phy_rx_*`), the reset request
+(`phy_rst_req_o`) and the lane reset are on the lane clock. Lock, signal
+detect and the reset acknowledge enter core synchronizers, so they are on the
+core clock with every other port. A unit without `lane_clk_i` (the link
+training) has every port on the core clock. The lane FIFO laid out alone (`cll_async_fifo`, see
 Layout) has a write clock (`wclk_i`) and a read clock (`rclk_i`) instead.
 The SDC recognises it by its `wclk_i` port and reads `CLL_WRITE_CLOCK`
 (`core` or `lane`, set by `run.sh`) to map the two ports to `core_clk` and
@@ -275,6 +279,12 @@ adapter's FIFO) then take the place of the PHY ports. Without
 has every port on the lane clock. Inputs and outputs get a maximum external delay of 20%
 of the period. The minimum input delay is 2.5% of the period and the minimum
 output delay is zero.
+
+Both `make synth` and the sign-off of `make pnr` run OpenSTA's `check_setup`
+for input ports without an input delay, output ports without an output delay
+and unconstrained endpoints (`syn/unconstrained.tcl`). `run.sh` fails a run
+whose count of any of them, or of any other warning of that check, is not
+zero, or whose report lacks the count.
 
 The input delays count from the clock arrival at a reference flop of the unit,
 not from the ideal clock edge. Inside `cll_link` every core input is launched

@@ -102,7 +102,7 @@ and W1P (write 1 for a one-cycle pulse, reads as zero).
    * - 0x034
      - SEQ_STATUS
      - RO
-     - 0
+     - 0x000FFC00
      - Sequence numbers of both directions
    * - 0x040
      - IRQ_STATUS
@@ -244,7 +244,9 @@ Fields
      - OVERFLOW
      - W1C. An entry was dropped because the log was full
 
-STATUS and SEQ_STATUS lag the units by one core cycle.
+STATUS and SEQ_STATUS lag the units by one core cycle, so a read of SEQ_STATUS
+set up in the first cycle after reset returns 0. From the next cycle TX_ACKED
+reads 1023, as the ack field does after reset.
 
 Interrupt
 ---------

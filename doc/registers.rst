@@ -281,7 +281,7 @@ after the training state enters active, one cycle after STATUS shows active.
      - Training failed at x1 and the link went down
    * - 3
      - RETRAIN
-     - A retrain started
+     - A retrain started from active
    * - 4
      - DEGRADE
      - The link dropped to a narrower width
@@ -403,7 +403,7 @@ after the event sees it. Counters at offset 0x100 + 4 * index:
    * - 3
      - 0x10C
      - TX_SLOTS
-     - Payload slots in sent data flits, as the sequencer reports them
+     - Payload slots in new data flits sent
    * - 4
      - 0x110
      - TX_NAKS_RECEIVED
@@ -431,7 +431,10 @@ after the event sees it. Counters at offset 0x100 + 4 * index:
    * - 10
      - 0x128
      - TX_CREDIT_STALLS
-     - Cycles a slave port waited for credit, summed over channels
+     - Cycles in which a slave port had TVALID high and too little credit
+       for the kept slots of its word, summed over channels. The first
+       cycle after reset, the cycle of a partner restart and the words of a
+       discarded message tail are not counted
    * - 11
      - 0x12C
      - TX_EMPTY_MESSAGES
@@ -484,7 +487,8 @@ after the event sees it. Counters at offset 0x100 + 4 * index:
    * - 23
      - 0x15C
      - RX_NAKS_SENT
-     - NAKs queued for sending
+     - NAKs placed in outgoing flits, go-back-N NAKs and re-NAKs included
+       and copies not, also when a flush then drops the flit
    * - 24
      - 0x160
      - RX_RENAKS
@@ -513,7 +517,8 @@ after the event sees it. Counters at offset 0x100 + 4 * index:
    * - 30
      - 0x178
      - LT_RETRAINS
-     - Retrains started
+     - Retrains started from active. The pass through retrain after a
+       failed training step or a lane loss in training is not counted
    * - 31
      - 0x17C
      - LT_DEGRADES
@@ -535,6 +540,11 @@ after the event sees it. Counters at offset 0x100 + 4 * index:
      - 0x18C
      - LT_PARTNER_FRESH
      - Partner restarts after a core reset
+
+A sent flit is counted in TX_DATA_FLITS, TX_IDLE_FLITS or TX_REPLAY_FLITS when
+the sequencer sends its last beat, so a flit that the retrain's flush drops
+after that still counts. A new data flit stopped inside the sequencer by the
+flush counts only as a replay, when its go-back-N resend leaves.
 
 When requests meet
 ------------------

@@ -348,8 +348,9 @@ On the slave ports:
   word join the message in order of slot index.
 - TLAST closes the message. A message is normally 16 to 256 bytes (1 to 16
   kept slots).
-- A longer message is counted and logged as a long message and is carried as
-  received.
+- A longer message is carried as received. It is counted and logged as a
+  long message, reported in the cycle in which the word that carries its
+  17th kept slot is accepted.
 - A word with no kept slot and TLAST set ends the open message of that
   channel, even when it arrives many flit times after the message's last kept
   slot.

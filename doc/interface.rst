@@ -1388,9 +1388,12 @@ the last one granted (channel 0 first after reset), and when no channel has
 one it grants a non-empty open flit in the same order. It decides whenever no flit is granted and again in the cycle
 the granted flit is taken, so flits can be taken back to back. A granted flit
 stays on offer and keeps taking slots until the sequencer takes it. Under
-backlog every flit taken is full, and under light traffic a message waits at
-most one flit time. If the open flit on offer is taken, the slots of that
-cycle go to the channel's next flit buffer.
+backlog every flit taken is full. Under light traffic a message waits at most
+one flit time, counted from the cycle its flit becomes eligible to the cycle
+the sequencer takes it. From a message's last word to its flit at the PHY port
+the delay also holds the lane FIFO crossing and any flits of other channels
+taken before it, so it varies by more than a flit time. If the open flit on
+offer is taken, the slots of that cycle go to the channel's next flit buffer.
 
 Flit issue
 ----------

@@ -205,6 +205,11 @@ with index 3 mod 4 is the first column of the first flit. So a marker survives
 up to three corrupted columns. The other lanes carry TS_START too but are not
 looked at.
 
+A side that has taken the partner's marker in configure uses the partner's
+flits from then on, before it enters active itself. The E in each of its
+training words is its receiver's E as the word is written (0 while it sets
+fresh_ack).
+
 The side enters active as the first start column is written. ``active`` rises,
 ``resume`` pulses with ``resume_seq`` set to the partner's E, and
 ``partner_fresh`` pulses with it when this side restarted for a fresh partner.

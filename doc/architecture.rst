@@ -410,7 +410,12 @@ Latency
 
 The target is at most 12 core cycles from the last lane word of a clean flit
 at the PHY receive port to its first message word on a master port, at x4. We
-budget 10.
+budget 10. The latency test starts at the lane clock edge at which the PHY
+receive port samples the flit's last word on its latest lane and stops at the
+core clock edge from which the master port offers the message's first word,
+one edge before its transfer with TREADY high. It counts the core clock edges
+after the start up to and including the stop, so a part cycle counts as a
+whole one.
 
 .. list-table::
    :header-rows: 1

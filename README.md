@@ -141,7 +141,11 @@ reported, but do not fail `make test`.
 The targets are those of the specification, measured at x4 with the default
 build on fixed seeds. The goodput runs set the channel so that the least
 round trip, from a flit at A's PHY transmit port to the flit acking it at A's
-PHY receive port, is 400 to 408 ns.
+PHY receive port, is 400 to 408 ns. The receive latency runs from the lane
+clock edge at which the PHY receive port samples a flit's last word on its
+latest lane to the core clock edge from which the master port offers the
+message's first word, one edge before its transfer with TREADY high. It is
+counted in core cycles, with a part cycle counted as a whole one.
 
 | Target | Required | Result | Make target (entry, test) |
 |---|---|---|---|

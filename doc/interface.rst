@@ -348,8 +348,9 @@ On the slave ports:
   word join the message in order of slot index.
 - TLAST closes the message. A message is normally 16 to 256 bytes (1 to 16
   kept slots).
-- A longer message is counted and logged as a long message and is carried as
-  received.
+- A longer message is carried as received. It is counted and logged as a
+  long message, reported in the cycle in which the word that carries its
+  17th kept slot is accepted.
 - A word with no kept slot and TLAST set ends the open message of that
   channel, even when it arrives many flit times after the message's last kept
   slot.
@@ -1387,9 +1388,12 @@ the last one granted (channel 0 first after reset), and when no channel has
 one it grants a non-empty open flit in the same order. It decides whenever no flit is granted and again in the cycle
 the granted flit is taken, so flits can be taken back to back. A granted flit
 stays on offer and keeps taking slots until the sequencer takes it. Under
-backlog every flit taken is full, and under light traffic a message waits at
-most one flit time. If the open flit on offer is taken, the slots of that
-cycle go to the channel's next flit buffer.
+backlog every flit taken is full. Under light traffic a message waits at most
+one flit time, counted from the cycle its flit becomes eligible to the cycle
+the sequencer takes it. From a message's last word to its flit at the PHY port
+the delay also holds the lane FIFO crossing and any flits of other channels
+taken before it, so it varies by more than a flit time. If the open flit on
+offer is taken, the slots of that cycle go to the channel's next flit buffer.
 
 Flit issue
 ----------

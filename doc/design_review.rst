@@ -857,9 +857,12 @@ mixed traffic through them.
        long as these words come
      - documentation, unbounded wait if built as written
      - The Message ports and Packing sections now say that such a word is
-       accepted, does nothing and counts as no word for eligibility. The RTL delivers the message 309 ns after its TLAST word
-       while the 4,000 null words continue
-     - null_word_wait
+       accepted, does nothing and counts as no word for eligibility, and so
+       does the word of an empty message. The RTL delivers the message 306 ns
+       after its TLAST word while the 4,000 null words continue
+     - null_word_wait. Packer bench null_after_message, null_inside_message
+       and null_empty_messages with the other channels offering a word in
+       every cycle (make test, packer)
    * - MP-4
      - B's channel 0 takes two whole messages into its flit buffers while the
        link retrains after A's core reset, and no message is open at the

@@ -355,7 +355,7 @@ On the slave ports:
   slot.
 - A message with no kept slot at all (a word with no kept slot and TLAST set
   while no message is open) is dropped, counted and logged as an empty
-  message.
+  message. Its word also counts as no word for eligibility.
 - A word with no kept slot and TLAST clear is accepted and does nothing. It
   counts as no word for eligibility (see `Packing and arbitration`_), so a
   stream of such words does not hold back the channel's open flit.
@@ -1378,15 +1378,25 @@ and every slot in a flit buffer already carries its final end bit. A channel
 can therefore place up to five slots in one cycle (the held slot and four from
 the word).
 
-A flit buffer becomes eligible for arbitration when it is full, or when its
-channel accepts no word in a cycle because the port offers none or the credit
-does not cover it. A word with no kept slot and TLAST clear counts as none. Waiting for flit buffer room does not make a buffer
-eligible. The arbiter grants a flit round robin over the channels among the
-eligible flits, searching in increasing channel number from the channel after
-the last one granted (channel 0 first after reset), and when no channel has
-one it grants a non-empty open flit in the same order. It decides whenever no flit is granted and again in the cycle
-the granted flit is taken, so flits can be taken back to back. A granted flit
-stays on offer and keeps taking slots until the sequencer takes it. Under
+A flit buffer becomes eligible for arbitration in the cycle after it fills, or
+after a cycle in which its channel accepts no word because the port offers
+none or the credit does not cover it. A word with no kept slot counts as none
+here unless it ends a message that has slots, because only then does it add
+a slot (the held one). Waiting for flit buffer room does not make a buffer
+eligible. For example, a channel that takes a 2-slot message with TLAST and
+then a word with no kept slot and TLAST clear in every cycle has an eligible
+flit from the cycle after the first such word, while a 6-slot message sent
+as two words without TLAST leaves 5 slots eligible in the same way and keeps
+the sixth back until its TLAST word.
+
+The arbiter grants a flit round robin over the channels among the eligible
+flits, searching in increasing channel number from the channel after the
+last one granted (channel 0 first after reset), and when no channel has one
+it grants a non-empty open flit in the same order. It decides whenever no
+flit is granted and again in the cycle the granted flit is taken, so flits
+can be taken back to back. An eligible flit is therefore taken at the latest
+after the flit already on offer and one flit of each other channel. A granted
+flit stays on offer and keeps taking slots until the sequencer takes it. Under
 backlog every flit taken is full, and under light traffic a message waits at
 most one flit time. If the open flit on offer is taken, the slots of that
 cycle go to the channel's next flit buffer.

@@ -428,7 +428,14 @@ reorder_d32_l8 and 1 for the others), and tx_seq runs at seed 1.
        after pauses, empty and long messages, partner restarts and core
        resets with a word offered in the first cycle after. Slot fill and
        absence of empty flit slots under backlog for six mixes (fill_mix,
-       fill_small, fill_half, fill_half_x4, fill_x8, fill_half_long)
+       fill_small, fill_half, fill_half_x4, fill_x8, fill_half_long). Words
+       with no kept slot on channel 0 while the other channels offer
+       256-byte messages in every cycle, after a 2-slot message
+       (null_after_message), inside a 6-slot message that a word with no
+       kept slot and TLAST ends (null_inside_message) and as empty messages
+       (null_empty_messages). Each part-filled flit must be taken at the
+       latest after the flit on offer and one flit of each other channel,
+       and must hold every slot placed so far
      - packer
    * - ``dv/unit/aligner``
      - cll_rx_aligner, cll_lane_destripe
@@ -2081,7 +2088,7 @@ outside ``make test``.
      - A's channel 0 takes a three-slot message and then 4,000 words with no
        kept slot and no TLAST while the other channels have backlog. The
        message must arrive within 2 us
-     - passes (link_msgpath), 309 ns
+     - passes (link_msgpath), 306 ns
    * - long_message
      - Ten messages of 17 to 1,100 slots on A's channel 0 with B's port ready
        half the time. All arrive whole, ten long messages are counted and B

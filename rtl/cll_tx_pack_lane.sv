@@ -144,6 +144,7 @@ module cll_tx_pack_lane
   logic room_ok;
   logic accept;
   logic pack;
+  logic word_counts;
   logic room_stall;
   place_t place;
 
@@ -160,6 +161,12 @@ module cll_tx_pack_lane
   assign accept = tvalid_i && tready_o;
   assign pack = accept && !discard_q;
   assign place = pack ? word_place : '0;
+
+  // A word with no kept slot counts for eligibility only when it ends a
+  // message whose held slot it places. Otherwise a stream of such words
+  // would keep the open flit out of the round robin for good.
+  assign word_counts = pack && (keep_slot != '0 || (tlast_i && hold_valid_q));
+
   assign credit_take_o = pack ? 3'(kept) : '0;
   assign room_stall = tvalid_i && running_q && !flush_i && !discard_q && credit_ok && !room_ok;
   assign stall_credit_o = tvalid_i && running_q && !flush_i && !discard_q && !credit_ok;
@@ -245,7 +252,7 @@ module cll_tx_pack_lane
       count_d[wr_q] = count_t'(fill_sum);
       // A partly filled flit may leave once its port brings nothing, but a
       // lane that only waits for buffer room still has slots to add
-      if (!pack && !room_stall && fill != '0) begin
+      if (!word_counts && !room_stall && fill != '0) begin
         closing_d[wr_q] = 1'b1;
       end
     end
@@ -359,6 +366,10 @@ module cll_tx_pack_lane
   logic ring_ok;
   logic wr_last_open;
   logic keep_whole;
+  logic idle_word;
+
+  // Null word that ends no message with slots
+  assign idle_word = accept && !discard_q && keep_slot == '0 && !(tlast_i && hold_valid_q);
 
   always_comb begin
     keep_whole = 1'b1;
@@ -401,6 +412,8 @@ module cll_tx_pack_lane
   `CLL_ASSERT(slots_conserved_a, !$past(flush_i) |-> occupancy == $past(occupancy) + OCC_W'($past
                                  (credit_take_o)) - ($past(take_i) ? OCC_W'($past(head_count_o)
                                  ) : '0), clk_i, rst_ni)
+  `CLL_ASSERT(idle_word_closes_a, idle_word && fill != '0 && !take_wr |=> closing_q[wr_q], clk_i,
+              rst_ni)
   `CLL_ASSERT(flush_empties_a, $past(flush_i) |-> occupancy == '0, clk_i, rst_ni)
 `endif
 

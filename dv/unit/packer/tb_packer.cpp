@@ -34,6 +34,7 @@ constexpr int kMsgMaxSlots = 16;
 constexpr int kSlotWords = 4;  // 32-bit words per 16-byte slot
 constexpr uint32_t kAccMask = 1023;
 constexpr double kFillTarget = 0.97;
+constexpr int kNullRun = 2000;  // null words in a scripted case
 
 using Slot = std::array<uint32_t, kSlotWords>;
 
@@ -132,6 +133,7 @@ struct Mode {
   int drain_max = 4;
   long fresh_at = -1;        // one extra partner restart at this cycle
   bool check_order = false;  // after warmup every channel always has a full flit
+  int null_case = 0;         // channel 0 follows a scripted null-word case
 };
 
 struct Channel {
@@ -155,6 +157,8 @@ struct Channel {
   // Receive buffer model
   int used = 0;
   uint32_t freed_total = 0;
+  // Kept slots of the open message, the newest of which is held back
+  int open_slots = 0;
 };
 
 struct InFlight {
@@ -239,6 +243,7 @@ class Bench {
     std::printf("test %s (NUM_VC %d, RX_VC_SLOTS %d)\n", mode_.name.c_str(), kVc, kRxSlots);
     reset();
     plan_fresh();
+    if (mode_.null_case) script_null_case();
     next_slot_ = 5;
     const long limit = mode_.cycles + 400000;
     long cycle = 0;
@@ -325,6 +330,7 @@ class Bench {
       ch.sent = 0;
       ch.limit_valid = false;
       ch.seen_first_credit = false;
+      ch.open_slots = 0;
       ch.used = 0;
       ch.freed_total = 0;
     }
@@ -399,6 +405,60 @@ class Bench {
     }
   }
 
+  // Channel 0 script, started once the other channels are backlogged
+  //   1: a 2-slot message with TLAST, then null words
+  //   2: 6 kept slots over two words without TLAST, null words, a null
+  //      word with TLAST, then null words again
+  //   3: a 2-slot message with TLAST, then empty messages
+  void script_null_case() {
+    Channel& ch = channels_[0];
+    Message msg;
+    msg.id = ch.next_id++;
+    const int slots = mode_.null_case == 2 ? 6 : 2;
+    for (int s = 0; s < slots; s++) {
+      Slot slot;
+      slot[0] = (static_cast<uint32_t>(msg.id & 0xfffff) << 8) | static_cast<uint32_t>(s);
+      for (int w = 1; w < kSlotWords; w++) slot[w] = static_cast<uint32_t>(rng_.next());
+      msg.slots.push_back(slot);
+    }
+    ch.expected.push_back(msg);
+
+    // Kept positions spread over the word, so null slots are dropped as well
+    const std::vector<std::vector<int>> words =
+        mode_.null_case == 2 ? std::vector<std::vector<int>>{{0, 1, 3}, {0, 2, 3}}
+                             : std::vector<std::vector<int>>{{1, 3}};
+    int done = 0;
+    for (size_t i = 0; i < words.size(); i++) {
+      Beat beat = null_beat(msg.id);
+      for (int position : words[i]) {
+        beat.keep |= 0xffffull << (16 * position);
+        for (int w = 0; w < kSlotWords; w++)
+          beat.data[position * kSlotWords + w] = msg.slots[done][w];
+        done++;
+      }
+      beat.kept = static_cast<int>(words[i].size());
+      beat.last = mode_.null_case != 2 && i + 1 == words.size();
+      beat.pause = i == 0 ? mode_.warmup : 0;
+      ch.beats.push_back(beat);
+    }
+
+    for (int i = 0; i < kNullRun; i++) {
+      Beat beat = null_beat(msg.id);
+      if (mode_.null_case == 3) {
+        beat.last = true;
+        beat.empty_msg = true;
+      }
+      ch.beats.push_back(beat);
+    }
+    if (mode_.null_case == 2) {
+      Beat end = null_beat(msg.id);
+      end.last = true;
+      end.empty_end = true;
+      ch.beats.push_back(end);
+      for (int i = 0; i < kNullRun / 4; i++) ch.beats.push_back(null_beat(msg.id));
+    }
+  }
+
   Beat null_beat(uint64_t msg) {
     Beat beat;
     for (auto& word : beat.data) word = static_cast<uint32_t>(rng_.next());
@@ -428,7 +488,7 @@ class Bench {
         if (ch.wait > 0) {
           ch.wait--;
         } else {
-          if (ch.beats.empty() && cycle < mode_.cycles) generate(vc);
+          if (ch.beats.empty() && cycle < mode_.cycles && !(mode_.null_case && vc == 0)) generate(vc);
           if (!ch.beats.empty()) {
             ch.current = ch.beats.front();
             ch.beats.pop_front();
@@ -548,6 +608,7 @@ class Bench {
         if (beat.empty_msg) expect_empty = true;
         if (beat.long_trigger) expect_long = true;
         if (beat.empty_end) empty_end_taken_++;
+        if (mode_.null_case && vc == 0) null_word_rule(cycle, beat);
         ch.sent = (ch.sent + beat.kept) & kAccMask;
         ch.total_sent += beat.kept;
         ch.in_packer += beat.kept;
@@ -630,6 +691,36 @@ class Bench {
     top_->eval();
   }
 
+  // Eligibility rule for channel 0's accepted words. A word counts when it
+  // brings a kept slot or ends a message with slots; any other word counts as
+  // none, so the part-filled flit is eligible from the next cycle and must be
+  // taken within one round robin turn: the flit already on offer and one of
+  // every other channel.
+  void null_word_rule(long cycle, const Beat& beat) {
+    Channel& ch = channels_[0];
+    const bool counts = beat.kept > 0 || (beat.last && ch.open_slots > 0);
+    const long held_before = ch.open_slots > 0 ? 1 : 0;
+    if (beat.last) {
+      ch.open_slots = 0;
+    } else {
+      ch.open_slots += beat.kept;
+    }
+    if (counts) {
+      counted_since_watch_ = true;
+      return;
+    }
+    if (!counted_since_watch_) return;
+    counted_since_watch_ = false;
+    // Slots accepted and not taken, less the held one, all in one flit here
+    const long placed = ch.in_packer - held_before;
+    if (placed <= 0) return;
+    watch_armed_ = true;
+    watch_from_ = cycle + 1;
+    watch_others_ = 0;
+    watch_slots_ = static_cast<int>(placed);
+    watch_started_++;
+  }
+
   void take_flit(long cycle, bool window) {
     const int vc = top_->flit_vc_o;
     const int count = top_->flit_count_o;
@@ -651,6 +742,17 @@ class Bench {
                      "cycle %ld channel %d after channel %d", cycle, vc, last_taken_vc_);
     }
     last_taken_vc_ = vc;
+    if (watch_armed_ && vc != 0 && cycle >= watch_from_) watch_others_++;
+    if (watch_armed_ && vc == 0) {
+      checks_.expect(watch_others_ <= kVc, "null words do not hold back the open flit",
+                     "cycle %ld channel 0 flit taken after %ld flits of other channels, at most %d allowed",
+                     cycle, watch_others_, kVc);
+      checks_.expect(count == watch_slots_, "null words do not hold back the open flit",
+                     "cycle %ld channel 0 flit of %d slots, %d placed", cycle, count, watch_slots_);
+      watch_worst_ = std::max(watch_worst_, watch_others_);
+      watch_armed_ = false;
+      watch_done_++;
+    }
     Channel& ch = channels_[vc];
     ch.in_packer -= count;
     checks_.expect(ch.in_packer >= 0, "messages delivered intact and in order",
@@ -701,6 +803,7 @@ class Bench {
       ch.partial.clear();
       if (ch.open_msg) ch.discarding = true;
       ch.open_msg = false;
+      ch.open_slots = 0;
       ch.in_packer = 0;
       ch.sent = 0;
       ch.limit_valid = false;
@@ -763,6 +866,15 @@ class Bench {
       checks_.require("no flit slot without a flit under backlog", bubbles_ == 0,
                       std::to_string(bubbles_) + " empty flit slots");
     }
+    if (mode_.null_case) {
+      std::printf("  null-word episodes %d, %d closed, worst %ld other flits before channel 0's\n",
+                  watch_started_, watch_done_, watch_worst_);
+      const int episodes = mode_.null_case == 2 ? 2 : 1;
+      checks_.require("null words do not hold back the open flit",
+                      watch_started_ == episodes && watch_done_ == episodes,
+                      std::to_string(watch_done_) + " of " + std::to_string(watch_started_) +
+                          " episodes closed, " + std::to_string(episodes) + " expected");
+    }
     for (const auto& need : requirements_) {
       checks_.require(need.first, need.second(*this), "not exercised in this run");
     }
@@ -806,6 +918,14 @@ class Bench {
   long flit_slots_ = 0;
   long window_offers_ = 0;
   long window_held_ = 0;
+  bool counted_since_watch_ = false;
+  bool watch_armed_ = false;
+  long watch_from_ = 0;
+  long watch_others_ = 0;
+  long watch_worst_ = 0;
+  int watch_slots_ = 0;
+  int watch_started_ = 0;
+  int watch_done_ = 0;
 };
 
 Mode uniform_mode(const std::string& name, int low, int high) {
@@ -832,7 +952,8 @@ int main(int argc, char** argv) {
   }
   if (tests.empty()) {
     tests = {"random",  "fill_mix",       "fill_small",    "fill_half",        "fill_half_x4",
-             "fill_x8", "fill_half_long", "startup_fresh", "arbitration_order"};
+             "fill_x8", "fill_half_long", "startup_fresh", "arbitration_order",
+             "null_after_message", "null_inside_message", "null_empty_messages"};
   }
 
   int passed = 0;
@@ -902,6 +1023,15 @@ int main(int argc, char** argv) {
       mode.interval_min = 8;
       mode.interval_max = 8;
       mode.check_order = true;
+    } else if (test == "null_after_message" || test == "null_inside_message" ||
+               test == "null_empty_messages") {
+      // Channels 1 and up offer 256-byte messages in whole words in every
+      // cycle, flit slots at the x4 line rate
+      mode = uniform_mode(test, kMsgMaxSlots, kMsgMaxSlots);
+      mode.null_case = test == "null_after_message" ? 1 : test == "null_inside_message" ? 2 : 3;
+      mode.line_rate = 2.88;
+      mode.interval_max = 3;
+      mode.cycles = mode.warmup + 2 * kNullRun;
     } else {
       std::printf("unknown test %s\n", test.c_str());
       failed++;
@@ -926,11 +1056,14 @@ int main(int argc, char** argv) {
       bench.requirements_.push_back({"restart before any traffic loses nothing",
                                      [](const Bench& b) { return b.fresh_seen_ == 1 && b.lost_ == 0; }});
     }
-    bench.requirements_.push_back({"1024-slot credit wrap crossed on every channel", [](const Bench& b) {
-                                     for (const auto& ch : b.channels_)
-                                       if (ch.total_sent < 1024) return false;
-                                     return true;
-                                   }});
+    // Channel 0 carries only the script in the null-word cases
+    if (mode.null_case == 0) {
+      bench.requirements_.push_back({"1024-slot credit wrap crossed on every channel", [](const Bench& b) {
+                                       for (const auto& ch : b.channels_)
+                                         if (ch.total_sent < 1024) return false;
+                                       return true;
+                                     }});
+    }
     bench.run(passed, failed);
   }
   std::printf("%d passed, %d failed\n", passed, failed);

@@ -154,8 +154,11 @@ able to set its end bit. A lane can therefore place five slots in one cycle,
 and every slot in a flit buffer already has its final end bit.
 
 A flit buffer joins the round robin when it is full or when its lane accepted
-no word in a cycle (port idle or out of credit). A lane that waits only for
-buffer room does not close its flit, because it still has slots to add. The
+no word in a cycle (port idle or out of credit). A word with no kept slot
+counts as no word here unless it ends a message whose held slot it places,
+so a source that sends null words instead of dropping TVALID cannot keep its
+part-filled flit out of the round robin. A lane that waits only for buffer
+room does not close its flit, because it still has slots to add. The
 grant is registered and re-decided in the cycle the granted flit is taken, and
 the flit keeps taking slots until then. Under backlog this means each flit
 taken is full, and under light traffic a message waits at most one flit time.

@@ -1378,8 +1378,8 @@ and every slot in a flit buffer already carries its final end bit. A channel
 can therefore place up to five slots in one cycle (the held slot and four from
 the word).
 
-A flit buffer becomes eligible for arbitration in the cycle after it fills, or
-after a cycle in which its channel accepts no word because the port offers
+A flit buffer becomes eligible for arbitration when it is full, or from the
+cycle after one in which its channel accepts no word because the port offers
 none or the credit does not cover it. A word with no kept slot counts as none
 here unless it ends a message that has slots, because only then does it add
 a slot (the held one). Waiting for flit buffer room does not make a buffer

@@ -226,6 +226,13 @@ void Source::drive(uint64_t /*now*/) {
   }
   if (wait_cycles_ > 0) {
     wait_cycles_--;
+    if (empty_pending_ && config.pause_null_words) {
+      for (auto& byte : data_) byte = uint8_t((*rng_)());
+      keep_ = 0;
+      last_ = false;
+      pause_word_ = true;
+      presenting_ = true;
+    }
     return;
   }
   if (!in_message_ && config.null_words > 0) {
@@ -258,6 +265,10 @@ void Source::accept(uint64_t now) {
   if (!presenting_) return;
   presenting_ = false;
   accepted_beats++;
+  if (pause_word_) {
+    pause_word_ = false;
+    return;
+  }
   if (null_word_) {
     null_word_ = false;
     config.null_words--;
@@ -306,6 +317,7 @@ void Source::abort_message() {
   in_message_ = false;
   empty_message_ = false;
   null_word_ = false;
+  pause_word_ = false;
   empty_pending_ = false;
   wait_cycles_ = 0;
 }

@@ -178,6 +178,7 @@ struct SourceConfig {
   double training_payload_prob = 0.0;  // message slots copied from a valid training word
   int empty_messages = 0;              // words with no kept slot and TLAST to offer between messages
   int null_words = 0;                  // words with no kept slot and no TLAST to offer between messages
+  bool pause_null_words = false;       // such words in every cycle of the pause before an empty TLAST word
 };
 
 // AXI4-Stream source for one slave port
@@ -220,6 +221,7 @@ class Source {
   bool in_message_ = false;
   bool empty_message_ = false;
   bool null_word_ = false;
+  bool pause_word_ = false;
   bool first_beat_ = true;
   bool empty_last_ = false;
   bool empty_pending_ = false;

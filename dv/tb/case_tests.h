@@ -16,6 +16,11 @@ int test_retrain_stored(Checks& checks, uint64_t seed, bool trace);
 int test_fresh_retry(Checks& checks, uint64_t seed, bool trace, bool marker_lost);
 int test_first_cycle(Checks& checks, uint64_t seed, bool trace, int side, bool core);
 
+// What channel 0 offers after its message in the null word cases
+enum class NullWords { kFlit, kOpen, kIdle };
+int test_null_words(Checks& checks, uint64_t seed, bool trace, NullWords mode);
+int test_replay_limit_zero(Checks& checks, uint64_t seed, bool trace, bool renak_off);
+
 namespace cases {
 
 constexpr uint64_t kTrainCycles = 300000;

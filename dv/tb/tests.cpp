@@ -71,8 +71,6 @@ int test_lanes_audit_step_events(Checks& checks, uint64_t seed, bool trace);
 int test_lanes_audit_outside(Checks& checks, uint64_t seed, bool trace);
 int test_lanes_audit_slow_ack(Checks& checks, uint64_t seed, bool trace);
 int test_lanes_audit_cause_race(Checks& checks, uint64_t seed, bool trace);
-int test_replay_limit_zero(Checks& checks, uint64_t seed, bool trace, bool renak_off);
-int test_null_words(Checks& checks, uint64_t seed, bool trace, bool open_message);
 namespace {
 
 constexpr uint64_t kTrainCycles = 300000;  // core cycles allowed for one training
@@ -1043,8 +1041,9 @@ const std::vector<TestEntry>& registry() {
       {"mix", test_mix},
       {"replay_limit_zero", [](Checks& c, uint64_t s, bool t) { return test_replay_limit_zero(c, s, t, false); }},
       {"replay_limit_zero_renak_off", [](Checks& c, uint64_t s, bool t) { return test_replay_limit_zero(c, s, t, true); }},
-      {"null_words_flit", [](Checks& c, uint64_t s, bool t) { return test_null_words(c, s, t, false); }},
-      {"null_words_open", [](Checks& c, uint64_t s, bool t) { return test_null_words(c, s, t, true); }},
+      {"null_words_flit", [](Checks& c, uint64_t s, bool t) { return test_null_words(c, s, t, NullWords::kFlit); }},
+      {"null_words_open", [](Checks& c, uint64_t s, bool t) { return test_null_words(c, s, t, NullWords::kOpen); }},
+      {"null_words_idle", [](Checks& c, uint64_t s, bool t) { return test_null_words(c, s, t, NullWords::kIdle); }},
   };
   return tests;
 }

@@ -228,12 +228,12 @@ struct ChannelWatch {
   int slots = 0;
   uint64_t first_time = 0;  // ps, first lane word of the first such flit
   uint64_t received = 0;    // ps, its last lane word at B
-  uint64_t other_flits = 0;
+  uint64_t other_flits = 0;  // before the first one
 
   void flit(const FlitInfo& info, uint64_t arrival) {
     if (info.side != 0 || !info.is_new || info.first_time < from) return;
     if (info.lcw.slot_vc != 0 || info.lcw.slot_count == 0) {
-      other_flits++;
+      if (!first_time) other_flits++;
       return;
     }
     if (!first_time) {
@@ -248,10 +248,14 @@ struct ChannelWatch {
 
 // A's channel 0 takes one word of 2 kept slots with TLAST and then a word with no
 // kept slot and no TLAST in every cycle, while the other channels are backlogged.
-// With open_message the 2-slot message becomes 6 kept slots over two words
-// without TLAST, 2,000 such words and a closing word with no kept slot and TLAST.
-int test_null_words(Checks& checks, uint64_t seed, bool trace, bool open_message) {
-  const std::string name = open_message ? "null_words_open" : "null_words_flit";
+// The idle mode offers no word after the message instead, as a baseline for the
+// same bound. The open mode sends 6 kept slots over two words without TLAST,
+// 2,000 such words and a closing word with no kept slot and TLAST.
+int test_null_words(Checks& checks, uint64_t seed, bool trace, NullWords mode) {
+  const bool open_message = mode == NullWords::kOpen;
+  const std::string name = open_message              ? "null_words_open"
+                           : mode == NullWords::kIdle ? "null_words_idle"
+                                                      : "null_words_flit";
   PairOptions options = cases::options(seed, trace, name);
   LinkPair pair(checks, options);
   if (!bring_up(pair, "training")) return 1;
@@ -293,15 +297,16 @@ int test_null_words(Checks& checks, uint64_t seed, bool trace, bool open_message
     // source offers its next word in the step that takes the last one, so they
     // are set up while the message word is still on offer.
     bool offered = pair.run_until([&] { return source.valid(); }, 20000);
-    config.null_words = 1 << 30;
+    if (mode == NullWords::kFlit) config.null_words = 1 << 30;
     bool accepted = offered && pair.run_until([&] { return source.accepted_messages >= config.max_messages; }, 20000);
     const uint64_t taken = accepted ? board.sent.back().first_time : 0;
     watch.from = taken;
     watch.other_flits = 0;
     const std::string stimulus =
         text_of("x%d, A channels 1 to %d backlogged with 16-slot messages in whole words, channel 0 a 2-slot "
-                "message in one word with TLAST and then TVALID 1, TKEEP 0, TLAST 0 in every cycle",
-                width, kChannels - 1);
+                "message in one word with TLAST and then %s",
+                width, kChannels - 1,
+                mode == NullWords::kFlit ? "TVALID 1, TKEEP 0, TLAST 0 in every cycle" : "TVALID low");
     checks.check(accepted && board.sent.back().bytes.size() == 2 * kSlotBytes, "2-slot message taken", stimulus);
 
     constexpr uint64_t kWaitCycles = 20000;
@@ -317,14 +322,13 @@ int test_null_words(Checks& checks, uint64_t seed, bool trace, bool open_message
     const double arrival = watch.first_time ? cycles_of(watch.received - taken) : -1.0;
     const double delivery = delivered_at ? cycles_of(delivered_at - taken) : -1.0;
     std::printf("MEASURED %s x%d: channel 0 flit on A's lanes %.1f cycles after its word, at B %.1f, delivered "
-                "%.1f, %llu other flits meanwhile\n",
+                "%.1f, %llu other new data flits before it\n",
                 name.c_str(), width, wire, arrival, delivery, (unsigned long long)watch.other_flits);
 
     const std::string seen =
         watch.first_time
             ? text_of("first lane word of its flit %.1f core cycles after the word was taken", wire)
-            : text_of("no flit of channel 0 on A's lanes within %llu cycles, %llu other new data flits sent, the "
-                      "null words still offered",
+            : text_of("no flit of channel 0 on A's lanes within %llu cycles, %llu other new data flits sent",
                       (unsigned long long)kWaitCycles, (unsigned long long)watch.other_flits);
     checks.check(watch.first_time && wire <= bound.total, "flit sent within one turn",
                  "stimulus: " + stimulus + "; expected: on A's lanes within " + bound_text + "; seen: " + seen);
@@ -337,7 +341,7 @@ int test_null_words(Checks& checks, uint64_t seed, bool trace, bool open_message
                                                 delivery_bound).c_str()
                                       : text_of("not delivered within %llu cycles", (unsigned long long)kWaitCycles)
                                             .c_str()));
-    checks.note(text_of("%llu beats taken on channel 0 including the message word", (unsigned long long)null_words));
+    checks.note(text_of("%llu words taken on channel 0 in all", (unsigned long long)null_words));
     config.null_words = 0;
   } else {
     // The first null word is taken in the cycle after the second message word

@@ -2078,15 +2078,87 @@ outside ``make test``.
        on the wire steps through the channels on every flit of a training
      - passes (link_msgpath, _vc2, _vc8)
    * - null_word_wait
-     - A's channel 0 takes a three-slot message and then 4,000 words with no
-       kept slot and no TLAST while the other channels have backlog. The
-       message must arrive within 2 us
+     - A's channel 0 takes a three-slot message, offers no word for one
+       cycle and then 4,000 words with no kept slot and no TLAST while the
+       other channels have backlog. The message must arrive within 2 us
      - passes (link_msgpath), 309 ns
    * - long_message
      - Ten messages of 17 to 1,100 slots on A's channel 0 with B's port ready
        half the time. All arrive whole, ten long messages are counted and B
        counts no overflow
      - passes (link_msgpath, _depth32)
+
+Replay limit and null word tests
+--------------------------------
+
+These tests hold the link to two rules that the current RTL breaks, so their
+entries are listed in ``dv/known_failures.list``. The replay limit tests run
+in link_replay_limit_zero, link_lanes2_replay_limit_zero and
+link_lanes8_replay_limit_zero, and the null word tests in link_null_words,
+link_lanes2_null_words, link_lanes8_null_words and link_vc8_null_words, all
+at seed 1.
+
+The replay limit tests give the link one loss at REPLAY_LIMIT 0. Re-NAK and
+replay timer makes the counted resend of the lost flit start a retrain, but
+it does not say whether that resend reaches the lanes before the retrain's
+flush, nor how many retrains one loss may cost. We allow 1 to 3 retrains of
+A, one for the counted resend and two more in case the go-back-N after a
+resume counts again. Only the harness's cycle watchdog of 400,000 core cycles
+without a message transfer decides that the link has stopped.
+
+The null word tests bound the time from the word that makes channel 0's flit
+eligible to that flit's first lane word at A's PHY transmit port. One round
+robin turn is NUM_VC flit times, the lane queue of Flit issue is
+TX_LOOP_WORDS plus one flit of lane words per lane, and we add 24 core cycles
+for the pipeline from the flit mux to the port and for clock phase, which the
+specification does not give. That is 47 cycles at x4, 64.3 at x2, 39.9 at x8
+and 58.6 at NUM_VC 8. The message must then reach B's port within the
+requirements' 12 cycles of receive latency plus 4 cycles of clock phase.
+Every null word is offered in the cycle after the last word, with TVALID
+never low in between, because one cycle without a word makes the flit
+eligible.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 50 30
+
+   * - Test
+     - Stimulus and checks
+     - Status (make test entry)
+   * - replay_limit_zero
+     - REPLAY_LIMIT 0 at A, other registers at reset. A sends 100 messages of
+       1 to 16 slots under backlog, and new data flit 20 reaches B
+       uncorrectable once. Every message must arrive once and in order, a
+       copy of flit 20 must reach A's lanes, A must retrain 1 to 3 times and
+       count the limit at least once
+     - fails at x4, x2 and x8. A retrains 709 to 763 times, no copy of flit
+       20 reaches the lanes and 62 to 68 messages are stuck when the
+       watchdog fires
+   * - replay_limit_zero_renak_off
+     - As replay_limit_zero with RENAK_INTERVAL 0 at A as well
+     - fails at x4, x2 and x8, as replay_limit_zero
+   * - null_words_flit
+     - A's channels 1 and up take 16-slot messages in whole words in every
+       cycle. Channel 0 takes one word of 2 kept slots with TLAST and then a
+       word with no kept slot and TLAST clear in every cycle. Its flit must
+       reach the lanes within the bound and B's port after it
+     - fails at x4, x2 and NUM_VC 8, with no flit of channel 0 in 20,000
+       cycles. Passes at x8 in 36.8 cycles, because three channels are
+       credit bound at x8 over the 400 ns round trip and the arbiter grants
+       the open flit when no flit is eligible
+   * - null_words_open
+     - As null_words_flit with 6 kept slots over two words without TLAST,
+       then 2,000 words with no kept slot and TLAST clear and one with
+       TLAST. Slots 1 to 5 must reach the lanes within the bound of the
+       first null word, B's port must offer slots 1 to 4 before the null
+       words end, and the message must arrive whole
+     - fails at x4, x2 and NUM_VC 8, with nothing of channel 0 sent in the
+       2,000 null words. Passes at x8 in 34.8 cycles, as null_words_flit
+   * - null_words_idle
+     - As null_words_flit with TVALID low after the message, the baseline of
+       the same bound
+     - passes, 20.5 cycles at x4, 23.4 at x2, 16.6 at x8 and 29.1 at
+       NUM_VC 8
 
 Transmit side tests
 -------------------
@@ -5675,7 +5747,9 @@ Known issues and weaknesses
 
 ``dv/mutants/survivors.list`` and ``dv/soak_known_failures.list`` are
 empty, and ``dv/known_failures.list`` holds link_tx_audit_vc2_block (short
-flits under backlog at NUM_VC 2, below). link_mix_s7 left it when the
+flits under backlog at NUM_VC 2, below) and the entries of the replay limit
+and null word tests, which fail on the current RTL (see `Replay limit and
+null word tests`_). link_mix_s7 left it when the
 harness credit rule came to take a step of 128 units as a step forward. link_goodput_s4 and the seven
 soak entries that failed their round trip check left them with the pass
 skid of the reorder engine, and link_lane_training_ready with the configure
@@ -5724,6 +5798,13 @@ reading the code.
        MAX_LANES 8 (seed 1) no number was NAKed more than twice, and none
        went over the bound. In the default build at seed 1 no number was
        NAKed more than once. Open
+   * - null_word_wait leaves a cycle without a word
+     - The harness source offers its next word in the step that takes the
+       last one, and null_word_wait sets its null words up only after the
+       message is taken. Channel 0 therefore offers no word for one cycle,
+       which makes its flit eligible, and the test passes on RTL that holds
+       the flit back behind null words. null_words_flit sets the null words
+       up while the message word is on offer. Open
    * - Short flits under backlog at NUM_VC 2
      - tx_channel_block at NUM_VC 2 and seed 1 sees 94 of 3,473 new data
        flits with 12 or 13 slots (fill 99.71%) while both channels of A offer

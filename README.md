@@ -243,6 +243,17 @@ Not run, or run only in part:
   or a slow credit return has not been found. Either the rule needs the
   qualifier "while no port waits for credit" or the credit return is too
   slow at NUM_VC 2. The default build and NUM_VC 8 give full flits.
+- At REPLAY_LIMIT 0 one lost flit stops the link: A retrains about 700 times
+  in 400,000 core cycles, the lost flit never reaches the lanes again and
+  about 65 of 100 messages are never delivered, at x2, x4 and x8 and with
+  RENAK_INTERVAL 200 or 0 (`make test`, link_replay_limit_zero and its
+  lanes2 and lanes8 entries, listed known failures).
+- A part-filled flit is never sent while its port offers a word with no kept
+  slot and TLAST clear in every cycle and the other channels are backlogged,
+  against Packing and arbitration (`make test`, link_null_words and its
+  lanes2 and vc8 entries, listed known failures). At MAX_LANES 8 the other
+  channels are credit bound and the flit leaves, so link_lanes8_null_words
+  passes.
 - Goodput and duplex_goodput reach 97% with the least round trip at 400 to
   408 ns at every seed from 1 to 40, where earlier designs missed at seeds
   1, 22 and 24 and duplex_goodput at 6, 16, 20, 22, 24 and 28 (first NAKs

@@ -1039,6 +1039,11 @@ const std::vector<TestEntry>& registry() {
       {"lanes_audit_slow_ack", test_lanes_audit_slow_ack},
       {"lanes_audit_cause_race", test_lanes_audit_cause_race},
       {"mix", test_mix},
+      {"replay_limit_zero", [](Checks& c, uint64_t s, bool t) { return test_replay_limit_zero(c, s, t, false); }},
+      {"replay_limit_zero_renak_off", [](Checks& c, uint64_t s, bool t) { return test_replay_limit_zero(c, s, t, true); }},
+      {"null_words_flit", [](Checks& c, uint64_t s, bool t) { return test_null_words(c, s, t, NullWords::kFlit); }},
+      {"null_words_open", [](Checks& c, uint64_t s, bool t) { return test_null_words(c, s, t, NullWords::kOpen); }},
+      {"null_words_idle", [](Checks& c, uint64_t s, bool t) { return test_null_words(c, s, t, NullWords::kIdle); }},
   };
   return tests;
 }

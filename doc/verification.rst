@@ -472,6 +472,12 @@ reorder_d32_l8 and 1 for the others), and tx_seq runs at seed 1.
        cycles, the link must come up one width narrower with no training
        failure at either end, and after the bit is cleared in active and a
        retrain is requested, at full width.
+       In reset_in_detect A's core is reset for 3 to 5 cycles just after its
+       PHY acknowledged the first requests, and the PHY keeps the old
+       acknowledge until 2 to 11 lane cycles after the reset. Every lane
+       must then acknowledge a new request before A enters lock, and no
+       request may rise while the acknowledge is high, judged at every lane
+       edge.
        Training words carry the CRC-32 of bytes 0 to 27
        as zlib computes it. An end that hears nothing fails lock at every
        width and ends in down with the link down event, and sends no more

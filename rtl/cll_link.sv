@@ -79,12 +79,25 @@ module cll_link
   logic [MAX_LANES-1:0] phy_rst_req_core;
 
   cll_sync #(
-      .WIDTH(3 * MAX_LANES)
+      .WIDTH(2 * MAX_LANES)
   ) u_phy_status_sync (
       .clk_i (clk_i),
       .rst_ni(core_rst_n),
-      .d_i   ({phy_lock_i, phy_sig_det_i, phy_rst_ack_i}),
-      .q_o   ({phy_lock_sync, phy_sig_det_sync, phy_rst_ack_sync})
+      .d_i   ({phy_lock_i, phy_sig_det_i}),
+      .q_o   ({phy_lock_sync, phy_sig_det_sync})
+  );
+
+  // The acknowledge reads as high until the PHY's own value is through, so
+  // after a core reset detect waits for the acknowledge of a request that the
+  // reset withdrew to drop before it raises a new one
+  cll_sync #(
+      .WIDTH      (MAX_LANES),
+      .RESET_VALUE('1)
+  ) u_phy_rst_ack_sync (
+      .clk_i (clk_i),
+      .rst_ni(core_rst_n),
+      .d_i   (phy_rst_ack_i),
+      .q_o   (phy_rst_ack_sync)
   );
 
   // A lane reset alone sends the link through retrain

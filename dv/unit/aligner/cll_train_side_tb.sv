@@ -65,13 +65,24 @@ module cll_train_side_tb
   logic [MAX_LANES-1:0] rst_req_core;
   logic lane_rst_core_n;
 
+  // Synchronizers as in cll_link
   cll_sync #(
-      .WIDTH(3 * MAX_LANES)
+      .WIDTH(2 * MAX_LANES)
   ) u_status_sync (
       .clk_i (clk_i),
       .rst_ni(core_rst_n),
-      .d_i   ({phy_lock_i, phy_sig_det_i, phy_rst_ack_i}),
-      .q_o   ({lock_sync, sig_det_sync, rst_ack_sync})
+      .d_i   ({phy_lock_i, phy_sig_det_i}),
+      .q_o   ({lock_sync, sig_det_sync})
+  );
+
+  cll_sync #(
+      .WIDTH      (MAX_LANES),
+      .RESET_VALUE('1)
+  ) u_rst_ack_sync (
+      .clk_i (clk_i),
+      .rst_ni(core_rst_n),
+      .d_i   (phy_rst_ack_i),
+      .q_o   (rst_ack_sync)
   );
 
   cll_sync #(

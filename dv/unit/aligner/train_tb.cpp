@@ -74,6 +74,10 @@ struct Phy {
   // Acknowledge withheld while set, and the request seen at the last edge
   std::array<bool, kLanes> hold_ack{};
   std::array<bool, kLanes> last_req{};
+  // Lane cycles from a request to its acknowledge, and a time before which
+  // an acknowledge does not fall
+  int ack_delay = 5;
+  int64_t ack_kept_until = 0;
 };
 
 // Receive check of one end: flit numbers increase, data matches the pattern
@@ -195,6 +199,15 @@ class Bench {
   // End s's PHY lane withholds its reset acknowledge while on is set
   void hold_ack(int s, int lane, bool on) { phy_[s].hold_ack[lane] = on; }
 
+  void set_ack_delay(int s, int cycles) { phy_[s].ack_delay = cycles; }
+  void keep_ack_until(int s, int64_t time) { phy_[s].ack_kept_until = time; }
+  bool any_ack(int s) const {
+    for (bool a : phy_[s].ack) {
+      if (a) return true;
+    }
+    return false;
+  }
+
   // Words towards end s are lost on every lane while lock and signal stay up
   void mute(int s, bool on) { mute_[s] = on; }
 
@@ -261,6 +274,10 @@ class Bench {
   // a reset of the end and for 8 lane cycles after it are not judged.
   std::array<int, 2> req_withdrawn{};
   std::array<int, 2> req_early{};
+  // Requests that rise at the port while the acknowledge is high, judged at
+  // every lane edge, and acknowledges given, per lane
+  std::array<int, 2> req_early_any{};
+  std::array<std::array<int, kLanes>, 2> acks_given{};
   std::array<int, 2> ts_bad_check{};
   std::array<bool, 2> down{};
   // Words sent in the first lane cycles after a training step ends in
@@ -356,13 +373,17 @@ class Bench {
         if (phy.last_req[j] && !r && !phy.ack[j]) req_withdrawn[s]++;
         if (!phy.last_req[j] && r && phy.ack[j]) req_early[s]++;
       }
+      if (!phy.last_req[j] && r && phy.ack[j]) req_early_any[s]++;
       phy.last_req[j] = r;
       if (r && !phy.ack[j]) {
         phy.lock[j] = false;
-        if (!phy.hold_ack[j] && ++phy.count[j] >= 5) {
+        if (!phy.hold_ack[j] && ++phy.count[j] >= phy.ack_delay) {
           phy.ack[j] = true;
           phy.count[j] = 0;
+          acks_given[s][j]++;
         }
+      } else if (!r && phy.ack[j] && now_ < phy.ack_kept_until) {
+        phy.count[j] = 0;
       } else if (!r && phy.ack[j]) {
         if (++phy.count[j] >= 3) {
           phy.ack[j] = false;
@@ -1301,6 +1322,52 @@ void disable_in_training(uint32_t seed, bool configure, Checks& checks) {
   }
 }
 
+// A core reset of end A in its first detect, 0 to 2 core cycles after its PHY
+// acknowledged the reset requests, 3 to 5 core cycles long. The PHY acknowledges
+// 3 to 40 lane cycles after a request and keeps the old acknowledge until 2 to
+// 11 lane cycles after the reset ends. A must wait for that acknowledge to
+// drop, then raise each request again and train only after a new handshake.
+void reset_in_detect(uint32_t seed, Checks& checks) {
+  const std::string tag = "core reset in detect:";
+  std::mt19937 rng(seed);
+  Bench b(seed);
+  b.init();
+  b.set_ack_delay(0, 3 + int(rng() % 38));
+  b.run(20);
+  b.release(0);
+  b.release(1);
+  b.run(20);
+  b.end(0).link_enable_i = 1;
+  b.end(1).link_enable_i = 1;
+
+  bool acked = b.run_until(2000, [&] { return b.any_ack(0); });
+  checks.check(acked, tag + " end A's PHY acknowledges the first requests");
+  if (!acked) return;
+  b.run(int64_t(rng() % 3));
+  b.keep_ack_until(0, INT64_MAX);
+  const auto acks = b.acks_given[0];
+  const int early = b.req_early_any[0];
+  b.pulse(0, b.now(), int64_t(3 + rng() % 3) * kCorePs, true, false);
+  bool released = b.run_until(100, [&] { return b.pulse_done(0); });
+  b.keep_ack_until(0, b.now() + int64_t(2 + rng() % 10) * kLanePs);
+  bool locking = b.run_until(5000, [&] { return b.end(0).state_o == kLock; });
+  checks.check(released && locking, tag + " end A leaves detect after the reset");
+  int renewed = 0;
+  for (int j = 0; j < kLanes; j++) renewed += b.acks_given[0][j] > acks[j];
+  checks.check(renewed == kLanes, tag + " every lane acknowledged a new request before lock",
+               std::to_string(renewed) + " of " + std::to_string(kLanes));
+  checks.check(b.req_early_any[0] == early, tag + " no request raised while the old acknowledge is high",
+               std::to_string(b.req_early_any[0] - early));
+
+  const int before[2] = {b.rx[0].flits, b.rx[1].flits};
+  bool flowing = b.run_until(60000, [&] {
+    return both_active(b) && b.rx[0].flits > before[0] + 100 && b.rx[1].flits > before[1] + 100;
+  });
+  checks.check(flowing, tag + " link comes up with flits both ways");
+  checks.check(b.req_early_any[0] == early && b.req_withdrawn[0] == 0,
+               tag + " no request raised early or dropped before its acknowledge later on");
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -1327,6 +1394,7 @@ int main(int argc, char** argv) {
   reset_unacknowledged(seed + 13, checks);
   disable_in_training(seed + 14, false, checks);
   disable_in_training(seed + 15, true, checks);
+  reset_in_detect(seed + 17, checks);
   std::printf("%d passed, %d failed\n", checks.passed, checks.failed);
   return checks.failed == 0 ? 0 : 1;
 }

@@ -1723,6 +1723,12 @@ the counter and log layout.
      - retrains
      - no
      - no
+   * - Bad flits made of training words only, 16 in a row
+     - link training
+     - Retrain
+     - retrains
+     - no
+     - no
    * - Training failure at a width above x1
      - link training
      - Next narrower width

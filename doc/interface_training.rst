@@ -321,6 +321,12 @@ Retrain
    * - ``retrain_bad_flits`` bad flits in a row, each with a training word
      - a good flit or a bad flit without a training word restarts the count,
        and zero turns this cause off
+   * - 16 bad flits in a row, each made of training words only (every lane
+       word of the width in every column of the flit)
+     - the partner went back through training after its marker. Any other
+       flit restarts the count. This cause is always on, and 16 is one more
+       than the largest ``retrain_bad_flits``, so while the bad-flit cause is
+       on it comes first
    * - No flit framed within ``train_timeout`` cycles of entering active
      - the partner's start marker was lost or the partner is still training,
        and zero turns this cause off
@@ -361,7 +367,14 @@ training words as in configure. From the partner's marker on, a lane word
 counts as a training word only inside a flit that failed its CRC, so payload
 that happens to look like a training word causes nothing. A partner that
 retrains after its marker has arrived is therefore seen from active as bad
-flits holding training words, which ends in a retrain here too.
+flits holding training words, and once its lanes carry training words again
+every lane word of those flits is one. Symbol errors practically never turn
+data into a training word, whose 64-bit sync pattern and 32-bit check must
+both be right, so 16 such flits in a row retrain us even with
+``retrain_bad_flits`` at 0. For example, with ``retrain_bad_flits`` at 0 on
+our side and ``retrain_req`` written at the partner while nothing is in
+flight, the partner's TS_LOCK columns fill 16 of our flits in 32 lane clock
+cycles at x4, we retrain, and both sides meet again in lock.
 
 A receive lane may take no word for a while (valid low) with its lock and
 signal detect up. The other lanes of the width keep delivering, and their

@@ -472,7 +472,11 @@ reorder_d32_l8 and 1 for the others), and tx_seq runs at seed 1.
        cycles, the link must come up one width narrower with no training
        failure at either end, and after the bit is cleared in active and a
        retrain is requested, at full width.
-       In reset_in_detect A's core is reset for 3 to 5 cycles just after its
+       In partner_retrain_quiet A runs with RETRAIN_BAD_FLITS 0 and B with a
+       training timeout of 5000, no retrain may start on the clean link, and
+       after a retrain requested at B, A must retrain within 3000 cycles and
+       the link come back at full width with no training failure. In
+       reset_in_detect A's core is reset for 3 to 5 cycles just after its
        PHY acknowledged the first requests, and the PHY keeps the old
        acknowledge until 2 to 11 lane cycles after the reset. Every lane
        must then acknowledge a new request before A enters lock, and no

@@ -215,6 +215,7 @@ package cll_gf_pkg;
   typedef struct packed {
     cll_lcw_t lcw;
     logic train_seen;
+    logic train_all;
     logic crc_fail;
     logic clean;
   } cll_dec_entry_t;

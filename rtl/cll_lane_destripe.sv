@@ -17,12 +17,14 @@ module cll_lane_destripe
     input logic                             col_valid_i,
     input logic                             col_first_i,
     input logic                             col_train_seen_i,
+    input logic                             col_train_all_i,
     input logic [MAX_LANES-1:0][LANE_W-1:0] col_words_i,
 
     // Core beats
     output logic      beat_valid_o,
     output cll_beat_t beat_o,
-    output logic      beat_train_seen_o
+    output logic      beat_train_seen_o,
+    output logic      beat_train_all_o
 );
 
   localparam int unsigned COL_W = LANE_IDX_W + 1;
@@ -85,6 +87,7 @@ module cll_lane_destripe
   // Earlier columns of the beat
   logic [MAX_LANES-1:0][LANE_W-1:0] seg_q;
   logic seen_q;
+  logic all_q;
 
   always_ff @(posedge clk_i) begin
     for (int j = 0; j < MAX_LANES; j++) begin
@@ -97,8 +100,10 @@ module cll_lane_destripe
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       seen_q <= 1'b0;
+      all_q  <= 1'b0;
     end else if (take) begin
       seen_q <= beat_end ? 1'b0 : ((seen_q && (col_now != '0)) || col_train_seen_i);
+      all_q  <= !beat_end && (all_q || (col_now == '0)) && col_train_all_i;
     end
   end
 
@@ -117,6 +122,7 @@ module cll_lane_destripe
 
   assign beat_valid_o = beat_end;
   assign beat_train_seen_o = beat_end && (col_train_seen_i || (seen_q && (col_now != '0)));
+  assign beat_train_all_o = beat_end && col_train_all_i && (all_q || (col_now == '0));
 
   logic unused_ctrl;
   assign unused_ctrl = ^{
@@ -134,6 +140,7 @@ module cll_lane_destripe
                     clk_i, rst_ni)
   `CLL_ASSERT(first_with_last_only_at_one_beat_a,
               !(beat_o.first && beat_o.last) || (BEATS_PER_FLIT == 1), clk_i, rst_ni)
+  `CLL_ASSERT(train_all_is_seen_a, !beat_train_all_o || beat_train_seen_o, clk_i, rst_ni)
   `CLL_ASSERT_KNOWN(beat_valid_known_a, beat_valid_o, clk_i, rst_ni)
 
 endmodule

@@ -191,12 +191,15 @@ module cll_link
   logic col_valid;
   logic col_first;
   logic col_train_seen;
+  logic col_train_all;
   logic [MAX_LANES-1:0][LANE_W-1:0] col_words;
   logic rx_beat_valid;
   logic rx_beat_train_seen;
+  logic rx_beat_train_all;
   cll_beat_t rx_beat;
   logic dec_valid;
   cll_rx_beat_t dec_beat;
+  logic dec_train_all;
   logic rel_valid;
   cll_rx_beat_t rel_beat;
 
@@ -344,6 +347,7 @@ module cll_link
       .col_valid_o     (col_valid),
       .col_first_o     (col_first),
       .col_train_seen_o(col_train_seen),
+      .col_train_all_o (col_train_all),
       .col_words_o     (col_words)
   );
 
@@ -354,10 +358,12 @@ module cll_link
       .col_valid_i      (col_valid),
       .col_first_i      (col_first),
       .col_train_seen_i (col_train_seen),
+      .col_train_all_i  (col_train_all),
       .col_words_i      (col_words),
       .beat_valid_o     (rx_beat_valid),
       .beat_o           (rx_beat),
-      .beat_train_seen_o(rx_beat_train_seen)
+      .beat_train_seen_o(rx_beat_train_seen),
+      .beat_train_all_o (rx_beat_train_all)
   );
 
   cll_rx_decode u_rx_decode (
@@ -367,8 +373,10 @@ module cll_link
       .beat_valid_i     (rx_beat_valid),
       .beat_i           (rx_beat),
       .beat_train_seen_i(rx_beat_train_seen),
+      .beat_train_all_i (rx_beat_train_all),
       .out_valid_o      (dec_valid),
       .out_o            (dec_beat),
+      .out_train_all_o  (dec_train_all),
       .events_o         (dec_events)
   );
 
@@ -439,6 +447,7 @@ module cll_link
       .lane_silent_o   (lane_silent),
       .dec_valid_i     (dec_valid),
       .dec_i           (dec_beat),
+      .dec_train_all_i (dec_train_all),
       .replay_retrain_i(replay_retrain),
       .rx_expected_i   (rx_expected),
       .link_ctrl_o     (link_ctrl),

@@ -51,6 +51,7 @@ module cll_ltssm
     // Retrain causes and receive state
     input logic                     dec_valid_i,
     input cll_rx_beat_t             dec_i,
+    input logic                     dec_train_all_i,
     input logic                     replay_retrain_i,
     input logic         [SEQ_W-1:0] rx_expected_i,
 
@@ -184,6 +185,7 @@ module cll_ltssm
   logic lock_lost;
   logic partner_withdrawn;
   logic marker_lost;
+  logic partner_training;
   logic deskew_lost;
   logic step_lane_drop;
   logic [MAX_LANES-1:0] lane_silent;
@@ -211,11 +213,13 @@ module cll_ltssm
       .partner_unready_i  (any_unready_word),
       .dec_valid_i        (dec_valid_i),
       .dec_i              (dec_i),
+      .dec_train_all_i    (dec_train_all_i),
       .replay_retrain_i   (replay_retrain_i),
       .retrain_cause_o    (retrain_cause),
       .lock_lost_o        (lock_lost),
       .partner_withdrawn_o(partner_withdrawn),
       .marker_lost_o      (marker_lost),
+      .partner_training_o (partner_training),
       .deskew_lost_o      (deskew_lost),
       .step_lane_drop_o   (step_lane_drop),
       .lane_silent_o      (lane_silent)
@@ -562,6 +566,9 @@ module cll_ltssm
                                             |-> (state_q == LT_RETRAIN) && !active_q, clk_i, rst_ni)
   `CLL_ASSERT(lost_marker_retrains_a, $past(marker_lost && active_q && cfg_i.link_enable)
                                       |-> state_q == LT_RETRAIN, clk_i, rst_ni)
+  `CLL_ASSERT(training_partner_retrains_a, $past(partner_training && active_q && cfg_i.link_enable)
+                                           |-> (state_q == LT_RETRAIN) && events_q.retrain, clk_i,
+              rst_ni)
   `CLL_ASSERT(lost_deskew_retrains_a, $past(deskew_lost && cfg_i.link_enable)
                                       |-> (state_q == LT_RETRAIN) && events_q.lock_loss, clk_i,
               rst_ni)

@@ -37,28 +37,35 @@ module cll_ltssm_causes
 
     input logic         dec_valid_i,
     input cll_rx_beat_t dec_i,
+    input logic         dec_train_all_i,
     input logic         replay_retrain_i,
 
     output logic                 retrain_cause_o,
     output logic                 lock_lost_o,
     output logic                 partner_withdrawn_o,
     output logic                 marker_lost_o,
+    output logic                 partner_training_o,
     output logic                 deskew_lost_o,
     output logic                 step_lane_drop_o,
     output logic [MAX_LANES-1:0] lane_silent_o
 );
 
   localparam int unsigned BAD_W = $bits(cfg_i.retrain_bad_flits);
+  // One more than the largest retrain_bad_flits, so the bad-flit cause, when
+  // it is on, always comes first
+  localparam int unsigned TRAIN_FLITS = 1 << BAD_W;
 
   logic [MAX_LANES-1:0] train_enabled_q, train_enabled_d;
   logic [MAX_LANES-1:0] disable_held_q, disable_held_d;
   logic [BAD_W-1:0] bad_count_q, bad_count_d;
+  logic [$clog2(TRAIN_FLITS+1)-1:0] train_count_q, train_count_d;
   logic [$clog2(MARKER_WAIT+1)-1:0] missing_q, missing_d;
   logic framed_q, framed_d;
 
   logic in_step;
   logic lock_loss;
   logic bad_flits;
+  logic partner_training;
   logic unframed;
   logic partner_withdrawn;
   logic marker_lost;
@@ -71,6 +78,11 @@ module cll_ltssm_causes
   // Causes in active
   assign lock_loss = (align_lanes_i & ~(phy_lock_i & phy_sig_det_i)) != '0;
   assign bad_flits = (cfg_i.retrain_bad_flits != '0) && (bad_count_q >= cfg_i.retrain_bad_flits);
+  // A partner that went back through training after its marker sends only
+  // training words, so our framing turns them into bad flits made of nothing
+  // else. Symbol errors practically never make a valid training word, so this
+  // cause stays on when the bad-flit cause is off.
+  assign partner_training = 32'(train_count_q) >= TRAIN_FLITS;
   // Our marker went out but the partner's never framed a flit here, so the
   // partner is still training or its marker was lost; only a retrain meets it
   assign unframed = !framed_q && timeout_i;
@@ -87,7 +99,7 @@ module cll_ltssm_causes
   // lane that stopped delivering words while its lock stayed up.
   assign deskew_lost = (state_i == LT_ACTIVE) && !deskewed_i;
   assign retrain_cause_o = replay_retrain_i || lock_loss || cfg_i.retrain_req || lane_in_reset_i ||
-      bad_flits || unframed || partner_withdrawn || marker_lost || deskew_lost;
+      bad_flits || partner_training || unframed || partner_withdrawn || marker_lost || deskew_lost;
 
   // Lane loss in lock and configure
   // A lane of our mask that goes down in configure, or a lane reset in lock
@@ -109,6 +121,7 @@ module cll_ltssm_causes
     train_enabled_d = train_enabled_q;
     disable_held_d  = disable_held_q;
     bad_count_d     = bad_count_q;
+    train_count_d   = train_count_q;
     missing_d       = missing_q;
     framed_d        = framed_q || ((state_i == LT_ACTIVE) && dec_valid_i);
 
@@ -136,10 +149,16 @@ module cll_ltssm_causes
       end else begin
         bad_count_d = '0;
       end
+      if (!dec_i.status.good && dec_train_all_i) begin
+        train_count_d = partner_training ? train_count_q : train_count_q + 1'b1;
+      end else begin
+        train_count_d = '0;
+      end
     end
 
     if (active_start_i) begin
       bad_count_d    = '0;
+      train_count_d  = '0;
       missing_d      = '0;
       framed_d       = 1'b0;
       disable_held_d = '0;
@@ -155,12 +174,14 @@ module cll_ltssm_causes
       train_enabled_q <= '0;
       disable_held_q  <= '0;
       bad_count_q     <= '0;
+      train_count_q   <= '0;
       missing_q       <= '0;
       framed_q        <= 1'b0;
     end else begin
       train_enabled_q <= train_enabled_d;
       disable_held_q  <= disable_held_d;
       bad_count_q     <= bad_count_d;
+      train_count_q   <= train_count_d;
       missing_q       <= missing_d;
       framed_q        <= framed_d;
     end
@@ -169,6 +190,7 @@ module cll_ltssm_causes
   assign lock_lost_o         = lock_loss || deskew_lost;
   assign partner_withdrawn_o = partner_withdrawn;
   assign marker_lost_o       = marker_lost;
+  assign partner_training_o  = partner_training;
   assign deskew_lost_o       = deskew_lost;
 
   logic unused_inputs;
@@ -189,6 +211,12 @@ module cll_ltssm_causes
 
   // Checks
   `CLL_ASSERT(missing_in_range_a, 32'(missing_q) <= MARKER_WAIT, clk_i, rst_ni)
+  `CLL_ASSERT(train_count_in_range_a, 32'(train_count_q) <= TRAIN_FLITS, clk_i, rst_ni)
+  `CLL_ASSERT(train_all_is_seen_a,
+              !(dec_valid_i && dec_i.last && dec_train_all_i) || dec_i.status.train_seen, clk_i,
+              rst_ni)
+  `CLL_ASSERT(bad_flits_first_a, !partner_training || bad_flits || (cfg_i.retrain_bad_flits == '0),
+              clk_i, rst_ni)
   `CLL_ASSERT_NEVER(held_lane_in_active_a, (disable_held_q != '0) && (state_i == LT_ACTIVE), clk_i,
                     rst_ni)
   `CLL_ASSERT(active_start_in_configure_a, !active_start_i || (state_i == LT_CONFIGURE), clk_i,

@@ -38,6 +38,7 @@ module cll_rx_aligner
     output logic                             col_valid_o,
     output logic                             col_first_o,
     output logic                             col_train_seen_o,
+    output logic                             col_train_all_o,
     output logic [MAX_LANES-1:0][LANE_W-1:0] col_words_o
 );
 
@@ -248,6 +249,7 @@ module cll_rx_aligner
   logic col_valid_q;
   logic col_first_q;
   logic col_train_seen_q;
+  logic col_train_all_q;
   logic [MAX_LANES-1:0][LANE_W-1:0] col_words_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -257,12 +259,14 @@ module cll_rx_aligner
       col_valid_q      <= 1'b0;
       col_first_q      <= 1'b0;
       col_train_seen_q <= 1'b0;
+      col_train_all_q  <= 1'b0;
     end else begin
       ts_col_q         <= col && !flit_mode_q && !clear;
       ts_valid_q       <= {MAX_LANES{col && !flit_mode_q && !clear}} & lanes_i & head_ts;
       col_valid_q      <= col && flit_mode_q && !clear;
       col_first_q      <= col && flit_mode_q && !clear && (col_count_q == '0);
       col_train_seen_q <= col && flit_mode_q && !clear && ((lanes_i & head_ts) != '0);
+      col_train_all_q  <= col && flit_mode_q && !clear && ((lanes_i & ~head_ts) == '0);
     end
   end
 
@@ -279,6 +283,7 @@ module cll_rx_aligner
   assign col_valid_o = col_valid_q;
   assign col_first_o = col_first_q;
   assign col_train_seen_o = col_train_seen_q;
+  assign col_train_all_o = col_train_all_q;
   assign col_words_o = col_words_q;
 
   for (genvar p = 0; p < MAX_LANES; p++) begin : g_ts
@@ -304,6 +309,8 @@ module cll_rx_aligner
   `CLL_ASSERT(first_only_with_valid_a, !col_first_o || col_valid_o, clk_i, rst_ni)
   `CLL_ASSERT_NEVER(ts_in_flit_mode_a, (ts_valid_o != '0) && col_valid_o, clk_i, rst_ni)
   `CLL_ASSERT(ts_only_in_column_a, (ts_valid_o == '0) || ts_col_o, clk_i, rst_ni)
+  `CLL_ASSERT(train_all_is_seen_a, !col_train_all_o || (col_train_seen_o && col_valid_o), clk_i,
+              rst_ni)
   `CLL_ASSERT_KNOWN(col_valid_known_a, col_valid_o, clk_i, rst_ni)
 
 endmodule

@@ -19,8 +19,10 @@ module cll_rx_decode
     input  logic            beat_valid_i,
     input  cll_beat_t       beat_i,
     input  logic            beat_train_seen_i,
+    input  logic            beat_train_all_i,
     output logic            out_valid_o,
     output cll_rx_beat_t    out_o,
+    output logic            out_train_all_o,
     output cll_dec_events_t events_o
 );
 
@@ -56,19 +58,27 @@ module cll_rx_decode
   logic train_now;
   logic train_run_q;
   logic train_flit_q;
+  logic all_now;
+  logic all_run_q;
+  logic all_flit_q;
   cll_lcw_t lcw_raw_q;
 
   assign train_now = beat_train_seen_i || (!beat_i.first && train_run_q);
+  assign all_now   = beat_train_all_i && (beat_i.first || all_run_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       train_run_q  <= 1'b0;
       train_flit_q <= 1'b0;
+      all_run_q    <= 1'b0;
+      all_flit_q   <= 1'b0;
       lcw_raw_q    <= '0;
     end else if (beat_valid_i && !flush_i) begin
       train_run_q <= train_now;
+      all_run_q   <= all_now;
       if (beat_i.last) begin
         train_flit_q <= train_now;
+        all_flit_q   <= all_now;
         lcw_raw_q    <= beat_i.data[8*LCW_OFFSET+:LCW_BITS];
       end
     end
@@ -127,6 +137,7 @@ module cll_rx_decode
   always_comb begin
     push_entry.lcw        = lcw_raw_q;
     push_entry.train_seen = train_flit_q;
+    push_entry.train_all  = all_flit_q;
     push_entry.crc_fail   = (crc_raw_residue != CRC_RESIDUE);
     push_entry.clean      = syn_clean;
   end
@@ -375,6 +386,7 @@ module cll_rx_decode
   cll_rx_beat_t out_d;
   logic out_valid_q;
   cll_rx_beat_t out_q;
+  logic out_train_all_q;
   cll_dec_events_t events_q;
 
   assign emit = (!flush_i || mid_flit) && head_beat_valid && (mid_flit || head_ready);
@@ -401,16 +413,18 @@ module cll_rx_decode
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      emit_index_q <= '0;
-      out_valid_q  <= 1'b0;
-      out_q        <= '0;
-      events_q     <= '0;
+      emit_index_q    <= '0;
+      out_valid_q     <= 1'b0;
+      out_q           <= '0;
+      out_train_all_q <= 1'b0;
+      events_q        <= '0;
     end else begin
       out_valid_q <= emit;
       events_q    <= '0;
       if (emit) begin
-        emit_index_q <= emit_last ? '0 : emit_index_q + 1'b1;
-        out_q        <= out_d;
+        emit_index_q    <= emit_last ? '0 : emit_index_q + 1'b1;
+        out_q           <= out_d;
+        out_train_all_q <= head_entry.train_all;
       end
       if (emit && !mid_flit) begin
         events_q.flit              <= 1'b1;
@@ -421,9 +435,10 @@ module cll_rx_decode
     end
   end
 
-  assign out_valid_o = out_valid_q;
-  assign out_o       = out_q;
-  assign events_o    = events_q;
+  assign out_valid_o     = out_valid_q;
+  assign out_o           = out_q;
+  assign out_train_all_o = out_train_all_q;
+  assign events_o        = events_q;
 
   // Input framing
   logic [BEAT_IDX_W-1:0] in_index_q;
@@ -472,6 +487,8 @@ module cll_rx_decode
       out_in_flit_q <= !out_q.last;
     end
   end
+
+  `CLL_ASSERT(train_all_is_seen_a, !out_train_all_q || out_q.status.train_seen, clk_i, rst_ni)
 
   // No flush cuts a flit at the output
   `CLL_ASSERT(out_first_opens_a, !out_valid_q || (out_q.first == !out_in_flit_q), clk_i, rst_ni)

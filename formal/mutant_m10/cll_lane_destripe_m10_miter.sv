@@ -6,13 +6,14 @@ module cll_lane_destripe_m10_miter
     input logic clk_i,
     input logic reset_request_ni,
 
-    input logic                             flush_i,
-    input logic [          WIDTH_LOG_W-1:0] width_log2_i,
-    input logic [MAX_LANES-1:0][LANE_IDX_W-1:0] rx_lane_map_i,
-    input logic                             col_valid_i,
-    input logic                             col_first_i,
-    input logic                             col_train_seen_i,
-    input logic [MAX_LANES-1:0]             col_bit_i
+    input logic                                   flush_i,
+    input logic [WIDTH_LOG_W-1:0]                 width_log2_i,
+    input logic [  MAX_LANES-1:0][LANE_IDX_W-1:0] rx_lane_map_i,
+    input logic                                   col_valid_i,
+    input logic                                   col_first_i,
+    input logic                                   col_train_seen_i,
+    input logic                                   col_train_all_i,
+    input logic [  MAX_LANES-1:0]                 col_bit_i
 );
 
   // Reset held over the first two cycles, then free
@@ -29,7 +30,8 @@ module cll_lane_destripe_m10_miter
 
   // The aligner's column stream. After reset and after a flush the first
   // column it delivers is a first column, and from there every flit's first
-  // column is marked and no other. Width and lane map were set at least a
+  // column is marked and no other. A column of training words only is also
+  // a column with a training word. Width and lane map were set at least a
   // cycle before a column and hold while the stream is open. The link checks
   // the same rules with cll_link_mutant_rules.
   localparam int unsigned POS_W = $clog2(SEGMENTS);
@@ -77,6 +79,7 @@ module cll_lane_destripe_m10_miter
   always_comb begin
     width_range_a : assume ((1 << width_log2_i) <= MAX_LANES);
     first_only_with_valid_a : assume (!col_first_i || col_valid_i);
+    all_only_with_seen_a : assume (!col_train_all_i || (col_train_seen_i && col_valid_i));
     if (rst_n && col_valid_i) begin
       if (stream_open_q) begin
         first_at_flit_start_a : assume (col_first_i == (position_q == '0));
@@ -111,6 +114,8 @@ module cll_lane_destripe_m10_miter
   cll_beat_t beat_mutant;
   logic seen_gold;
   logic seen_mutant;
+  logic all_gold;
+  logic all_mutant;
 
   cll_lane_destripe u_gold (
       .clk_i            (clk_i),
@@ -119,10 +124,12 @@ module cll_lane_destripe_m10_miter
       .col_valid_i      (col_valid_i),
       .col_first_i      (col_first_i),
       .col_train_seen_i (col_train_seen_i),
+      .col_train_all_i  (col_train_all_i),
       .col_words_i      (col_words),
       .beat_valid_o     (valid_gold),
       .beat_o           (beat_gold),
-      .beat_train_seen_o(seen_gold)
+      .beat_train_seen_o(seen_gold),
+      .beat_train_all_o (all_gold)
   );
 
   cll_lane_destripe_m10 u_mutant (
@@ -132,10 +139,12 @@ module cll_lane_destripe_m10_miter
       .col_valid_i      (col_valid_i),
       .col_first_i      (col_first_i),
       .col_train_seen_i (col_train_seen_i),
+      .col_train_all_i  (col_train_all_i),
       .col_words_i      (col_words),
       .beat_valid_o     (valid_mutant),
       .beat_o           (beat_mutant),
-      .beat_train_seen_o(seen_mutant)
+      .beat_train_seen_o(seen_mutant),
+      .beat_train_all_o (all_mutant)
   );
 
   // Equal outputs in every cycle out of reset, the beat where it is valid
@@ -145,6 +154,7 @@ module cll_lane_destripe_m10_miter
       if (valid_gold) begin
         beat_equal_a : assert (beat_gold == beat_mutant);
         seen_equal_a : assert (seen_gold == seen_mutant);
+        all_equal_a : assert (all_gold == all_mutant);
       end
     end
   end

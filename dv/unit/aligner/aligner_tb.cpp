@@ -237,6 +237,7 @@ void run_case(const Case& c, Checks& checks, bool with_flush) {
   int beat_errors = 0;
   int first_last_errors = 0;
   int train_seen_errors = 0;
+  int train_all_errors = 0;
   int latency_errors = 0;
   int ts_columns = 0;
   int ts_set_errors = 0;
@@ -337,6 +338,8 @@ void run_case(const Case& c, Checks& checks, bool with_flush) {
         }
         bool expect_seen = flit_has_ts[f] && flit_ts_segment[f] / kLanes == b;
         if (bool(tb->beat_train_seen_o) != expect_seen) train_seen_errors++;
+        // A flit holds at most one training word here, never a beat of them
+        if (tb->beat_train_all_o) train_all_errors++;
       } else {
         beat_errors++;
       }
@@ -374,6 +377,8 @@ void run_case(const Case& c, Checks& checks, bool with_flush) {
   checks.check(first_last_errors == 0, tag + " first and last marks");
   checks.check(train_seen_errors == 0, tag + " training word seen in payload",
                std::to_string(train_seen_errors));
+  checks.check(train_all_errors == 0, tag + " no payload beat taken for training words only",
+               std::to_string(train_all_errors));
   checks.check(latency_errors == 0, tag + " column latency one cycle",
                std::to_string(latency_errors));
   checks.check(cycle < watchdog, tag + " finished before the cycle watchdog");

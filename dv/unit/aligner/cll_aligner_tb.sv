@@ -29,9 +29,11 @@ module cll_aligner_tb
     output logic                 beat_first_o,
     output logic                 beat_last_o,
     output logic [BEAT_BITS-1:0] beat_data_o,
-    output logic                 beat_train_seen_o
+    output logic                 beat_train_seen_o,
+    output logic                 beat_train_all_o
 );
 
+  logic col_train_all;
   cll_link_ctrl_t link_ctrl;
   cll_ts_word_t [MAX_LANES-1:0] ts;
   logic [MAX_LANES-1:0][LANE_W-1:0] col_words;
@@ -64,6 +66,7 @@ module cll_aligner_tb
       .col_valid_o     (col_valid_o),
       .col_first_o     (col_first_o),
       .col_train_seen_o(col_train_seen_o),
+      .col_train_all_o (col_train_all),
       .col_words_o     (col_words)
   );
 
@@ -74,10 +77,12 @@ module cll_aligner_tb
       .col_valid_i      (col_valid_o),
       .col_first_i      (col_first_o),
       .col_train_seen_i (col_train_seen_o),
+      .col_train_all_i  (col_train_all),
       .col_words_i      (col_words),
       .beat_valid_o     (beat_valid_o),
       .beat_o           (beat),
-      .beat_train_seen_o(beat_train_seen_o)
+      .beat_train_seen_o(beat_train_seen_o),
+      .beat_train_all_o (beat_train_all_o)
   );
 
   for (genvar p = 0; p < MAX_LANES; p++) begin : g_ts

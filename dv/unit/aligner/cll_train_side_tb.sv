@@ -19,6 +19,7 @@ module cll_train_side_tb
     input logic [MAX_LANES-1:0] lane_disable_i,
     input logic [         19:0] train_timeout_i,
     input logic                 retrain_req_i,
+    input logic [          3:0] retrain_bad_flits_i,
 
     output logic [MAX_LANES-1:0][LANE_W-1:0] phy_tx_data_o,
     output logic [MAX_LANES-1:0]             phy_tx_valid_o,
@@ -111,7 +112,7 @@ module cll_train_side_tb
     cfg.retrain_req       = retrain_req_i;
     cfg.lane_disable      = lane_disable_i;
     cfg.train_timeout     = train_timeout_i;
-    cfg.retrain_bad_flits = 4'd4;
+    cfg.retrain_bad_flits = retrain_bad_flits_i;
   end
 
   cll_link_ctrl_t link_ctrl;
@@ -219,9 +220,11 @@ module cll_train_side_tb
   logic col_valid;
   logic col_first;
   logic col_train_seen;
+  logic col_train_all;
   logic [MAX_LANES-1:0][LANE_W-1:0] col_words;
   cll_beat_t rx_beat;
   logic rx_beat_train_seen;
+  logic rx_beat_train_all;
 
   cll_rx_aligner u_rx_aligner (
       .clk_i           (clk_i),
@@ -240,6 +243,7 @@ module cll_train_side_tb
       .col_valid_o     (col_valid),
       .col_first_o     (col_first),
       .col_train_seen_o(col_train_seen),
+      .col_train_all_o (col_train_all),
       .col_words_o     (col_words)
   );
 
@@ -250,23 +254,29 @@ module cll_train_side_tb
       .col_valid_i      (col_valid),
       .col_first_i      (col_first),
       .col_train_seen_i (col_train_seen),
+      .col_train_all_i  (col_train_all),
       .col_words_i      (col_words),
       .beat_valid_o     (rx_beat_valid_o),
       .beat_o           (rx_beat),
-      .beat_train_seen_o(rx_beat_train_seen)
+      .beat_train_seen_o(rx_beat_train_seen),
+      .beat_train_all_o (rx_beat_train_all)
   );
 
   // Stand-in for the decode section: a flit that carried a training word is
   // reported bad, as its CRC would fail
   logic flit_seen_q;
+  logic flit_all_q;
   logic dec_valid;
   cll_rx_beat_t dec;
+  logic dec_train_all;
 
   always_ff @(posedge clk_i or negedge core_rst_n) begin
     if (!core_rst_n) begin
       flit_seen_q <= 1'b0;
+      flit_all_q  <= 1'b0;
     end else if (rx_beat_valid_o) begin
       flit_seen_q <= !rx_beat.last && (flit_seen_q || rx_beat_train_seen);
+      flit_all_q  <= !rx_beat.last && (flit_all_q || rx_beat.first) && rx_beat_train_all;
     end
   end
 
@@ -277,6 +287,8 @@ module cll_train_side_tb
     dec.status.good       = !dec.status.train_seen;
     dec_valid             = rx_beat_valid_o && rx_beat.last;
   end
+
+  assign dec_train_all = (flit_all_q || rx_beat.first) && rx_beat_train_all;
 
   cll_ltssm u_ltssm (
       .clk_i           (clk_i),
@@ -301,6 +313,7 @@ module cll_train_side_tb
       .lane_silent_o   (lane_silent),
       .dec_valid_i     (dec_valid),
       .dec_i           (dec),
+      .dec_train_all_i (dec_train_all),
       .replay_retrain_i(1'b0),
       .rx_expected_i   ('0),
       .link_ctrl_o     (link_ctrl),

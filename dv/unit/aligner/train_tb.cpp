@@ -237,6 +237,7 @@ class Bench {
       e.lane_disable_i = 0;
       e.train_timeout_i = 20000;
       e.retrain_req_i = 0;
+      e.retrain_bad_flits_i = 4;
       e.phy_rx_valid_i = 0;
       e.phy_lock_i = 0;
       e.phy_sig_det_i = 0;
@@ -1322,6 +1323,53 @@ void disable_in_training(uint32_t seed, bool configure, Checks& checks) {
   }
 }
 
+// End A has RETRAIN_BAD_FLITS 0 and end B a training timeout of 5000. B
+// retrains on request while A is in active. A must see B's training words
+// fill its flits and retrain too, so that the link comes back instead of B
+// timing out at every width and going down.
+void partner_retrain_quiet(uint32_t seed, Checks& checks) {
+  const std::string tag = "partner retrain with RETRAIN_BAD_FLITS 0:";
+  Bench b(seed);
+  b.init();
+  b.end(0).retrain_bad_flits_i = 0;
+  b.end(1).train_timeout_i = 5000;
+  b.run(20);
+  b.release(0);
+  b.release(1);
+  b.run(20);
+  b.end(0).link_enable_i = 1;
+  b.end(1).link_enable_i = 1;
+
+  bool trained = b.run_until(40000, [&] { return both_active(b); });
+  checks.check(trained, tag + " both ends reach active");
+  if (!trained) return;
+  b.run(3000);
+  checks.check(b.events[0][event_bit(kEvRetrain)] == 0 && b.events[1][event_bit(kEvRetrain)] == 0,
+               tag + " no retrain on the clean link");
+
+  const int before[2] = {b.rx[0].flits, b.rx[1].flits};
+  b.end(1).retrain_req_i = 1;
+  b.run(1);
+  b.end(1).retrain_req_i = 0;
+  bool follows = b.run_until(3000, [&] { return b.events[0][event_bit(kEvRetrain)] > 0; });
+  checks.check(follows, tag + " end A retrains within 3000 cycles of B's retrain");
+  bool back = b.run_until(60000, [&] {
+    return both_active(b) && b.rx[0].flits > before[0] + 100 && b.rx[1].flits > before[1] + 100;
+  });
+  checks.check(back && !b.down[0] && !b.down[1], tag + " link back with flits both ways",
+               "states " + std::to_string(b.end(0).state_o) + " " + std::to_string(b.end(1).state_o));
+  checks.check((1 << b.end(0).width_log2_o) == kLanes && b.end(0).width_log2_o == b.end(1).width_log2_o,
+               tag + " full width", "x" + std::to_string(1 << b.end(0).width_log2_o));
+  checks.check(b.events[0][event_bit(kEvTrainFail)] == 0 && b.events[1][event_bit(kEvTrainFail)] == 0,
+               tag + " no training failure");
+  for (int s = 0; s < 2; s++) {
+    auto& r = b.rx[s];
+    checks.check(r.bad_data == 0 && r.bad_order == 0,
+                 tag + " flits intact and in order at end " + std::string(1, char('A' + s)),
+                 std::to_string(r.flits) + " flits");
+  }
+}
+
 // A core reset of end A in its first detect, 0 to 2 core cycles after its PHY
 // acknowledged the reset requests, 3 to 5 core cycles long. The PHY acknowledges
 // 3 to 40 lane cycles after a request and keeps the old acknowledge until 2 to
@@ -1394,6 +1442,7 @@ int main(int argc, char** argv) {
   reset_unacknowledged(seed + 13, checks);
   disable_in_training(seed + 14, false, checks);
   disable_in_training(seed + 15, true, checks);
+  partner_retrain_quiet(seed + 16, checks);
   reset_in_detect(seed + 17, checks);
   std::printf("%d passed, %d failed\n", checks.passed, checks.failed);
   return checks.failed == 0 ? 0 : 1;

@@ -30,6 +30,7 @@ module cll_fec_tb
     input logic                 rx_first_i,
     input logic                 rx_last_i,
     input logic                 rx_train_seen_i,
+    input logic                 rx_train_all_i,
     input logic [BEAT_BITS-1:0] rx_data_i,
 
     // Decode section out
@@ -42,6 +43,7 @@ module cll_fec_tb
     output logic                 rx_uncorrectable_o,
     output logic                 rx_corrected_o,
     output logic                 rx_train_seen_o,
+    output logic                 rx_train_all_o,
     output logic [          7:0] rx_corrected_symbols_o,
     output logic [BEAT_BITS-1:0] rx_data_o,
 
@@ -108,8 +110,10 @@ module cll_fec_tb
       .beat_valid_i     (rx_valid_i),
       .beat_i           (rx_beat),
       .beat_train_seen_i(rx_train_seen_i),
+      .beat_train_all_i (rx_train_all_i),
       .out_valid_o      (dec_valid),
       .out_o            (dec_beat),
+      .out_train_all_o  (rx_train_all_o),
       .events_o         (dec_events)
   );
 

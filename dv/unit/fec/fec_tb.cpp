@@ -66,6 +66,7 @@ struct RxFlit {
   Flit sent;
   Flit received;
   bool train_seen = false;
+  bool train_all = false;
   Damage damage = Damage::kClean;
   // Model prediction
   bool uncorrectable = false;
@@ -106,6 +107,7 @@ struct Bench {
     top->rx_first_i = 0;
     top->rx_last_i = 0;
     top->rx_train_seen_i = 0;
+    top->rx_train_all_i = 0;
   }
 
   void set_beat(bool tx, const uint8_t* bytes) {
@@ -321,7 +323,8 @@ struct RxCollector {
   Flit flit;
   uint64_t first_out = 0;
   uint64_t lcw = 0;
-  bool good = false, crc_fail = false, uncorrectable = false, corrected = false, train_seen = false;
+  bool good = false, crc_fail = false, uncorrectable = false, corrected = false, train_seen = false,
+       train_all = false;
   int symbols = 0;
 };
 
@@ -341,7 +344,7 @@ void finish_rx(const RxCollector& out, const RxFlit& expect, bool clean_latency,
 
   bool expect_good = !expect.uncorrectable && !expect.crc_fail;
   bool status_ok = out.good == expect_good && out.uncorrectable == expect.uncorrectable &&
-                   out.train_seen == expect.train_seen && out.good == (!out.crc_fail && !out.uncorrectable);
+                   out.train_seen == expect.train_seen && out.train_all == expect.train_all && out.good == (!out.crc_fail && !out.uncorrectable);
   if (!expect.uncorrectable)
     status_ok = status_ok && out.crc_fail == expect.crc_fail && out.symbols == expect.corrected_symbols &&
                 out.corrected == (expect.corrected_symbols > 0);
@@ -349,11 +352,11 @@ void finish_rx(const RxCollector& out, const RxFlit& expect, bool clean_latency,
     stats->status_mismatch++;
     char text[256];
     std::snprintf(text, sizeof(text),
-                  "status %s flit %" PRIu64 ": good %d crc_fail %d uncorr %d corrected %d symbols %d train %d,"
-                  " model good %d crc_fail %d uncorr %d symbols %d train %d",
+                  "status %s flit %" PRIu64 ": good %d crc_fail %d uncorr %d corrected %d symbols %d train %d/%d,"
+                  " model good %d crc_fail %d uncorr %d symbols %d train %d/%d",
                   damage_name(expect.damage), stats->flits - 1, out.good, out.crc_fail, out.uncorrectable,
-                  out.corrected, out.symbols, out.train_seen, expect_good, expect.crc_fail, expect.uncorrectable,
-                  expect.corrected_symbols, expect.train_seen);
+                  out.corrected, out.symbols, out.train_seen, out.train_all, expect_good, expect.crc_fail,
+                  expect.uncorrectable, expect.corrected_symbols, expect.train_seen, expect.train_all);
     report(stats, text);
   }
 
@@ -390,6 +393,7 @@ RxStats run_rx(Bench& bench, std::vector<RxFlit>& flits, Pace pace, std::mt19937
   RxCollector out;
   size_t next_flit = 0;
   int next_beat = 0;
+  bool all_flit = false;
   int beats_sent = 0;
   bool interrupted = false;
   uint64_t idle = 0;
@@ -427,9 +431,16 @@ RxStats run_rx(Bench& bench, std::vector<RxFlit>& flits, Pace pace, std::mt19937
       bench.top->rx_valid_i = 1;
       bench.top->rx_first_i = next_beat == 0;
       bench.top->rx_last_i = next_beat == kBeats - 1;
-      bench.top->rx_train_seen_i = rng() % 16 == 0;
-      if (next_beat == 0) rx.train_seen = false;
+      // A flit of training words only, or now and then a beat of them
+      if (next_beat == 0) all_flit = rng() % 8 == 0;
+      bench.top->rx_train_all_i = all_flit || rng() % 16 == 0;
+      bench.top->rx_train_seen_i = bench.top->rx_train_all_i || rng() % 16 == 0;
+      if (next_beat == 0) {
+        rx.train_seen = false;
+        rx.train_all = true;
+      }
       rx.train_seen = rx.train_seen || bench.top->rx_train_seen_i;
+      rx.train_all = rx.train_all && bench.top->rx_train_all_i;
       bench.set_beat(false, rx.received.bytes + next_beat * kBeatBytes);
       pacer.sent(bench.cycle);
       beats_sent++;
@@ -458,6 +469,7 @@ RxStats run_rx(Bench& bench, std::vector<RxFlit>& flits, Pace pace, std::mt19937
         out.uncorrectable = bench.top->rx_uncorrectable_o;
         out.corrected = bench.top->rx_corrected_o;
         out.train_seen = bench.top->rx_train_seen_o;
+        out.train_all = bench.top->rx_train_all_o;
         out.symbols = bench.top->rx_corrected_symbols_o;
       }
       if (!out.active) {

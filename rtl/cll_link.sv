@@ -79,12 +79,25 @@ module cll_link
   logic [MAX_LANES-1:0] phy_rst_req_core;
 
   cll_sync #(
-      .WIDTH(3 * MAX_LANES)
+      .WIDTH(2 * MAX_LANES)
   ) u_phy_status_sync (
       .clk_i (clk_i),
       .rst_ni(core_rst_n),
-      .d_i   ({phy_lock_i, phy_sig_det_i, phy_rst_ack_i}),
-      .q_o   ({phy_lock_sync, phy_sig_det_sync, phy_rst_ack_sync})
+      .d_i   ({phy_lock_i, phy_sig_det_i}),
+      .q_o   ({phy_lock_sync, phy_sig_det_sync})
+  );
+
+  // The acknowledge reads as high until the PHY's own value is through, so
+  // after a core reset detect waits for the acknowledge of a request that the
+  // reset withdrew to drop before it raises a new one
+  cll_sync #(
+      .WIDTH      (MAX_LANES),
+      .RESET_VALUE('1)
+  ) u_phy_rst_ack_sync (
+      .clk_i (clk_i),
+      .rst_ni(core_rst_n),
+      .d_i   (phy_rst_ack_i),
+      .q_o   (phy_rst_ack_sync)
   );
 
   // A lane reset alone sends the link through retrain
@@ -178,12 +191,15 @@ module cll_link
   logic col_valid;
   logic col_first;
   logic col_train_seen;
+  logic col_train_all;
   logic [MAX_LANES-1:0][LANE_W-1:0] col_words;
   logic rx_beat_valid;
   logic rx_beat_train_seen;
+  logic rx_beat_train_all;
   cll_beat_t rx_beat;
   logic dec_valid;
   cll_rx_beat_t dec_beat;
+  logic dec_train_all;
   logic rel_valid;
   cll_rx_beat_t rel_beat;
 
@@ -331,6 +347,7 @@ module cll_link
       .col_valid_o     (col_valid),
       .col_first_o     (col_first),
       .col_train_seen_o(col_train_seen),
+      .col_train_all_o (col_train_all),
       .col_words_o     (col_words)
   );
 
@@ -341,10 +358,12 @@ module cll_link
       .col_valid_i      (col_valid),
       .col_first_i      (col_first),
       .col_train_seen_i (col_train_seen),
+      .col_train_all_i  (col_train_all),
       .col_words_i      (col_words),
       .beat_valid_o     (rx_beat_valid),
       .beat_o           (rx_beat),
-      .beat_train_seen_o(rx_beat_train_seen)
+      .beat_train_seen_o(rx_beat_train_seen),
+      .beat_train_all_o (rx_beat_train_all)
   );
 
   cll_rx_decode u_rx_decode (
@@ -354,8 +373,10 @@ module cll_link
       .beat_valid_i     (rx_beat_valid),
       .beat_i           (rx_beat),
       .beat_train_seen_i(rx_beat_train_seen),
+      .beat_train_all_i (rx_beat_train_all),
       .out_valid_o      (dec_valid),
       .out_o            (dec_beat),
+      .out_train_all_o  (dec_train_all),
       .events_o         (dec_events)
   );
 
@@ -426,6 +447,7 @@ module cll_link
       .lane_silent_o   (lane_silent),
       .dec_valid_i     (dec_valid),
       .dec_i           (dec_beat),
+      .dec_train_all_i (dec_train_all),
       .replay_retrain_i(replay_retrain),
       .rx_expected_i   (rx_expected),
       .link_ctrl_o     (link_ctrl),

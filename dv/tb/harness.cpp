@@ -560,31 +560,47 @@ void Channel::clear() {
   for (auto& queue : queue_) queue.clear();
 }
 
-// PHY lane: acknowledge a reset request after a delay, lock after it drops.
-// The request is ignored while the lane logic is in reset.
+// PHY lane: acknowledge a reset request after a delay, lock after the
+// acknowledge drops. The request is ignored while the lane logic is in reset.
 
-void PhyLane::step(bool req, bool lane_lost, bool lane_in_reset) {
+void PhyLane::step(bool req, bool lane_lost, bool lane_in_reset, bool core_in_reset, bool withdraw_allowed) {
   if (lane_in_reset) {
     req_seen = false;
     ack = false;
+    drop_left = 0;
     if (!lock) count = 0;
     return;
   }
+
+  // A request seen again before the acknowledge dropped is the same request
   if (req) {
+    drop_left = 0;
     if (!req_seen) {
       req_seen = true;
-      resets++;
-      count = 0;
+      if (!ack) {
+        resets++;
+        count = 0;
+        if (rng) ack_delay = 1 + ack_min + int((*rng)() % uint64_t(ack_max - ack_min + 1));
+      }
     }
     lock = false;
     if (!ack && !ack_withheld && ++count >= ack_delay) ack = true;
     return;
   }
-  if (req_seen && !ack) violations++;  // request withdrawn before its acknowledge
+
+  if (req_seen && !ack && !withdraw_allowed) violations++;  // request withdrawn before its acknowledge
   if (req_seen) {
     req_seen = false;
-    ack = false;
     count = 0;
+    if (rng && ack)
+      drop_left = drop_min + int((*rng)() % uint64_t(drop_max - drop_min + 1));
+    else
+      ack = false;
+  }
+  if (ack) {
+    if (core_in_reset || --drop_left > 0) return;
+    ack = false;
+    drop_left = 0;
   }
   if (lane_lost) {
     lock = false;

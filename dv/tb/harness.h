@@ -365,13 +365,26 @@ struct PhyLane {
   bool ack_withheld = false;  // no acknowledge while set; the count starts once it is cleared
   bool lock_forced_low = false;    // lock low at the port while set, words and signal detect as usual
   bool signal_forced_low = false;  // signal detect low at the port while set, words and lock as usual
+
+  // Drawn timing, used when rng is set: the acknowledge comes ack_min to ack_max
+  // lane cycles after the request is first seen, and drops drop_min to drop_max
+  // lane cycles after the request has fallen. A request that falls while the core
+  // is in reset keeps its acknowledge until the core reset has ended.
+  std::mt19937_64* rng = nullptr;
+  int ack_min = 3, ack_max = 40;
+  int drop_min = 2, drop_max = 11;
+
   bool ack = false;
   bool lock = false;
   bool req_seen = false;
   int count = 0;
+  int drop_left = 0;  // lane cycles until a held acknowledge drops
   uint64_t violations = 0;
   uint64_t resets = 0;
-  void step(bool req, bool lane_lost, bool lane_in_reset);
+  // core_in_reset holds a dropping acknowledge; withdraw_allowed marks a core
+  // reset, which may take a request down before its acknowledge
+  void step(bool req, bool lane_lost, bool lane_in_reset, bool core_in_reset = false,
+            bool withdraw_allowed = false);
 };
 
 // Decodes one direction's lane words at the sender's PHY transmit port

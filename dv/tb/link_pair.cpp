@@ -415,6 +415,7 @@ void LinkPair::sample_lane(int side) {
   if (!core_reset_[side] && core_logic_in_reset(side) && valid_mask && settled)
     violation(std::string(name) + " phy_tx_valid_o high while the core leaves reset");
   lane_port_rules(side, valid_mask);
+  if (settled) phy_handshake_rules(side, words, valid_mask);
   if (valid_mask || monitor[side].in_flits()) {
     uint64_t column = channel[side].push(words, valid_mask, now_);
     // Words from the random initial state, before the reset has taken hold, are not judged
@@ -434,7 +435,8 @@ void LinkPair::sample_lane(int side) {
   for (int lane = 0; lane < kLanes; lane++) {
     bool request = get_bit(model->phy_rst_req_o, lane) && settled;
     uint64_t resets = phy[side][lane].resets;
-    phy[side][lane].step(request, channel[1 - side].lost[lane], lane_reset_[side] || !settled);
+    phy[side][lane].step(request, channel[1 - side].lost[lane], lane_reset_[side] || !settled, core_reset_[side],
+                         core_logic_in_reset(side));
     if (phy[side][lane].resets != resets) channel[1 - side].phy_reset(lane, now_);
   }
 }
@@ -645,6 +647,10 @@ void LinkPair::set_core_reset(int side, bool asserted) {
   int partner = 1 - side;
   if (asserted) {
     port_rules_reset(side);
+    for (auto& lane : handshake_[side]) lane = Handshake();
+    quiet_columns_[side] = UINT64_MAX / 2;
+    quiet_since_[side] = now_;
+    training_open_[side] = false;
     core_reset_lane_cycles_[side] = 0;
     for (int vc = 0; vc < kChannels; vc++) {
       source[side][vc].abort_message();
@@ -847,7 +853,9 @@ void LinkPair::finish() {
                std::to_string(context_->errorCount()) + " errors");
   checks.note("port rules: " + std::to_string(credit_words_checked_) + " words checked against credit, least left " +
               (credit_words_checked_ ? std::to_string(least_credit_left_) : std::string("none")) + " slots, " +
-              std::to_string(apb_transfers_checked_) + " APB transfers checked");
+              std::to_string(apb_transfers_checked_) + " APB transfers checked, " +
+              std::to_string(handshakes_seen_) + " PHY reset handshakes, " + std::to_string(masks_judged_) +
+              " trainings judged against their handshakes");
   if (rtt_samples)
     checks.note("round trip A->B->A at the PHY ports: " + std::to_string(double(rtt_min) / 1000) + " to " +
                 std::to_string(double(rtt_max) / 1000) + " ns over " + std::to_string(rtt_samples) + " flits");

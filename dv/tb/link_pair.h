@@ -143,6 +143,7 @@ class LinkPair {
   bool lane_logic_in_reset(int side) const { return lane_reset_[side] || lane_since_release_[side] <= 2; }
   void core_port_rules(int side);
   void lane_port_rules(int side, unsigned valid_mask);
+  void phy_handshake_rules(int side, const LaneWord words[kLanes], unsigned valid_mask);
   void apb_transfer_rules(int side);
   void credit_field(const FlitInfo& info);
   void credit_taken(int side, int vc, int slots);
@@ -197,6 +198,23 @@ class LinkPair {
   unsigned disable_waits_active_[kSides] = {};  // set outside active, checked from the next active
   int irq_stray_[kSides] = {};
   int request_after_ack_[kSides][kLanes] = {};
+
+  // PHY reset handshake of each lane as seen at the ports, and the lanes that
+  // completed one in the detect before the side's latest training
+  struct Handshake {
+    bool request = false, ack = false;
+    bool acked = false;         // acknowledge seen while the request was high
+    bool awaiting_drop = false;  // request fell after its acknowledge, which is still high
+    bool complete = false;
+    uint64_t request_fell = 0, ack_fell = 0;
+  };
+  Handshake handshake_[kSides][kLanes];
+  uint64_t quiet_columns_[kSides] = {UINT64_MAX / 2, UINT64_MAX / 2};
+  uint64_t quiet_since_[kSides] = {};
+  unsigned lanes_reset_[kSides] = {};  // lanes with their own handshake when the training began
+  bool training_open_[kSides] = {};
+  bool mask_checked_[kSides] = {};
+  uint64_t handshakes_seen_ = 0, masks_judged_ = 0;
 
   // Credit at each slave port as the partner's wire has offered it, in slots and
   // unwrapped. Fields count from the partner's first training after a core reset,

@@ -29,6 +29,11 @@ constexpr uint64_t kDisableDrain = 64 * kLanePeriod;
 // request held.
 constexpr int kRequestDrop = 16;
 
+// Lane cycles without a word on any lane that mark a retrain or detect. Lock and
+// configure send on every enabled lane in every cycle, and a retrain alone lasts
+// 24 core cycles.
+constexpr uint64_t kQuietColumns = 8;
+
 // irq_o follows IRQ_STATUS and IRQ_ENABLE through a register or two
 constexpr int kIrqLag = 2;
 
@@ -310,6 +315,92 @@ void LinkPair::lane_port_rules(int side, unsigned valid_mask) {
     } else {
       held = 0;
     }
+  }
+}
+
+// Lane domain, before the edge: the PHY reset handshake of Detect. A request
+// must be raised with the acknowledge low, and only a core reset, a lane reset
+// or a lane disable takes it down before its acknowledge. A lane that the side
+// reports in rx_lane_mask must have completed a handshake in the detect before
+// that training, so its request fell after the side went quiet and its
+// acknowledge dropped before the first training word. A quiet spell of
+// kQuietColumns lane cycles without a word marks the retrain or detect.
+
+void LinkPair::phy_handshake_rules(int side, const LaneWord words[kLanes], unsigned valid_mask) {
+  LinkModel* model = model_[side].get();
+  const bool in_reset = core_reset_[side];
+  const bool lane_quiet = lane_logic_in_reset(side);
+  for (int lane = 0; lane < kLanes; lane++) {
+    Handshake& hs = handshake_[side][lane];
+    bool request = (model->phy_rst_req_o >> lane) & 1;
+    bool ack = (model->phy_rst_ack_i >> lane) & 1;
+    std::string name = "[" + std::to_string(lane) + "]";
+
+    if (in_reset) {
+      hs = Handshake();
+      hs.request = request;
+      hs.ack = ack;
+      continue;
+    }
+
+    if (request && !hs.request) {
+      if (ack)
+        port_error(side, "phy_rst_req_o" + name + " raised while phy_rst_ack_i" + name +
+                             " of the last request is still high");
+      hs.acked = false;
+      hs.awaiting_drop = false;
+    }
+    if (request && ack) hs.acked = true;
+    if (!request && hs.request && core_logic_in_reset(side)) {
+      hs.acked = false;
+    } else if (!request && hs.request) {
+      bool disabled = (lane_disable_[side] >> lane) & 1;
+      if (!hs.acked && !lane_quiet && !disabled)
+        port_error(side, "phy_rst_req_o" + name + " withdrawn before phy_rst_ack_i" + name);
+      if (hs.acked) {
+        hs.awaiting_drop = true;
+        hs.complete = false;
+        hs.request_fell = now_;
+      }
+    }
+    if (hs.awaiting_drop && !ack) {
+      hs.awaiting_drop = false;
+      hs.complete = true;
+      hs.ack_fell = now_;
+      handshakes_seen_++;
+    }
+    hs.request = request;
+    hs.ack = ack;
+  }
+
+  // Training words at the transmit port
+  if (core_logic_in_reset(side)) return;
+  if (valid_mask == 0) {
+    if (++quiet_columns_[side] == kQuietColumns) quiet_since_[side] = now_ - (kQuietColumns - 1) * kLanePeriod;
+    return;
+  }
+  bool long_quiet = quiet_columns_[side] >= kQuietColumns;
+  quiet_columns_[side] = 0;
+  for (int lane = 0; lane < kLanes; lane++) {
+    cll_ref::TsWord ts;
+    if (!((valid_mask >> lane) & 1) || !cll_ref::ts_parse(words[lane].data(), &ts)) continue;
+    if (long_quiet) {
+      long_quiet = false;
+      training_open_[side] = true;
+      mask_checked_[side] = false;
+      lanes_reset_[side] = 0;
+      for (int l = 0; l < kLanes; l++) {
+        const Handshake& hs = handshake_[side][l];
+        if (hs.complete && hs.request_fell >= quiet_since_[side]) lanes_reset_[side] |= 1u << l;
+      }
+    }
+    if (!training_open_[side] || mask_checked_[side] || ts.type != cll_ref::kTsConfig) continue;
+    mask_checked_[side] = true;
+    masks_judged_++;
+    unsigned without = ts.rx_lane_mask & ~lanes_reset_[side];
+    if (without)
+      port_error(side, "TS_CONFIG reports rx_lane_mask " + hex(ts.rx_lane_mask) + ", but lanes " + hex(without) +
+                           " had no PHY reset handshake of their own in the detect before this training");
   }
 }
 

@@ -45,6 +45,11 @@ int test_disable_in_lock(Checks& checks, uint64_t seed, bool trace);
 int test_disable_in_configure(Checks& checks, uint64_t seed, bool trace);
 int test_disable_in_configure_ready(Checks& checks, uint64_t seed, bool trace);
 int test_reset_ack_withheld(Checks& checks, uint64_t seed, bool trace);
+int test_partner_retrain_idle(Checks& checks, uint64_t seed, bool trace);
+int test_partner_retrain_unacked(Checks& checks, uint64_t seed, bool trace);
+int test_partner_retrain_bad_flits(Checks& checks, uint64_t seed, bool trace);
+int test_phy_reset_core_reset(Checks& checks, uint64_t seed, bool trace);
+int test_phy_reset_timing(Checks& checks, uint64_t seed, bool trace);
 int test_recovery(Checks& checks, uint64_t seed, bool trace, const std::string& name);
 int test_width(Checks& checks, uint64_t seed, bool trace, const std::string& name);
 int test_disable_ready_partner(Checks& checks, uint64_t seed, bool trace);
@@ -1006,6 +1011,11 @@ const std::vector<TestEntry>& registry() {
       {"disable_in_configure", test_disable_in_configure},
       {"disable_in_configure_ready", test_disable_in_configure_ready},
       {"reset_ack_withheld", test_reset_ack_withheld},
+      {"partner_retrain_idle", test_partner_retrain_idle},
+      {"partner_retrain_unacked", test_partner_retrain_unacked},
+      {"partner_retrain_bad_flits", test_partner_retrain_bad_flits},
+      {"phy_reset_core_reset", test_phy_reset_core_reset},
+      {"phy_reset_timing", test_phy_reset_timing},
       {"disable_ready_partner", test_disable_ready_partner},
       {"disable_each_step", test_disable_each_step},
       {"lane_locked_left_out", test_lane_locked_left_out},

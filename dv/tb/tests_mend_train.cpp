@@ -23,7 +23,7 @@ constexpr uint64_t kTrafficCycles = 6000;
 // step has timed out, so B would fail a step and the link come back narrower.
 constexpr uint32_t kHeldReplayLimit = 2;
 
-// From the CONTROL.RETRAIN write at B to both ends active at x4. B spends 24
+// From the CONTROL.RETRAIN write at B to both ends active at full width. B spends 24
 // cycles in retrain, at most an eighth of its timeout in detect (later it would
 // leave lanes out), and at most its timeout in lock and in configure, or the step
 // fails. A partner TS_LOCK restarts the configure timeout, but A locks on B's
@@ -99,7 +99,7 @@ class AckTracker {
   std::deque<std::pair<uint64_t, uint16_t>> acks_[kSides];
 };
 
-// Both ends active at x4 with everything delivered and acknowledged, A with the
+// Both ends active at full width with everything delivered and acknowledged, A with the
 // given RETRAIN_BAD_FLITS and B with TRAIN_TIMEOUT 5,000, then CONTROL.RETRAIN at
 // B. With unacked set, A has sent one data flit that B has not acknowledged when
 // the write lands.
@@ -155,7 +155,7 @@ int run_partner_retrain(Checks& checks, uint64_t seed, bool trace, const std::st
     checks.check(unacked ? a_unacked > 0 : a_unacked == 0, "A's flits at the write",
                  text_of("%d unacknowledged, expected %s", a_unacked, unacked ? "at least one" : "none"));
 
-    // Back at x4 on both ends within the bound
+    // Back at full width on both ends within the bound
     auto back = [&] {
       for (int side = 0; side < kSides; side++)
         if (pair.monitor[side].trainings <= trainings[side] || !pair.monitor[side].in_flits() ||
@@ -166,8 +166,8 @@ int run_partner_retrain(Checks& checks, uint64_t seed, bool trace, const std::st
     bool up = pair.run_until(back, kBackBound);
     uint64_t took = (pair.now() - write_time) / kCorePeriod;
     Status status[kSides] = {read_status(pair, 0), read_status(pair, 1)};
-    checks.check(up, "back at x4" + variant,
-                 up ? text_of("both ends sending flits at x4 %llu core cycles after the write (bound %llu)",
+    checks.check(up, text_of("back at x%d", kLanes) + variant,
+                 up ? text_of("both ends sending flits at x%d %llu core cycles after the write (bound %llu)", kLanes,
                               (unsigned long long)took, (unsigned long long)kBackBound)
                     : text_of("not back within %llu core cycles: A trained %llu time(s) and B %llu time(s) since "
                               "the write, A %s, B %s",
@@ -177,7 +177,7 @@ int run_partner_retrain(Checks& checks, uint64_t seed, bool trace, const std::st
                               describe(status[0]).c_str(), describe(status[1]).c_str()));
     for (int side = 0; side < kSides; side++)
       checks.check(status[side].valid && status[side].state == CLL_STATE_ACTIVE && status[side].width == kLanes,
-                   "STATUS " + side_name(side), describe(status[side]) + ", expected state 4 at x4");
+                   "STATUS " + side_name(side), describe(status[side]) + text_of(", expected state 4 at x%d", kLanes));
 
     if (!up) {
       // Where the link ends up, for the record
@@ -310,11 +310,11 @@ void reset_round(Checks& checks, uint64_t seed, bool trace, int round, std::mt19
                           "acknowledge",
                           lane ? "; " : "", lane, old_ack[lane] ? "high" : "low", log[lane].rises,
                           log[lane].rises_on_ack, log[lane].early_falls);
-      once = once && log[lane].rises >= 1 && log[lane].rises_on_ack == 0 && log[lane].early_falls == 0;
+      once = once && log[lane].rises == 1 && log[lane].rises_on_ack == 0 && log[lane].early_falls == 0;
     }
     checks.check(once, "requests after the reset" + label, per_lane);
     checks.check(trained && pair.monitor[0].width() == kLanes && pair.monitor[1].width() == kLanes,
-                 "trained at x4" + label,
+                 text_of("trained at x%d", kLanes) + label,
                  text_of("%s, x%d A->B, x%d B->A", trained ? "up" : "not up", pair.monitor[0].width(),
                          pair.monitor[1].width()));
     if (!trained) return;
@@ -329,7 +329,7 @@ void reset_round(Checks& checks, uint64_t seed, bool trace, int round, std::mt19
     for (int lane = 0; lane < kLanes; lane++)
       seen += text_of("%slane %d: %d request(s), %d on a high acknowledge, at ns%s", lane ? "; " : "", lane,
                       log[lane].rises, log[lane].rises_on_ack, log[lane].edges.c_str());
-    checks.note("A after the reset: " + seen);
+    checks.note("A's requests: " + seen);
   }
 }
 

@@ -187,7 +187,11 @@ age counter, which stops at its maximum, is at least the re-NAK interval I
 (``renak_interval`` plus three flit times of the trained width), or at once
 when the ack moves or at resume. The counter must reach the largest I,
 65,570 cycles at x1, so it is 17 bits wide. With ``renak_interval`` at zero
-the flag never closes.
+the flag never closes. A second flag marks the go-back-N that a resume
+started, until the pass ends or a go-back-N NAK starts a new one. Its resends
+restart the counter and close the first flag like a counted resend, but
+they never add to the count, because the resend that reached the limit was
+dropped by the retrain's flush and this pass is the one that sends it.
 Timer replays count whatever the flag. Because the flag is a register, the
 limit compare sees nothing new on the issue path. The rule matters at a
 REORDER_DEPTH 32 receiver facing a 128-flit window. There the oldest flit

@@ -1140,7 +1140,8 @@ specification's 400 ns round trip and gives the setting for a longer channel
 
 - renak_interval 0: the counter does not tick and every age stands still.
   Nothing is re-NAKed, the go-back-N record below stands until E moves, and
-  every resend of the oldest flit counts toward the replay limit. Ages
+  every resend of the oldest flit outside the go-back-N of a resume counts
+  toward the replay limit. Ages
   already counted go on from where they stood when a non-zero value is
   written.
 - renak_interval 1 to 4: I is the three flit times plus 1 to 4 cycles (6 to 9
@@ -1288,12 +1289,27 @@ last resend that counted (the 2 cycles are the age counter and the flag that
 hold the interval). The age is compared as at least I and stops at a maximum
 above the largest I, so a lower renak_interval written mid-run takes effect
 at once. The count is cleared when the ack moves and at resume, and the
-first resend after that counts. A core reset clears the count as well. A
-counted resend made while the count equals register ``replay_limit`` still
-goes out, clears the count and starts a retrain, and the replay buffer and
-sequence state are kept across it. At the default limit of 8, the ninth
-counted resend of one flit starts the retrain. With ``renak_interval`` at
-zero every resend counts.
+first resend after an ack move counts. A core reset clears the count as well.
+The go-back-N that a resume starts is never counted, although its resend of
+the oldest flit restarts the interval as a counted resend would. A go-back-N
+NAK that arrives during that pass starts a new pass, which is counted as
+usual. A counted resend made while the count equals register
+``replay_limit`` clears the count and starts a retrain. The retrain's flush
+drops that resend before it reaches the PHY port, so the wire carries
+replay_limit counted resends of the flit before the retrain (none at a limit
+of 0), besides any resends that the interval kept from counting. The
+go-back-N of the resume then sends the flit again. The replay buffer and
+sequence state are kept across the retrain. At the default limit of 8, the ninth counted resend
+of one flit starts the retrain, and eight counted resends have reached the
+wire by then. With ``renak_interval`` at zero every resend counts, except
+those of the go-back-N after a resume.
+
+A replay_limit of 0 retrains at the first counted resend of the oldest flit.
+For example, when new data flit 20 arrives uncorrectable and is the oldest
+flit once the ack of 19 arrives, its resend for the NAK starts the retrain
+and is dropped. The partner then advertises an E of 20, and the go-back-N of
+the resume delivers flit 20 without counting, so one retrain recovers the
+loss.
 
 The interval keeps resends that answer one loss from using up the limit.
 Within one round trip the oldest flit can be resent for its first NAK, for
@@ -1972,8 +1988,10 @@ state can be reached in which all items are delivered and acknowledged.
 
 The replay count follows `Re-NAK and replay timer`_. A timer replay of the
 oldest flit always counts, and so does the first resend after the ack moves or
-a resume. Any other resend of the oldest flit counts only if the count
-interval has ended since the last counted resend. The interval is only read at
+a resume, unless it belongs to the go-back-N that a resume started. Such a
+resend is never counted but restarts the interval. Any other resend of the
+oldest flit counts only if the count interval has ended since the last
+counted resend. The interval is only read at
 a resend, so the model chooses at each such resend whether it has ended.
 Choosing that it always has stands for RENAK_INTERVAL 0. While the lane fails
 every forward flit, no flit gets through and the lane fault is spent, so only

@@ -514,12 +514,13 @@ reorder_d32_l8 and 1 for the others), and tx_seq runs at seed 1.
        reorder_d256_l2, reorder_d32_l4
    * - ``dv/unit/reorder`` (sequencer)
      - cll_tx_seq
-     - 19 directed cases: window_full_idle_seq,
+     - 20 directed cases: window_full_idle_seq,
        no_bubble_under_backlog, ack_retirement, nak_resend,
        nak_past_next_number, lane_room, go_back_n, timer_and_replay_limit,
        replay_limit_spacing, resume_go_back_n, partner_fresh, flit_events,
        and the loss recovery cases filter_copy, filter_edge, filter_gbn,
-       renewal_kept, renak_kept, count_interval and count_after_clear
+       renewal_kept, renak_kept, count_interval, count_after_clear and
+       limit_zero_resume
      - tx_seq (REPLAY_DEPTH 32, MAX_LANES 4), tx_seq_l8 (REPLAY_DEPTH 32,
        MAX_LANES 8)
    * - ``dv/unit/ref``
@@ -608,8 +609,14 @@ the resends are at least I + 2 apart, the interval must run from the last
 counted resend, and with renak_interval 0 every resend must count.
 count_after_clear sets the replay limit to 0 and resends the oldest flit in
 the cycle right after the ack moves (the same feedback carries the NAK of the
-new oldest flit) and right after a resume, at full width and x1. Each of
-these first resends must count and ask for retrain.
+new oldest flit), at full width and x1. That first resend must count and ask
+for retrain. limit_zero_resume also sets the limit to 0, at full width and
+x1 and with renak_interval 200 and 0. A NAK of the oldest flit must ask for
+retrain, and the go-back-N of the resume that follows must resend the whole
+window with no retrain request. With renak_interval 200 a NAK of the oldest
+flit inside the interval from the pass's resend must be resent without a
+request. A NAK past the interval (at once with renak_interval 0) and then a
+timer replay must each ask for retrain.
 replay_limit_spacing spaces its burst of NAKs past the filter window, so that
 each NAK is resent.
 
@@ -916,6 +923,15 @@ repeated on this version and are not given here.
        replay timeout counter at A must move
      - Replay timeout with the flit then delivered
      - passes (link_gbn)
+   * - limit_zero, limit_zero_renak_off
+     - REPLAY_LIMIT 0 at A, and in limit_zero_renak_off RENAK_INTERVAL 0 at
+       A as well. A sends 100 messages and B 8. New data flit 20 from A
+       arrives uncorrectable once. All 100 messages must arrive within
+       30,000 cycles, A must count exactly one retrain and at least one
+       replayed flit, and no training may follow in the next 10,000 cycles
+     - Replay limit retrain with the flit then delivered by the go-back-N
+       of the resume
+     - passes (link_limit, link_lanes8_limit, link_lanes2_limit)
    * - lane_fail_replay
      - A flit lost to start a replay, then lane 3 lost as its replay goes
        out. The link retrains at a lower width, the degrade counter moves and

@@ -472,4 +472,9 @@ module cll_link
   `CLL_ASSERT_KNOWN(link_ctrl_known_a, link_ctrl, clk_i, core_rst_n)
   `CLL_ASSERT_KNOWN(tx_valid_known_a, phy_tx_valid_o, lane_clk_i, lane_rst_n)
 
+  // The flush comes two cycles after the resend that reached the replay limit
+  // issued, so the sequencer drops that resend before its first beat leaves
+  `CLL_ASSERT(limit_resend_flushed_a, (replay_retrain && link_ctrl.active) |=> link_ctrl.flush,
+              clk_i, core_rst_n)
+
 endmodule

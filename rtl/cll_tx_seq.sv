@@ -96,6 +96,8 @@ module cll_tx_seq
   logic [RENAK_W-1:0] count_age_d;
   logic count_open_q;
   logic count_open_d;
+  logic resume_pass_q;
+  logic resume_pass_d;
   logic [RENAK_W-1:0] count_interval;
 
   // Numbers resent in the last issue slots, newest first
@@ -127,6 +129,7 @@ module cll_tx_seq
   logic nak_head_live;
   logic timer_replay;
   logic take_new;
+  logic gbn_issue;
   kind_e issue_kind;
   logic [SEQ_W-1:0] issue_seq;
   logic issue_oldest;
@@ -139,6 +142,7 @@ module cll_tx_seq
   assign flit_ready_o = can_issue && !nak_head_live && !timer_replay && !gbn_q &&
       (outstanding < DEPTH_SEQ);
   assign take_new = flit_ready_o && flit_valid_i;
+  assign gbn_issue = can_issue && !nak_head_live && !timer_replay && gbn_q;
 
   always_comb begin
     issue_kind = KIND_IDLE;
@@ -203,6 +207,7 @@ module cll_tx_seq
   logic nak_pop;
   logic timer_expired;
   logic replay_limit_hit;
+  logic interval_resend;
   logic count_resend;
   logic proto_error;
   logic [7:0] discard_count;
@@ -215,13 +220,17 @@ module cll_tx_seq
   // While a go-back-N passes a receiver that misses the oldest flit, every copy
   // above it renews that NAK, and those repeats within one round trip say
   // nothing about a failed copy.
-  assign count_resend = issue_oldest && (count_open_q || (!nak_head_live && timer_replay));
+  // The go-back-N that a resume starts is never counted, because the retrain's
+  // flush drops the resend that reached the limit and this pass sends it again.
+  // Counting it would retrain again at every resume when replay_limit is 0.
+  assign interval_resend = issue_oldest && (count_open_q || (!nak_head_live && timer_replay));
+  assign count_resend = interval_resend && !(gbn_issue && resume_pass_q);
   assign count_interval = renak_cycles(cfg_i.renak_interval, link_ctrl_i.width_log2);
 
   always_comb begin
     count_age_d  = (count_age_q == '1) ? count_age_q : count_age_q + RENAK_W'(1);
     count_open_d = count_open_q || (count_age_q >= count_interval);
-    if (count_resend) begin
+    if (interval_resend) begin
       count_age_d  = '0;
       count_open_d = (cfg_i.renak_interval == '0);
     end
@@ -238,6 +247,7 @@ module cll_tx_seq
     gbn_ptr_d = gbn_ptr_q;
     timeout_pending_d = timeout_pending_q;
     replay_count_d = replay_count_q;
+    resume_pass_d = resume_pass_q;
     replay_limit_hit = 1'b0;
     proto_error = ack_ahead;
     nak_push = 1'b0;
@@ -275,6 +285,7 @@ module cll_tx_seq
       if (nak_in_window) begin
         gbn_d = 1'b1;
         gbn_ptr_d = fb_i.nak_seq;
+        resume_pass_d = 1'b0;
       end
       proto_error = proto_error || nak_ahead;
     end
@@ -303,11 +314,13 @@ module cll_tx_seq
     if (link_ctrl_i.resume && !link_ctrl_i.partner_fresh) begin
       timeout_pending_d = 1'b0;
       replay_count_d = '0;
+      resume_pass_d = 1'b0;
       nak_push = 1'b0;
       if (resume_ok) begin
         acked_d = link_ctrl_i.resume_seq - SEQ_W'(1);
         gbn_d = (link_ctrl_i.resume_seq != next_seq_q);
         gbn_ptr_d = link_ctrl_i.resume_seq;
+        resume_pass_d = 1'b1;
       end else begin
         proto_error = 1'b1;
       end
@@ -321,6 +334,7 @@ module cll_tx_seq
       replay_count_d = '0;
       nak_push = 1'b0;
     end
+    resume_pass_d = resume_pass_d && gbn_d;
   end
 
   // Selective NAK FIFO, dropped when full because a re-NAK will follow
@@ -465,6 +479,7 @@ module cll_tx_seq
       replay_count_q    <= '0;
       count_age_q       <= '1;
       count_open_q      <= 1'b1;
+      resume_pass_q     <= 1'b0;
       resent_valid_q    <= '0;
       resent_seq_q      <= '0;
       a_valid_q         <= 1'b0;
@@ -491,6 +506,7 @@ module cll_tx_seq
       replay_count_q    <= replay_count_d;
       count_age_q       <= count_age_d;
       count_open_q      <= count_open_d;
+      resume_pass_q     <= resume_pass_d;
 
       // Resend history, emptied at resume because a flush may have dropped
       // the resends it holds
@@ -567,6 +583,12 @@ module cll_tx_seq
   `CLL_ASSERT(nak_fifo_bound_a, nak_count_q <= NAK_PTR_W'(NAK_FIFO_DEPTH), clk_i, rst_ni)
   `CLL_ASSERT(count_rise_needs_resend_a, (replay_count_d <= replay_count_q) || count_resend, clk_i,
               rst_ni)
+  `CLL_ASSERT(resume_pass_in_gbn_a, !resume_pass_q || gbn_q, clk_i, rst_ni)
+  `CLL_ASSERT(
+      resume_pass_uncounted_a,
+      !(gbn_issue && resume_pass_q) || (!replay_limit_hit && replay_count_d <= replay_count_q),
+      clk_i, rst_ni)
+  `CLL_ASSERT(limit_needs_counted_resend_a, !replay_limit_hit || count_resend, clk_i, rst_ni)
 
 `ifndef SYNTHESIS
   // Slot of the last resend of each number, kept apart from the filter

@@ -75,6 +75,8 @@ var
   tx_gbn_ptr : seq_t;
   tx_timeout : boolean;
   tx_replays : 0..REPLAY_LIMIT+1;
+  tx_count_clear : boolean; -- count cleared, interval not restarted since
+  tx_resume_pass : boolean; -- the go-back-N under way was started by a resume
   tx_retrain : boolean;
   -- filter condition: resent since the receiver sent its first NAK, per entry
   tx_resent : array [0..REPLAY_DEPTH-1] of boolean;
@@ -162,9 +164,9 @@ end;
 -- A resend of the oldest flit counts when it is a timer replay, the first
 -- since the count was cleared, or when the count interval has ended. The
 -- interval is read only here, so whether it has ended is chosen per resend.
--- The resend that reaches the limit also leaves the count at 0, which lets
--- one more resend count before the retrain clears it again.
-procedure tx_resend(s : seq_t; timer : boolean; ended : boolean);
+-- A resend of the go-back-N that a resume started restarts the interval but
+-- is not counted.
+procedure tx_resend(s : seq_t; timer : boolean; ended : boolean; pass : boolean);
 var f : fwd_flit_t;
 begin
   assert !isundefined(tx_buf[entry(s)]) "replay of a freed entry";
@@ -173,8 +175,11 @@ begin
   f.item := tx_buf[entry(s)];
   fwd_push(f);
   tx_resent[entry(s)] := true;
-  if s = inc(tx_acked) & (timer | tx_replays = 0 | ended) then
-    if tx_replays = REPLAY_LIMIT then
+  if s = inc(tx_acked) & (timer | tx_count_clear | ended) then
+    tx_count_clear := false;
+    if pass then
+      -- not counted
+    elsif tx_replays = REPLAY_LIMIT then
       tx_retrain := true;
       tx_replays := 0;
     else
@@ -202,6 +207,7 @@ begin
     undefine tx_resent[entry(tx_acked)];
   end;
   tx_replays := 0;
+  tx_count_clear := true;
   tx_timeout := false;
   if tx_gbn then
     if tx_gbn_ptr = tx_next then
@@ -216,12 +222,15 @@ begin
       end;
     end;
   end;
+  if !tx_gbn then
+    tx_resume_pass := false;
+  end;
 end;
 
 -- one flit slot of the mux: selective replay, timer, go-back-N, new, idle
 ruleset ended : boolean do
 rule "sender issues a flit"
-  fwd_count < FWD_DEPTH & (!ended | tx_replays > 0)
+  fwd_count < FWD_DEPTH & (!ended | !tx_count_clear)
 ==>
 var f : fwd_flit_t;
     sent : boolean;
@@ -233,7 +242,7 @@ begin
     n := tx_naks[0];
     tx_nak_pop();
     if dist(n, inc(tx_acked)) < outstanding() then
-      tx_resend(n, false, ended);
+      tx_resend(n, false, ended, false);
       sent := true;
     end;
   end;
@@ -241,17 +250,18 @@ begin
   if !sent & tx_timeout then
     tx_timeout := false;
     if outstanding() > 0 then
-      tx_resend(inc(tx_acked), true, ended);
+      tx_resend(inc(tx_acked), true, ended, false);
       sent := true;
     end;
   end;
 
   if !sent & tx_gbn then
-    tx_resend(tx_gbn_ptr, false, ended);
+    tx_resend(tx_gbn_ptr, false, ended, tx_resume_pass);
     tx_gbn_ptr := inc(tx_gbn_ptr);
     if tx_gbn_ptr = tx_next then
       tx_gbn := false;
       undefine tx_gbn_ptr;
+      tx_resume_pass := false;
     end;
     sent := true;
   end;
@@ -344,6 +354,7 @@ begin
       if d < outstanding() then
         tx_gbn := true;
         tx_gbn_ptr := f.nak_seq;
+        tx_resume_pass := false;
       else
         assert d = outstanding() | d >= SEQ_HALF "go-back-N NAK ahead of the last flit sent";
       end;
@@ -855,6 +866,7 @@ begin
   tx_nak_count := 0;
   tx_timeout := false;
   tx_replays := 0;
+  tx_count_clear := true;
   tx_retrain := false;
   lane_bad := false;
   undefine rx_copies;
@@ -895,6 +907,7 @@ begin
     tx_gbn := false;
     undefine tx_gbn_ptr;
   end;
+  tx_resume_pass := tx_gbn;
 end;
 
 rule "retrain on replay limit"
@@ -933,6 +946,8 @@ begin
   undefine tx_gbn_ptr;
   tx_timeout := false;
   tx_replays := 0;
+  tx_count_clear := true;
+  tx_resume_pass := false;
   tx_retrain := false;
   undefine tx_resent;
 

@@ -146,10 +146,11 @@ TxFlit Sender::next(bool have_new, uint64_t new_id, uint64_t now) {
   while (!resend_.empty()) {
     uint16_t seq = resend_.front();
     resend_.pop_front();
+    bool counted = resume_pass_.erase(seq) == 0;
     if (seq_diff(seq, oldest_) >= outstanding()) continue;  // acked meanwhile
     if (seq == oldest_) {
       timer_start_ = now;
-      if (++oldest_replays_ > limit_) retrain_ = true;
+      if (counted && ++oldest_replays_ > limit_) retrain_ = true;
     }
     return {true, true, seq, stored_[seq]};
   }
@@ -170,7 +171,10 @@ bool Sender::feedback(uint16_t ack, uint16_t nak_seq, bool nak_gbn, uint64_t now
   int advance = seq_diff(ack, last_acked);
   if (advance > outstanding() && advance < kSeqHalf) legal = false;
   if (advance > 0 && advance <= outstanding()) {
-    for (int i = 0; i < advance; i++) stored_.erase(seq_add(oldest_, i));
+    for (int i = 0; i < advance; i++) {
+      stored_.erase(seq_add(oldest_, i));
+      resume_pass_.erase(seq_add(oldest_, i));
+    }
     oldest_ = seq_add(ack, 1);
     timer_start_ = now;
     oldest_replays_ = 0;
@@ -187,8 +191,10 @@ bool Sender::feedback(uint16_t ack, uint16_t nak_seq, bool nak_gbn, uint64_t now
     if (nak_gbn && ahead > outstanding() && ahead < kSeqHalf) legal = false;
     return legal;
   }
-  if (nak_gbn)
+  if (nak_gbn) {
+    resume_pass_.clear();
     queue_resend(nak_seq, next_);
+  }
   else
     queue_resend(nak_seq, seq_add(nak_seq, 1));
   return legal;
@@ -202,7 +208,10 @@ bool Sender::resume(uint16_t resume_seq, uint64_t now) {
     for (int i = 0; i < advance; i++) stored_.erase(seq_add(oldest_, i));
     oldest_ = resume_seq;
   }
+  // The go-back-N of a resume is never counted toward the limit
   queue_resend(oldest_, next_);
+  resume_pass_.clear();
+  for (uint16_t seq = oldest_; seq != next_; seq = seq_add(seq, 1)) resume_pass_.insert(seq);
   timer_start_ = now;
   oldest_replays_ = 0;
   retrain_ = false;
@@ -214,6 +223,7 @@ void Sender::restart() {
   oldest_ = 0;
   stored_.clear();
   resend_.clear();
+  resume_pass_.clear();
   oldest_replays_ = 0;
   retrain_ = false;
 }

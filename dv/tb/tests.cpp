@@ -71,6 +71,7 @@ int test_lanes_audit_step_events(Checks& checks, uint64_t seed, bool trace);
 int test_lanes_audit_outside(Checks& checks, uint64_t seed, bool trace);
 int test_lanes_audit_slow_ack(Checks& checks, uint64_t seed, bool trace);
 int test_lanes_audit_cause_race(Checks& checks, uint64_t seed, bool trace);
+int test_limit_zero(Checks& checks, uint64_t seed, bool trace, bool renak_off);
 namespace {
 
 constexpr uint64_t kTrainCycles = 300000;  // core cycles allowed for one training
@@ -938,6 +939,8 @@ const std::vector<TestEntry>& registry() {
       {"lane_fail_replay", [](Checks& c, uint64_t s, bool t) { return run_lane_loss(c, s, t, true, "lane_fail_replay"); }},
       {"lane_loss", [](Checks& c, uint64_t s, bool t) { return run_lane_loss(c, s, t, false, "lane_loss"); }},
       {"lane_corrupt", [](Checks& c, uint64_t s, bool t) { return test_lane_corrupt(c, s, t, false); }},
+      {"limit_zero", [](Checks& c, uint64_t s, bool t) { return test_limit_zero(c, s, t, false); }},
+      {"limit_zero_renak_off", [](Checks& c, uint64_t s, bool t) { return test_limit_zero(c, s, t, true); }},
       {"lane_corrupt_stall", [](Checks& c, uint64_t s, bool t) { return test_lane_corrupt(c, s, t, true); }},
       {"stall_lane_both", [](Checks& c, uint64_t s, bool t) { return test_lane_stall(c, s, t, true, false); }},
       {"stall_lane_idle", [](Checks& c, uint64_t s, bool t) { return test_lane_stall(c, s, t, true, true); }},

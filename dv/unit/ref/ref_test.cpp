@@ -301,6 +301,29 @@ void check_replay(std::mt19937_64& rng, double loss, int reorder_depth, uint64_t
               sides[0].sender.timeouts() + sides[1].sender.timeouts());
 }
 
+// Replay limit 0: the NAK resend of the oldest flit asks for retrain, and the
+// go-back-N of the resume resends the window without asking again
+void check_limit_zero() {
+  Sender sender(32, 100000, 0);
+  uint64_t now = 0;
+  for (int i = 0; i < 8; i++) sender.next(true, uint64_t(i), now++);
+  sender.feedback(1, 2, false, now++);
+  TxFlit resend = sender.next(false, 0, now++);
+  bool first = resend.replay && resend.seq == 2 && sender.retrain_requested();
+  bool valid = sender.resume(2, now++);
+  bool pass = valid && !sender.retrain_requested();
+  for (uint16_t seq = 2; seq < 8; seq++) {
+    TxFlit flit = sender.next(false, 0, now++);
+    pass = pass && flit.replay && flit.seq == seq && !sender.retrain_requested();
+  }
+  sender.feedback(1, 2, false, now++);
+  resend = sender.next(false, 0, now++);
+  bool again = resend.replay && resend.seq == 2 && sender.retrain_requested();
+  check(first && pass && again, "replay_limit_zero_resume",
+        std::string(first ? "" : "first resend not counted; ") + (pass ? "" : "resume pass counted; ") +
+            (again ? "" : "NAK resend after the pass not counted"));
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -320,6 +343,7 @@ int main(int argc, char** argv) {
   check_replay(rng, 0.05, 128, 20000, 0.4);
   check_replay(rng, 0.02, 32, 20000, 0.3);
   check_replay(rng, 0.25, 128, 20000, 0.1);
+  check_limit_zero();
 
   std::string command = std::string("python3 ") + argv[2] + " " + argv[1];
   std::fflush(stdout);

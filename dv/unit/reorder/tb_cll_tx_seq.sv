@@ -680,9 +680,9 @@ module tb_cll_tx_seq
     if (link_ctrl.resume) resume_at = cycle;
   end
 
-  // The count is cleared when the ack moves and at resume, and the first resend
-  // after that counts. With replay_limit 0 that resend asks for retrain. Each
-  // resend is placed in the cycle right after the clear.
+  // The count is cleared when the ack moves, and the first resend after that
+  // counts. With replay_limit 0 that resend asks for retrain. The resend is
+  // placed in the cycle right after the clear.
   task automatic test_count_after_clear();
     int unsigned e0 = errors;
     int unsigned widths[2] = '{FULL_WIDTH_LOG2, 0};
@@ -708,27 +708,87 @@ module tb_cll_tx_seq
       cycles(10);
       if (count_retrain - retrain_before != 1)
         fail($sformatf("%s ack: first resend after the ack moved not counted", label));
-
-      // Resume at 4, whose go-back-N resends 4 first
-      restart(widths[w]);
-      cfg.renak_interval = 16'(RENAK_RESET);
-      cfg.replay_limit = 8'd0;
-      retrain_before = count_retrain;
-      lane_room = 1'b1;
-      retrain(4, 1'b0);
-      issue_slots(1);
-      last_slot_resends({label, " resume"}, 4, slot);
-      if (issue_at[issued-1] != resume_at + 1)
-        fail($sformatf(
-             "%s resume: resend %0d cycles after the resume, expected 1",
-             label,
-             issue_at[issued-1] - resume_at
-             ));
-      cycles(10);
-      if (count_retrain - retrain_before != 1)
-        fail($sformatf("%s resume: first resend after the resume not counted", label));
     end
     check("count_after_clear", e0);
+  endtask
+
+  // With replay_limit 0 the first counted resend asks for retrain. The
+  // go-back-N of the resume then resends the whole window, and none of it
+  // counts, so no second retrain follows. The pass restarts the count interval
+  // like a counted resend: a NAK of the oldest flit inside the interval is
+  // resent without a count (with renak_interval 0 it counts), one past it
+  // counts, and so does a timer replay.
+  task automatic test_limit_zero_resume();
+    int unsigned e0 = errors;
+    int unsigned widths[2] = '{FULL_WIDTH_LOG2, 0};
+    int unsigned intervals[2] = '{RENAK_RESET, 0};
+    int unsigned slot;
+    int unsigned first;
+    int unsigned retrain_before;
+    longint unsigned pass_at;
+    foreach (widths[w]) begin
+      foreach (intervals[r]) begin
+        string label = $sformatf("limit_zero_resume x%0d renak %0d", 1 << widths[w], intervals[r]);
+        restart(widths[w]);
+        cfg.renak_interval = 16'(intervals[r]);
+        cfg.replay_limit = 8'd0;
+        retrain_before = count_retrain;
+        nak_and_resend(label, 0, slot);
+        cycles(4);
+        if (count_retrain - retrain_before != 1)
+          fail($sformatf("%s: first resend of the oldest flit not counted", label));
+
+        // Resume at 0
+        retrain_before = count_retrain;
+        retrain(0, 1'b0);
+        issue_slots(REPLAY_DEPTH);
+        pass_at = issue_at[issued-REPLAY_DEPTH];
+        check_pass(label, 0, 0);
+        cycles(4);
+        if (count_retrain != retrain_before)
+          fail($sformatf("%s: go-back-N of the resume asked for retrain", label));
+
+        // NAK of 0 inside the interval that the pass restarted
+        if (intervals[r] != 0) begin
+          send_fb(1023, 0, 1'b0);
+          cycles(6);
+          issue_slots(1);
+          last_slot_resends({label, " inside"}, 0, slot);
+          cycles(4);
+          if (count_retrain != retrain_before)
+            fail($sformatf("%s: resend inside the interval after the pass counted", label));
+          issue_slots(filter_slots(widths[w]) + 2);
+          while (cycle < pass_at + intervals[r] + three_flit_times(
+              widths[w]
+          ) + COUNT_EXTRA + 8)
+          @(negedge clk);
+        end
+
+        // NAK of 0 past the interval
+        send_fb(1023, 0, 1'b0);
+        cycles(6);
+        issue_slots(1);
+        last_slot_resends({label, " past"}, 0, slot);
+        cycles(4);
+        if (count_retrain - retrain_before != 1)
+          fail($sformatf("%s: resend past the interval after the pass not counted", label));
+
+        // Timer replay
+        retrain_before = count_retrain;
+        first = flits.size();
+        cfg.replay_timeout = 16'd100;
+        lane_room = 1'b1;
+        cycles(120);
+        lane_room = 1'b0;
+        cfg.replay_timeout = '0;
+        cycles(BEATS_PER_FLIT + 4);
+        if (resends_of(0, first) != 1)
+          fail($sformatf("%s: %0d timer replays of 0, expected 1", label, resends_of(0, first)));
+        if (count_retrain - retrain_before != 1)
+          fail($sformatf("%s: timer replay after the pass not counted", label));
+      end
+    end
+    check("limit_zero_resume", e0);
   endtask
 
   initial begin
@@ -998,6 +1058,7 @@ module tb_cll_tx_seq
     test_renak_kept();
     test_count_interval();
     test_count_after_clear();
+    test_limit_zero_resume();
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "sequencer testbench failed");

@@ -187,7 +187,8 @@ module cll_tx_seq_m16_miter
             (u_gold.timer_q == u_mutant.timer_q) &&
             (u_gold.replay_count_q == u_mutant.replay_count_q) &&
             (u_gold.count_age_q == u_mutant.count_age_q) &&
-            (u_gold.count_open_q == u_mutant.count_open_q));
+            (u_gold.count_open_q == u_mutant.count_open_q) &&
+            (u_gold.resume_pass_q == u_mutant.resume_pass_q));
     same_filter_a :
     assert ((u_gold.resent_valid_q == u_mutant.resent_valid_q) &&
             (u_gold.resent_seq_q == u_mutant.resent_seq_q));

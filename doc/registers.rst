@@ -77,7 +77,8 @@ and W1P (write 1 for a one-cycle pulse, reads as zero).
      - REPLAY_LIMIT
      - RW
      - 8
-     - Replays of the oldest unacknowledged flit before retrain, bits 7:0
+     - Counted replays of the oldest unacknowledged flit sent before a
+       retrain, bits 7:0. Zero retrains at the first counted replay
    * - 0x01C
      - RENAK_INTERVAL
      - RW

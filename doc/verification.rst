@@ -547,8 +547,8 @@ reorder_d32_l8 and 1 for the others), and tx_seq runs at seed 1.
 Every bench entry above passed in the last full ``make test`` run, except
 tx_seq_l8 and the loss recovery cases, which have so far passed only when run
 alone with their bench scripts. copy_of_cleared_nak passed in all four reorder
-entries and count_after_clear in tx_seq and tx_seq_l8, each run alone with
-its bench script.
+entries, and count_after_clear and limit_zero_resume in tx_seq and tx_seq_l8,
+each run alone with its bench script.
 
 In the reorder bench the NAK consumer stands for the control fill of the
 reverse direction. Each outgoing flit strobes flit_sent_i and takes the NAK on
@@ -694,6 +694,13 @@ checks as the copy comes up only whether its number is due again.
    * - make model, MODEL_THREADS=2, before the NAK copy and the filter
      - 5,083,020 states and 29,382,150 rules fired, with no failure. Three
        runs on a machine loaded well past its core count took 207 s to 255 s
+   * - make model, MODEL_THREADS=4, with the go-back-N of a resume not
+       counted
+     - Failed, because it ran past the five-minute limit (3.69 million
+       states at 298 s) at a load average of about 26 on eight cores. The
+       same checker run without the limit explored 6,490,660 states and
+       fired 35,622,363 rules in 662 s, with no invariant, assertion, cover
+       or liveness failure. A run on all eight threads has not been made
 
 The faults below are deliberate test faults. Each was applied to a copy of
 the committed model, never to the model itself, and the copy was checked

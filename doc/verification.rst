@@ -694,13 +694,13 @@ checks as the copy comes up only whether its number is due again.
    * - make model, MODEL_THREADS=2, before the NAK copy and the filter
      - 5,083,020 states and 29,382,150 rules fired, with no failure. Three
        runs on a machine loaded well past its core count took 207 s to 255 s
-   * - make model, MODEL_THREADS=4, with the go-back-N of a resume not
+   * - make model, MODEL_THREADS=6, with the go-back-N of a resume not
        counted
-     - Failed, because it ran past the five-minute limit (3.69 million
-       states at 298 s) at a load average of about 26 on eight cores. The
-       same checker run without the limit explored 6,490,660 states and
-       fired 35,622,363 rules in 662 s, with no invariant, assertion, cover
-       or liveness failure. A run on all eight threads has not been made
+     - 6,490,660 states and 35,622,363 rules fired, with no invariant,
+       assertion, cover or liveness failure, in 130 s (134 s with the C
+       compile) at a load average of about 6 to 10 on eight cores. An
+       earlier run with MODEL_THREADS=4 at a load average of about 26 went
+       past the five-minute limit and so failed
 
 The faults below are deliberate test faults. Each was applied to a copy of
 the committed model, never to the model itself, and the copy was checked

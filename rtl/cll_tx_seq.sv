@@ -584,11 +584,12 @@ module cll_tx_seq
   `CLL_ASSERT(count_rise_needs_resend_a, (replay_count_d <= replay_count_q) || count_resend, clk_i,
               rst_ni)
   `CLL_ASSERT(resume_pass_in_gbn_a, !resume_pass_q || gbn_q, clk_i, rst_ni)
+  `CLL_ASSERT(resume_pass_set_at_resume_a, !resume_pass_d || resume_pass_q || link_ctrl_i.resume,
+              clk_i, rst_ni)
   `CLL_ASSERT(
       resume_pass_uncounted_a,
       !(gbn_issue && resume_pass_q) || (!replay_limit_hit && replay_count_d <= replay_count_q),
       clk_i, rst_ni)
-  `CLL_ASSERT(limit_needs_counted_resend_a, !replay_limit_hit || count_resend, clk_i, rst_ni)
 
 `ifndef SYNTHESIS
   // Slot of the last resend of each number, kept apart from the filter

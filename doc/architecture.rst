@@ -515,7 +515,11 @@ the lane FIFOs, and the APB port runs on it. The lane domain (``lane_clk_i``,
 detect and reset acknowledge pass through ``cll_sync`` into the core, and the
 core sees a lane reset through a synchronizer as well, which the training
 state machine treats as a retrain cause. A lane FIFO is emptied on both
-sides when either side is reset, so no stale word crosses.
+sides when either side is reset, so no stale word crosses. Each half takes
+the other side's reset through a reset synchronizer followed by a two-flop
+synchronizer on its own clock, so the logic of one domain that its own reset
+does not reach, such as the sequencer's issue decision behind the transmit
+FIFO's fill, only ever sees the FIFO change at its own clock edges.
 
 A lane reset costs a retrain and nothing else. A core reset loses what that
 side had in flight and makes the next training fresh, and the partner then

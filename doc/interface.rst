@@ -1578,6 +1578,14 @@ synchronizer in its domain, so the logic behind it leaves reset two rising
 edges of its clock after the reset input rises. Each lane FIFO
 is emptied on both sides when either side is reset.
 
+A side of a lane FIFO sees a reset of the other domain through synchronizers
+on its own clock. It enters that reset two or three of its clock edges after
+the reset input falls and leaves it four or five edges after the reset input
+rises, so a reset never changes logic of the other domain between that
+domain's clock edges. A word written in the edges before the write side sees
+a read side reset is dropped, and the read side can still deliver words in the
+edges before it sees a write side reset.
+
 Each reset input must be held low for at least two cycles of the slower
 clock (8 ns at the clocks above). The core samples the lane reset through a
 synchronizer to start the retrain, so a lane reset pulse shorter than a core
@@ -1607,7 +1615,8 @@ No port accepts a transfer while the logic behind it is in reset:
      - low
      - normal operation
    * - phy_tx_valid_o
-     - low from the second lane clock edge of the reset
+     - low from the fourth lane clock edge after the reset asserts until the
+       core has left reset, also for a shorter reset
      - low
    * - phy_rst_req_o
      - low from the second lane clock edge of the reset

@@ -4,7 +4,9 @@
 // until the four-phase handshake has finished, so both ends restart empty.
 // A reset of either side resets both halves, handshake and synchronizers
 // included, because a half reset alone would leave old request and acknowledge
-// levels in flight that the other half could take for a new handshake.
+// levels in flight that the other half could take for a new handshake. Each
+// half takes the other side's reset through synchronizers on its own clock,
+// so it enters and leaves that reset only at its own clock edges.
 
 `include "cll_assert.svh"
 
@@ -53,7 +55,12 @@ module cll_async_fifo #(
 
   logic [WIDTH-1:0] mem[DEPTH];
 
-  // A reset of the other side, released on this side's clock
+  // A reset of the other side, seen on this side's clock. The first stage
+  // catches a reset shorter than our clock period, and the second retimes
+  // both its edges, because logic of this domain that our reset does not
+  // reach reads the outputs of this half.
+  logic w_peer_rst_caught_n;
+  logic r_peer_rst_caught_n;
   logic w_peer_rst_n;
   logic r_peer_rst_n;
   logic w_rst_n;
@@ -62,13 +69,31 @@ module cll_async_fifo #(
   cll_rst_sync u_read_rst_in_w (
       .clk_i (wclk_i),
       .rst_ni(rrst_ni),
-      .rst_no(w_peer_rst_n)
+      .rst_no(w_peer_rst_caught_n)
+  );
+
+  cll_sync #(
+      .WIDTH(1)
+  ) u_read_rst_retime_w (
+      .clk_i (wclk_i),
+      .rst_ni(wrst_ni),
+      .d_i   (w_peer_rst_caught_n),
+      .q_o   (w_peer_rst_n)
   );
 
   cll_rst_sync u_write_rst_in_r (
       .clk_i (rclk_i),
       .rst_ni(wrst_ni),
-      .rst_no(r_peer_rst_n)
+      .rst_no(r_peer_rst_caught_n)
+  );
+
+  cll_sync #(
+      .WIDTH(1)
+  ) u_write_rst_retime_r (
+      .clk_i (rclk_i),
+      .rst_ni(rrst_ni),
+      .d_i   (r_peer_rst_caught_n),
+      .q_o   (r_peer_rst_n)
   );
 
   assign w_rst_n = wrst_ni && w_peer_rst_n;

@@ -410,9 +410,14 @@ void LinkPair::sample_lane(int side) {
     lane_since_release_[side]++;
   if (lane_logic_in_reset(side) && valid_mask && settled)
     violation(std::string(name) + " phy_tx_valid_o high in lane reset");
-  if (core_reset_[side] && ++core_reset_lane_cycles_[side] > 1 && valid_mask)
+  // A core reset reaches the lane side through a synchronizer and the PHY
+  // register, so three lane edges after it asserts are not judged, even where
+  // the reset is shorter
+  bool core_reset_seen = true;
+  if (core_logic_in_reset(side)) core_reset_seen = ++core_reset_lane_cycles_[side] > 3;
+  if (core_reset_[side] && core_reset_seen && valid_mask)
     violation(std::string(name) + " phy_tx_valid_o high in core reset");
-  if (!core_reset_[side] && core_logic_in_reset(side) && valid_mask && settled)
+  if (!core_reset_[side] && core_logic_in_reset(side) && core_reset_seen && valid_mask && settled)
     violation(std::string(name) + " phy_tx_valid_o high while the core leaves reset");
   lane_port_rules(side, valid_mask);
   if (settled) phy_handshake_rules(side, words, valid_mask);

@@ -955,7 +955,7 @@ repeated on this version and are not given here.
        replayed flit, and no training may follow in the next 10,000 cycles
      - Replay limit retrain with the flit then delivered by the go-back-N
        of the resume
-     - passes (link_limit, link_lanes8_limit, link_lanes2_limit)
+     - passes (link_replay_limit_zero, link_lanes8_replay_limit_zero, link_lanes2_replay_limit_zero)
    * - lane_fail_replay
      - A flit lost to start a replay, then lane 3 lost as its replay goes
        out. The link retrains at a lower width, the degrade counter moves and

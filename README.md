@@ -247,17 +247,23 @@ Not run, or run only in part:
   or a slow credit return has not been found. Either the rule needs the
   qualifier "while no port waits for credit" or the credit return is too
   slow at NUM_VC 2. The default build and NUM_VC 8 give full flits.
-- At REPLAY_LIMIT 0 one lost flit stops the link: A retrains about 700 times
-  in 400,000 core cycles, the lost flit never reaches the lanes again and
-  about 65 of 100 messages are never delivered, at x2, x4 and x8 and with
-  RENAK_INTERVAL 200 or 0 (`make test`, link_replay_limit_zero and its
-  lanes2 and lanes8 entries, listed known failures).
-- A part-filled flit is never sent while its port offers a word with no kept
-  slot and TLAST clear in every cycle and the other channels are backlogged,
-  against Packing and arbitration (`make test`, link_null_words and its
-  lanes2 and vc8 entries, listed known failures). At MAX_LANES 8 the other
-  channels are credit bound and the flit leaves, so link_lanes8_null_words
-  passes.
+- Each half of a lane FIFO enters a reset of the other domain two or three
+  of its own clock edges after that reset asserts. The half that is reset
+  changes its clear request and its Gray pointer in the same instant, and a
+  synchronizer can resolve the pointer one edge before the request, so in
+  that window the other half can for one cycle see a pointer that is
+  neither the old nor the cleared one. A receive FIFO's read side can then
+  offer one stale word to the aligner, or a transmit FIFO's write side can
+  take a word into a FIFO that the reset then empties. Both happen only
+  around a reset, which always retrains the link, and the lane FIFO bench
+  cannot show them because its synchronizers resolve in one edge (found by
+  reasoning, `make test`, lane_fifo_cdc).
+- At RENAK_INTERVAL 0 every resend after the go-back-N of a resume counts
+  toward the replay limit, so at REPLAY_LIMIT 0 a NAK that the partner sends
+  again at its own resume could start a second retrain for the same loss
+  (found by reasoning). The replay limit tests see exactly one retrain at
+  x2, x4 and x8 (`make test`, link_replay_limit_zero and its lanes2 and
+  lanes8 entries).
 - Goodput and duplex_goodput reach 97% with the least round trip at 400 to
   408 ns at every seed from 1 to 40, where earlier designs missed at seeds
   1, 22 and 24 and duplex_goodput at 6, 16, 20, 22, 24 and 28 (first NAKs

@@ -41,8 +41,50 @@ module cll_async_fifo_props #(
   logic read_flush;
 
 `ifdef MIDRUN_RESETS
-  assign write_reset_request_n = wrst_request_ni && write_started_q;
-  assign read_reset_request_n  = rrst_request_ni && read_started_q;
+  // Every reset is held low across at least two edges of each clock, as the
+  // interface specification requires of a reset input (8 ns). Each count
+  // restarts while its request is low and holds the reset until both reach 2.
+  logic [1:0] write_low_w_q = 2'd2;
+  logic [1:0] write_low_r_q = 2'd2;
+  logic [1:0] read_low_w_q = 2'd2;
+  logic [1:0] read_low_r_q = 2'd2;
+
+  always_ff @(posedge wclk_i or negedge wrst_request_ni) begin
+    if (!wrst_request_ni) begin
+      write_low_w_q <= '0;
+    end else if (write_low_w_q != 2'd2) begin
+      write_low_w_q <= write_low_w_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge rclk_i or negedge wrst_request_ni) begin
+    if (!wrst_request_ni) begin
+      write_low_r_q <= '0;
+    end else if (write_low_r_q != 2'd2) begin
+      write_low_r_q <= write_low_r_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge wclk_i or negedge rrst_request_ni) begin
+    if (!rrst_request_ni) begin
+      read_low_w_q <= '0;
+    end else if (read_low_w_q != 2'd2) begin
+      read_low_w_q <= read_low_w_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge rclk_i or negedge rrst_request_ni) begin
+    if (!rrst_request_ni) begin
+      read_low_r_q <= '0;
+    end else if (read_low_r_q != 2'd2) begin
+      read_low_r_q <= read_low_r_q + 1'b1;
+    end
+  end
+
+  assign write_reset_request_n = wrst_request_ni && (write_low_w_q == 2'd2) &&
+      (write_low_r_q == 2'd2) && write_started_q;
+  assign read_reset_request_n = rrst_request_ni && (read_low_w_q == 2'd2) &&
+      (read_low_r_q == 2'd2) && read_started_q;
 `else
   assign write_reset_request_n = write_started_q;
   assign read_reset_request_n  = read_started_q;
@@ -172,9 +214,11 @@ module cll_async_fifo_props #(
   tag_t since_write_clear;
 
   assign read_clear_now = read_flush || read_reset_mark_q || !rrst_n;
-  // A write side clear that had not finished at the last pop can still drop words
+  // A write side clear that had not finished at the last pop can still drop
+  // words, and a write reset counts from its start, before the write clock
+  // has registered it
   assign clear_since_pop = read_clear_q || (epoch_at_pop_q != write_epoch_q) ||
-      !write_settled_at_pop_q;
+      !write_settled_at_pop_q || !wrst_n;
   assign age = pushes_q - rdata;
   assign step = rdata - last_tag_q;
   assign since_read_clear = rdata - read_clear_base_q;

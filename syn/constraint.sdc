@@ -136,9 +136,11 @@ if {[llength $lane_clock_port] > 0} {
 }
 
 # Reset ports assert asynchronously and are released through cll_rst_sync,
-# so no path from them has a timing requirement.
+# so no path from them to a reset pin has a timing requirement. The lane reset
+# also enters a core synchronizer as data, which the crossing bound below
+# times like any other crossing.
 if {[llength $reset_ports] > 0} {
-  set_false_path -from $reset_ports
+  set_false_path -from $reset_ports -to [all_registers -async_pins]
 }
 
 # Clock crossing. The two clocks are asynchronous, and every crossing ends in a

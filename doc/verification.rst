@@ -1574,7 +1574,8 @@ wrong order, because it searches for the lane order that gives a good CRC.
        signal detect low alone for 90 core cycles, B's retrain seen as bad
        flits with RETRAIN_BAD_FLITS 15 and 1 (A's last flit word no earlier
        than N - 1 flit times after B's first TS_LOCK reached A), the same
-       with 0, where only A's replay limit may end active, B's TS_START
+       with 0, where 16 flits of training words alone retrain A (15 to 16
+       flit times, no replay limit event), B's TS_START
        lost (16 columns of B's flits), and B's flits held from its first
        one (no flit framed, A retrains one TRAIN_TIMEOUT of 4000 after its
        own marker). After each, the retrain, lock loss and replay limit
@@ -2131,19 +2132,17 @@ outside ``make test``.
 Replay limit and null word tests
 --------------------------------
 
-These tests hold the link to two rules that the current RTL breaks, so their
-entries are listed in ``dv/known_failures.list``. The replay limit tests run
-in link_replay_limit_zero, link_lanes2_replay_limit_zero and
-link_lanes8_replay_limit_zero, and the null word tests in link_null_words,
-link_lanes2_null_words, link_lanes8_null_words and link_vc8_null_words, all
-at seed 1.
+These tests hold the link to two rules, progress at REPLAY_LIMIT 0 and a
+flit not held back by words with no kept slot. The replay limit tests run in link_replay_limit_zero,
+link_lanes2_replay_limit_zero and link_lanes8_replay_limit_zero, beside the
+sequencer designers' limit_zero cases, and the null word tests in
+link_null_words, link_lanes2_null_words, link_lanes8_null_words and
+link_vc8_null_words, all at seed 1.
 
 The replay limit tests give the link one loss at REPLAY_LIMIT 0. Re-NAK and
-replay timer makes the counted resend of the lost flit start a retrain, but
-it does not say whether that resend reaches the lanes before the retrain's
-flush, nor how many retrains one loss may cost. We allow 1 to 3 retrains of
-A, one for the counted resend and two more in case the go-back-N after a
-resume counts again. Only the harness's cycle watchdog of 400,000 core cycles
+replay timer makes the counted resend of the lost flit start a retrain, and
+the retrain's flush drops it, so the go-back-N of the resume sends the flit
+again and is not counted. We allow 1 to 3 retrains of A. Only the harness's cycle watchdog of 400,000 core cycles
 without a message transfer decides that the link has stopped.
 
 The null word tests bound the time from the word that makes channel 0's flit
@@ -2171,29 +2170,26 @@ eligible.
        uncorrectable once. Every message must arrive once and in order, a
        copy of flit 20 must reach A's lanes, A must retrain 1 to 3 times and
        count the limit at least once
-     - fails at x4, x2 and x8. A retrains 709 to 763 times, no copy of flit
-       20 reaches the lanes and 62 to 68 messages are stuck when the
-       watchdog fires
+     - passes at x4, x2 and x8, one retrain of A and every message within
+       964 to 1,188 core cycles
    * - replay_limit_zero_renak_off
      - As replay_limit_zero with RENAK_INTERVAL 0 at A as well
-     - fails at x4, x2 and x8, as replay_limit_zero
+     - passes at x4, x2 and x8, as replay_limit_zero
    * - null_words_flit
      - A's channels 1 and up take 16-slot messages in whole words in every
        cycle. Channel 0 takes one word of 2 kept slots with TLAST and then a
        word with no kept slot and TLAST clear in every cycle. Its flit must
        reach the lanes within the bound and B's port after it
-     - fails at x4, x2 and NUM_VC 8, with no flit of channel 0 in 20,000
-       cycles. Passes at x8 in 36.8 cycles, because three channels are
-       credit bound at x8 over the 400 ns round trip and the arbiter grants
-       the open flit when no flit is eligible
+     - passes, the flit on A's lanes 17.1 cycles after its word at x4, 24.8
+       at x2, 16.6 at x8 and 14.3 at NUM_VC 8
    * - null_words_open
      - As null_words_flit with 6 kept slots over two words without TLAST,
        then 2,000 words with no kept slot and TLAST clear and one with
        TLAST. Slots 1 to 5 must reach the lanes within the bound of the
        first null word, B's port must offer slots 1 to 4 before the null
        words end, and the message must arrive whole
-     - fails at x4, x2 and NUM_VC 8, with nothing of channel 0 sent in the
-       2,000 null words. Passes at x8 in 34.8 cycles, as null_words_flit
+     - passes, the first flit on A's lanes 15.1 cycles after the first null
+       word at x4, 22.8 at x2, 14.6 at x8 and 32.4 at NUM_VC 8, with 5 slots
    * - null_words_idle
      - As null_words_flit with TVALID low after the message, the baseline of
        the same bound
@@ -2267,10 +2263,11 @@ for 2,000 core cycles, because no field can then still be on its way.
        channel (see `Flit rate`_), so the rate check fails there and the test
        has no entry in that build
      - passes in the default build and at NUM_VC 8 (link_tx_audit,
-       link_tx_audit_vc8), also at seeds 2 to 6 of the default build. Fails
-       at NUM_VC 2 and seed 1 (link_tx_audit_vc2_block, a known failure): 94
-       of 3,473 flits carry 12 or 13 slots with both channels open. Seeds 4
-       and 6 fail the same way and seeds 2, 3 and 5 pass
+       link_tx_audit_vc8), also at seeds 2 to 6 of the default build, and at
+       NUM_VC 2 and seed 1 (link_tx_audit_vc2_block) since a word with no
+       kept slot stopped holding back a flit. Fails at NUM_VC 2 and seed 4
+       (link_tx_audit_vc2_block_s4, a known failure): 220 of 3,473 flits are
+       short with both channels open. Seed 6 passes
    * - tx_held_slot
      - Twelve rounds in which each channel of A, at random, stops offering
        after the first word of a message of 9 to 16 slots, stops before the
@@ -5786,10 +5783,8 @@ Known issues and weaknesses
 ===========================
 
 ``dv/mutants/survivors.list`` and ``dv/soak_known_failures.list`` are
-empty, and ``dv/known_failures.list`` holds link_tx_audit_vc2_block (short
-flits under backlog at NUM_VC 2, below) and the entries of the replay limit
-and null word tests, which fail on the current RTL (see `Replay limit and
-null word tests`_). link_mix_s7 left it when the
+empty, and ``dv/known_failures.list`` holds link_tx_audit_vc2_block_s4
+(short flits under backlog at NUM_VC 2, below). link_mix_s7 left it when the
 harness credit rule came to take a step of 128 units as a step forward. link_goodput_s4 and the seven
 soak entries that failed their round trip check left them with the pass
 skid of the reorder engine, and link_lane_training_ready with the configure
@@ -5855,8 +5850,10 @@ reading the code.
        which leave no slot held, the short flits remain. Seed 4 gives 248 and
        239 short flits in two windows (fill 98.39% and 98.12%), seed 6 one
        flit of 8 slots, and seeds 2, 3 and 5 full flits. The cause is not
-       known from the ports. Listed in ``dv/known_failures.list``
-       (link_tx_audit_vc2_block). Open
+       known from the ports. Seed 1 gives full flits since a word with no
+       kept slot stopped holding back a flit, and seed 4 now gives 220 short
+       flits of 3,473 and 256 of 3,472. Listed in ``dv/known_failures.list``
+       (link_tx_audit_vc2_block_s4). Open
    * - The lane audit leaves some lane rules unjudged
      - The PHY model drops its reset acknowledge with the request, so the
        rule that a new request waits for the last acknowledge to fall is not

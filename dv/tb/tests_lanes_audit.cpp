@@ -799,24 +799,28 @@ int test_lanes_audit_causes(Checks& checks, uint64_t seed, bool trace, bool narr
                          "flit times and %llu cycles", after, bad_flits, bad_flits, (unsigned long long)kReactCycles));
   }
 
-  // With the count at zero the cause is off, and only A's replay limit ends its active state
+  // With the count at zero the bad-flit cause is off, and A follows after 16
+  // bad flits made of B's training words alone, the partner training cause
   {
+    const uint32_t partner_flits = 16;
     checks.check(write_reg(pair, 0, CLL_REG_RETRAIN_BAD_FLITS, 0), "RETRAIN_BAD_FLITS", "A at 0");
     checks.check(set_timeout(pair, 1, 0), "TRAIN_TIMEOUT", "B at 0, so B waits in lock for A");
-    uint32_t period = 0, limit = 0;
-    read_reg(pair, 0, CLL_REG_REPLAY_TIMEOUT, &period);
-    read_reg(pair, 0, CLL_REG_REPLAY_LIMIT, &limit);
     bench.begin("bad flits at A, RETRAIN_BAD_FLITS 0");
-    uint64_t requested = pair.now();
     checks.check(request_retrain(pair, 1), "RETRAIN written", "B");
-    bench.end(one, none, 1);
+    bench.end(one, none, 0);
+    uint64_t arrival = watch.first_training_after[1] + width_delay(pair, 1, bench.view(1).tx_map);
     uint64_t quiet = watch.data_before_training[0];
-    double after = cycles_of(quiet - requested);
-    std::printf("MEASURED lanes_audit_causes: with RETRAIN_BAD_FLITS 0, A's last flit word %.0f cycles after B's "
-                "request\n", after);
-    checks.check(quiet > requested && after >= double(limit) * double(period), "bad flit cause off",
-                 text_of("A retrained %.0f cycles after B's request, expected at least REPLAY_LIMIT %u x "
-                         "REPLAY_TIMEOUT %u", after, limit, period));
+    double after = (double(quiet) - double(arrival)) / double(flit);
+    bool seen = watch.first_training_after[1] && watch.first_training_type[1] == cll_ref::kTsLock && quiet;
+    std::printf("MEASURED lanes_audit_causes: with RETRAIN_BAD_FLITS 0, A's last flit word %.2f flit times after "
+                "B's first TS_LOCK reached A\n", after);
+    checks.check(seen && after >= double(partner_flits) - 1.0 &&
+                     double(quiet) <= double(arrival) + double(partner_flits) * double(flit) +
+                                          double(kReactCycles * kCorePeriod),
+                 "partner training cause",
+                 text_of("A's last flit word %.2f flit times after B's first TS_LOCK arrived, expected %u - 1 to %u "
+                         "flit times and %llu cycles", after, partner_flits, partner_flits,
+                         (unsigned long long)kReactCycles));
     write_reg(pair, 0, CLL_REG_RETRAIN_BAD_FLITS, CLL_RETRAIN_BAD_FLITS_RESET);
     set_timeout(pair, 1, kStepTimeout);
   }

@@ -234,11 +234,11 @@ Not run, or run only in part:
   from a register before this path sees a layout (`syn/README.md`, Timing
   after synthesis). Alone, the reorder engine meets by +410.9 ps at the
   default build and +298.9 ps at MAX_LANES 8.
-- At NUM_VC 2 and seed 1, tx_channel_block sees 94 of 3,473 new data flits
-  with 12 or 13 slots while both channels offer whole words in every cycle,
-  against the specification's rule that every flit taken under backlog is
-  full (`make test`, link_tx_audit_vc2_block, a listed known failure). Fill
-  stays at 99.71% (98.12% at seed 4). A trace shows both channels credit
+- At NUM_VC 2 and seed 4, tx_channel_block sees 220 of 3,473 new data flits
+  short while both channels offer whole words in every cycle, against the
+  specification's rule that every flit taken under backlog is full (`make
+  test`, link_tx_audit_vc2_block_s4, a listed known failure). Seeds 1 and 6
+  give full flits. A trace shows both channels credit
   bound in that window: the available credit at A stays between 0 and 20
   slots and its ports wait for credit in 39% of the cycles, and a channel
   waiting for credit makes its part-filled flit eligible, as Packing and

@@ -82,37 +82,39 @@ counts, the area from the LEF outlines, the worst setup slack at WC of each
 capturing clock, and for the whole design the worst endpoint in each kept unit.
 Clocks are ideal and the reset pins are not timed (see Constraints). These
 figures come from `make synth` on this release's RTL at the default build,
-which took 43 min 46 s on an eight-core machine shared with test runs and a
-CI run (the flow's peak was 3.5 GB). Only two unused signals of the NAK copy
-queue were removed from the RTL after it, which changes no logic. `make
-netlist` then simulated that netlist, two instances facing each other: every
-control output was known in reset and after it, and all 96 messages arrived
-intact in 318 core cycles. Icarus compiled it in 157 s at 12.3 GB and
-simulated it in 399 s at 4.8 GB.
+at 2,777.777 ps with every port constrained. Synthesis took 27 min on an
+eight-core machine shared with test runs and a layout, and the flow's peak
+was 2.4 GB. Its first timing report found one unconstrained endpoint, the
+lane reset's core synchronizer, whose data input the reset ports' false path
+had cut. The SDC now cuts a reset port only to reset pins, and the timing
+step was run again on the same netlist with that SDC (synthesis does not
+read the SDC, because the flow runs without ABC).
 
 | Figure | Whole design |
 |---|---|
-| Cells | 627,228 |
-| Area | 125,184.0 um^2 (84,117.9 standard cells, 41,066.1 macros) |
+| Cells | 628,780 |
+| Area | 125,466.2 um^2 (84,400.1 standard cells, 41,066.1 macros) |
 | Macros | 151 (4 `fakeram7_256x256`, 36 `fakeregfile_128x64`, 64 `fakeregfile_64x64`, 47 `fakeregfile_32x46`) |
-| Worst setup slack, `core_clk` | +14.1 ps, `u_rx_reorder` `release_q[0]` to the copy queue's `slot_q[62]` |
-| Worst setup slack, `lane_clk` | +2,331.6 ps, a lane FIFO word of `u_lane_adapter_tx` to `phy_tx_data_o` in its lane part, under the one-period crossing bound |
+| Ports without delay, unconstrained endpoints | 0 |
+| Worst setup slack, `core_clk` | -6.5 ps, `u_rx_reorder` `release_q[2]` to the copy queue's `slot_q[58]` |
+| Worst setup slack, `lane_clk` | +2,329.1 ps, a lane FIFO word of `u_lane_adapter_tx` to `phy_tx_data_o` in its lane part, under the one-period crossing bound |
 
-The core clock's margin fell from +711.6 ps on the release before this one
-to +14.1 ps, all of it on one chain that this release's NAK tracker and copy
-queue fixes made. The NAK output now withholds a number whose flit the write stage takes
-in the same cycle, and drops a copy that a renewal replaces, so the reorder
-engine's release register reaches the NAK output through the entry match.
-From there the chain runs through the late link control fill, whose pop
-comes back into the copy queue's shift (+14.1 ps) and whose beat goes on
-into the transmit lane FIFOs (+139.0 ps at `u_lane_adapter_tx`, lane FIFO
-0). Before placement this still meets the clock, but it leaves no room for
-wires, so the arrival match should come from a register (for example a match
-on the incoming last beat a cycle ahead, which at worst delays that NAK by a
-cycle). The README lists it as a known issue. The sequencer is next at
-+1,060.6 ps. The first whole-design run, before the recovery loop was
-shortened, missed the core clock by 63.4 ps in the reorder engine's update of
-the NAK range.
+The core clock misses by 6.5 ps on the chain that the previous release's NAK
+tracker and copy queue fixes made, which met by +14.1 ps at 2,780 ps. The
+NAK output withholds a number whose flit the write stage takes in the same
+cycle, and drops a copy that a renewal replaces, so the reorder engine's
+release register reaches the NAK output through the entry match. From there
+the chain runs through the late link control fill, whose pop comes back into
+the copy queue's shift and whose beat goes on into the transmit lane FIFOs
+(+170.4 ps at `u_lane_adapter_tx`, lane FIFO 0). Before placement one net of
+that chain, `release_q[2]` after its first buffers, drives 45 loads through a
+single BUFx2 and takes 630.5 ps, which placement would buffer. The arrival
+match should still come from a register (for example a match on the incoming
+last beat a cycle ahead, which at worst delays that NAK by a cycle), and the
+README lists the miss as a known issue. The sequencer is next at +1,073.9
+ps. The first whole-design run, before the recovery loop was shortened,
+missed the core clock by 63.4 ps in the reorder engine's update of the NAK
+range.
 
 ### Units
 

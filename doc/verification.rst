@@ -4508,11 +4508,20 @@ The times in parentheses are from that run.
      - bmc, 44
      - pass (31 s)
    * - async_fifo.reset
-     - As flush, with resets of either side at any time
+     - As flush, with resets of either side at any time, each held across
+       two edges of either clock as the interface specification requires.
+       A write reset counts as a clear from its start
      - bmc, 44
-     - pass (34 s). The first run found a reset-during-clear bug in
+     - pass (13 s). The first run found a reset-during-clear bug in
        the lane FIFO, fixed by resetting both halves of the clear handshake
        when either side is reset
+   * - async_fifo.reset_deep
+     - As reset
+     - bmc, 52
+     - pass (67 s). At 64 steps it did not finish in 900 s. Without the
+       reset width rule it fails at step 52, where a read reset and its
+       release both fall between two write clock edges, so the write half
+       enters the reset late and the read half takes a stale acknowledge
    * - credit_mgr.main
      - Two credit managers facing each other at NUM_VC 2 and RX_VC_SLOTS 32,
        with lost and delayed credit fields and a core reset of either side.

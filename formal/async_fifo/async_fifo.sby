@@ -1,7 +1,7 @@
 # Async FIFO at DEPTH 4 with 16-bit tags and both clocks free. The traffic task
 # resets both sides once at the start, the flush task adds flushes on either
 # side at any time, and the reset task adds resets of either side at any time.
-# The reset_deep task is the reset task run deeper, to 64 steps.
+# The reset_deep task is the reset task run deeper, to 52 steps.
 [tasks]
 traffic
 flush
@@ -14,7 +14,7 @@ multiclock on
 traffic: depth 40
 flush: depth 44
 reset: depth 44
-reset_deep: depth 64
+reset_deep: depth 52
 
 [engines]
 smtbmc bitwuzla

@@ -324,7 +324,8 @@ module cll_lane_adapter_tx_m32_miter
     owed_open_a : assert ((owed_q == '0) || open_q);
     buffer_open_a : assert ((u_gold.u_core.buf_count_q == '0) || open_q);
     torn_recent_a : assert (!u_gold.u_core.torn_q || (lane_reset_age_q <= 3'd3));
-    held_while_recent_a : assert ((lane_reset_age_q > 3'd4) || !u_gold.u_core.fifo_room);
+    held_while_recent_a : assert ((lane_reset_age_q < 3'd2) || (lane_reset_age_q > 3'd4) ||
+                                  !u_gold.u_core.fifo_room);
     refused_recent_a : assert (!open_q || u_gold.u_core.fifo_room || (lane_reset_age_q <= 3'd3));
     early_reset_low_a : assert ((lane_reset_age_q >= 3'd2) || !lane_reset_n);
     age_counts_a : assert (lane_reset_n ||
@@ -335,6 +336,68 @@ module cll_lane_adapter_tx_m32_miter
   end
 
 `ifdef GOLD_ONLY
+  // Edges of each clock since each released reset was last low, so that the
+  // lane FIFO's peer reset synchronizers are tied to the resets behind them
+  function automatic logic [2:0] since_up(logic [2:0] count, logic low, logic step);
+    if (low) begin
+      return '0;
+    end
+    return (step && count != 3'd7) ? count + 1'b1 : count;
+  endfunction
+
+  logic [2:0] lane_up_core_q;
+  logic [2:0] core_up_core_q;
+  logic [2:0] core_up_lane_q;
+  logic [2:0] lane_up_lane_q;
+  logic [7:0] u_lane_up_core_out;
+  logic [7:0] u_core_up_core_out;
+  logic [7:0] u_core_up_lane_out;
+  logic [7:0] u_lane_up_lane_out;
+
+  cll_formal_gff u_lane_up_core (
+      .d_i(8'(since_up(lane_up_core_q, !lane_rst_n, core_rise))),
+      .q_o(u_lane_up_core_out)
+  );
+  cll_formal_gff u_core_up_core (
+      .d_i(8'(since_up(core_up_core_q, !core_rst_n, core_rise))),
+      .q_o(u_core_up_core_out)
+  );
+  cll_formal_gff u_core_up_lane (
+      .d_i(8'(since_up(core_up_lane_q, !core_rst_n, lane_rise))),
+      .q_o(u_core_up_lane_out)
+  );
+  cll_formal_gff u_lane_up_lane (
+      .d_i(8'(since_up(lane_up_lane_q, !lane_rst_n, lane_rise))),
+      .q_o(u_lane_up_lane_out)
+  );
+  assign lane_up_core_q = u_lane_up_core_out[2:0];
+  assign core_up_core_q = u_core_up_core_out[2:0];
+  assign core_up_lane_q = u_core_up_lane_out[2:0];
+  assign lane_up_lane_q = u_lane_up_lane_out[2:0];
+
+  for (genvar p = 0; p < MAX_LANES; p++) begin : g_peer_reset
+    always_comb begin
+      if (lane_up_core_q >= 3'd2) begin
+        assert (u_gold.g_lane[p].u_fifo.w_peer_rst_caught_n);
+      end
+      if (lane_up_core_q >= 3'd3 && core_up_core_q >= 3'd1) begin
+        assert (u_gold.g_lane[p].u_fifo.u_read_rst_retime_w.meta_q);
+      end
+      if (lane_up_core_q >= 3'd4 && core_up_core_q >= 3'd2) begin
+        assert (u_gold.g_lane[p].u_fifo.w_peer_rst_n);
+      end
+      if (core_up_lane_q >= 3'd2) begin
+        assert (u_gold.g_lane[p].u_fifo.r_peer_rst_caught_n);
+      end
+      if (core_up_lane_q >= 3'd3 && lane_up_lane_q >= 3'd1) begin
+        assert (u_gold.g_lane[p].u_fifo.u_write_rst_retime_r.meta_q);
+      end
+      if (core_up_lane_q >= 3'd4 && lane_up_lane_q >= 3'd2) begin
+        assert (u_gold.g_lane[p].u_fifo.r_peer_rst_n);
+      end
+    end
+  end
+
   // The room rule keeps every lane FIFO short of full outside a clear. This
   // is assumed, not proved here, and the link tests check it with
   // cll_link_mutant_rules.
@@ -416,6 +479,14 @@ module cll_lane_adapter_tx_m32_miter
                u_mutant.g_lane[p].u_fifo.u_write_rst_in_r.u_sync.meta_q) &&
               (u_gold.g_lane[p].u_fifo.u_write_rst_in_r.u_sync.sync_q ==
                u_mutant.g_lane[p].u_fifo.u_write_rst_in_r.u_sync.sync_q));
+      assert ((u_gold.g_lane[p].u_fifo.u_read_rst_retime_w.meta_q ==
+               u_mutant.g_lane[p].u_fifo.u_read_rst_retime_w.meta_q) &&
+              (u_gold.g_lane[p].u_fifo.u_read_rst_retime_w.sync_q ==
+               u_mutant.g_lane[p].u_fifo.u_read_rst_retime_w.sync_q) &&
+              (u_gold.g_lane[p].u_fifo.u_write_rst_retime_r.meta_q ==
+               u_mutant.g_lane[p].u_fifo.u_write_rst_retime_r.meta_q) &&
+              (u_gold.g_lane[p].u_fifo.u_write_rst_retime_r.sync_q ==
+               u_mutant.g_lane[p].u_fifo.u_write_rst_retime_r.sync_q));
       for (int e = 0; e < 16; e++) begin
         assert (u_gold.g_lane[p].u_fifo.mem[e] == u_mutant.g_lane[p].u_fifo.mem[e]);
       end

@@ -153,7 +153,7 @@ counted in core cycles, with a part cycle counted as a whole one.
 | Goodput with 1% of flits uncorrectable in bursts of 1 to 8, 400 ns round trip, against error-free | at least 97% | 98.90%, 98.91%, 98.80%, 98.77% and 99.00% at seeds 1 to 5, every errored run's least round trip 401.2 to 405.3 ns | `make test` (link_goodput and link_goodput_s2 to s5, goodput) |
 | Corrupted payloads accepted over 200,000 flits with random and burst symbol errors | zero | 0 | `make test` (fec_soak) |
 | Last lane word of a clean flit to its first message word | at most 12 core cycles | at most 11, mean 9.02, over 2,462 flits | `make test` (link, latency) |
-| Setup slack at 360 MHz core and 250 MHz lane clock, ASAP7 slow corner, before placement | no negative slack | core +14.1 ps, lane +2,331.6 ps (627,228 cells, 151 macros, 125,184 um^2) | `make synth` |
+| Setup slack at 360 MHz core and 250 MHz lane clock, ASAP7 slow corner, before placement, every port constrained | no negative slack | core -6.5 ps (missed), lane +2,329.1 ps (628,780 cells, 151 macros, 125,466 um^2) | `make synth` |
 
 | Other figure | Result | Make target (entry) |
 |---|---|---|
@@ -170,8 +170,8 @@ counted in core cycles, with a part cycle counted as a whole one.
 | Formal proofs | 7 proved by k-induction (credit manager: the sender's credit never exceeds the receiver's free space, at two sizes; the m32 mutant proofs of the transmit lane adapter; the m16 mutant proof of the sequencer at MAX_LANES 4, 2 and 8, with its cover task) and 1 by PDR (the m10 mutant proof of the de-striper, with its cover task), 9 bounded proofs pass (lane FIFO at depth 40 and 44; credit manager at 16; reorder engine in-order exactly-once release at 12, NAK progress after a loss at 10, the re-NAK within 5Q + 1 cycles at RENAK_INTERVAL 1 and x8 at 17, its own assertions at 8; sequencer, with the resend filter modeled, no replay entry freed without a covering ack and a NAKed flit replayed within four flit slots, at 14), and the 9 SVA runs of the same properties in Verilator pass, the reorder runs at x1, x8 and changing widths | `make formal` |
 | One-line RTL faults (27 in control logic, 23 in data paths; m19 and m48 gone with their lines) | 47 killed, 3 proved equivalent in use (m10, m16, m32, by the mutant proofs of `make formal`), none waived | `make mutants` |
 | Protocol model at 3-bit sequence numbers, with the once-only NAK renewal, the NAK copy and the resend filter | no error, 5,458,451 states and 30,049,065 rules fired in 110 s (118 s with the compile) at a load of 16 to 25 on eight cores | `make model` |
-| Netlist of the whole default build in Icarus, two instances facing each other | every control output known after a reset from X (0 of 32 control samples unknown in reset and none in the 200 cycles after it); 96 of 96 messages delivered intact at x4 in 318 core cycles, on this release's RTL | `make netlist` |
-| Layout, every net routed, no DRC violation, no negative setup or hold slack at WC and BC | pass for the registers, de-striper, link training, credit manager, control fill, FEC encoder, CRC-64 generator, FEC decoder, CRC-64 checker and the transmit adapter's lane FIFO and lane part with the current SDC, and for the receive lane adapter (MAX_LANES 2) with an earlier one. The sequencer (hold at BC -18.8 ps on its fifth attempt), reorder engine and unpacker (NUM_VC 2) are listed misses after their attempts. The packer channel lane, aligner and the transmit adapter's core part have not passed a layout (see `syn/README.md`) | `make pnr` |
+| Netlist of the whole default build in Icarus, two instances facing each other | every control output known after a reset from X (0 of 32 control samples unknown in reset and none in the 200 cycles after it); 96 of 96 messages delivered intact at x4 in 317 core cycles, on this release's RTL | `make netlist` |
+| Layout, every net routed, no DRC violation, no negative setup or hold slack at WC and BC, every port constrained at 360 MHz | pass on this release's RTL and SDC for the credit manager, registers, de-striper, link training, control fill, FEC encoder and the transmit adapter's lane part. The CRC-64 generator, FEC decoder, CRC-64 checker, transmit adapter lane FIFO and receive lane adapter (MAX_LANES 2) passed with an earlier SDC at 2,780 ps and have not run again. The sequencer (hold at BC -18.8 ps on its fifth attempt), reorder engine and unpacker (NUM_VC 2) are listed misses after their attempts. The packer channel lane, aligner and the transmit adapter's core part have not passed a layout (see `syn/README.md`) | `make pnr` |
 
 A rate above 100% means that the test counted one more new data flit than
 whole flit times in its window.
@@ -197,11 +197,10 @@ verification plan lists every test with its status and `make test` entry, and
 
 Not run, or run only in part:
 
-- `make pnr` has met every check on nine units and two parts of the
-  transmit adapter, all but one with the current SDC, whose input delays
-  count from the clock arrival at a reference flop of the unit. The receive
-  lane adapter (MAX_LANES 2) was laid out with the ideal clock edge. The
-  other units are listed under Known issues.
+- `make pnr` has met every check on six units and the transmit adapter's
+  lane part on this release's RTL and SDC. Four units and the lane FIFO
+  passed with an earlier SDC and have not run again, and the other units
+  are listed under Known issues.
 - `make netlist` runs two netlists facing
   each other, not a netlist against the RTL, because Icarus cannot read the
   RTL and Verilator cannot read the PDK's flop models. Only the default
@@ -225,15 +224,14 @@ Not run, or run only in part:
 
 ## Known issues
 
-- The core clock meets by only +14.1 ps in `make synth` before placement,
-  down from +711.6 ps. This release's NAK tracker fixes made the NAK output
-  withhold a number whose flit arrives in the same cycle, so the reorder
-  engine's release register now reaches the copy queue's shift through the
-  NAK output and the late link control fill, and the transmit lane FIFOs
-  through the control fill's beat (+139.0 ps). The arrival match should come
-  from a register before this path sees a layout (`syn/README.md`, Timing
-  after synthesis). Alone, the reorder engine meets by +410.9 ps at the
-  default build and +298.9 ps at MAX_LANES 8.
+- The core clock misses by 6.5 ps in `make synth` before placement, at
+  2,777.8 ps with every port constrained (+14.1 ps at 2,780 ps on the
+  previous release). The path runs from the reorder engine's release
+  register through the NAK output and the late link control fill back into
+  the copy queue's shift, and one net of it drives 45 loads through a single
+  buffer for 630.5 ps before placement. The arrival match should come from a
+  register (`syn/README.md`, Timing after synthesis). This is the first
+  attempt at the 360 MHz period.
 - At NUM_VC 2 and seed 4, tx_channel_block sees 220 of 3,473 new data flits
   short while both channels offer whole words in every cycle, against the
   specification's rule that every flit taken under backlog is full (`make
@@ -299,22 +297,24 @@ Not run, or run only in part:
 - With train_timeout at 0, a lane that fails in detect or lock before it has
   ever been left out is waited for until it is set in lane_disable, because
   only a timeout leaves such a lane out (design review LR3-2).
-- Layout is not closed (`syn/README.md`, Layout). Ten units and the
-  transmit adapter's lane FIFO and lane part pass `make pnr`, the link
-  training among them again on its split RTL. The sequencer, laid out a
-  fifth time on its RTL with the resend filter, routed with no DRC violation
+- Layout is not closed (`syn/README.md`, Layout). On this release's RTL and
+  SDC (360 MHz, every port constrained) the credit manager, registers,
+  de-striper, link training, control fill, FEC encoder and the transmit
+  adapter's lane part pass `make pnr`. The CRC-64 generator, FEC decoder,
+  CRC-64 checker, the transmit adapter's lane FIFO and the receive lane
+  adapter passed with the earlier SDC at 2,780 ps and have not run again,
+  and the two lane FIFO rows are from before the FIFO's reset retiming. The
+  sequencer, laid out a fifth time on its RTL with the resend filter, routed with no DRC violation
   and met setup at both corners and hold at WC for the first time, but missed
   hold at BC by 18.8 ps (total -821.8 ps) at the address and write data of
   one replay macro, and stays a listed miss. The reorder engine is 48,666
   cells alone at the default build on this release's RTL and 41,203 at
   MAX_LANES 2, so `make pnr` now lays it out at the reorder depth of the
   depth32 build (33,907 cells and 18 macros), which keeps its full beat
-  width. That run
-  has not been made. It and the unpacker (NUM_VC 2) failed global routing
+  width. That run has not been made. It and the unpacker (NUM_VC 2) failed global routing
   on congestion in both attempts of earlier RTL (a total overflow of 245 and
   65). Still without a finished attempt are the packer's channel lane, the
-  transmit adapter's core part (28,936 cells) and the aligner, and the
-  receive lane adapter has not run with the current SDC. The aligner's first
+  transmit adapter's core part (28,936 cells) and the aligner. The aligner's first
   attempt failed hold after global routing (-71.3 ps at the deskew macros'
   write data); with a 4 um macro halo the same flow up to global routing
   leaves no hold violation, but the full layout has not run. Detail routing

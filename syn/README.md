@@ -89,6 +89,10 @@ lane reset's core synchronizer, whose data input the reset ports' false path
 had cut. The SDC now cuts a reset port only to reset pins, and the timing
 step was run again on the same netlist with that SDC (synthesis does not
 read the SDC, because the flow runs without ABC).
+`make netlist` then simulated that netlist, two instances facing each
+other: every control output was known in reset and in the 200 cycles after
+it, and all 96 messages arrived intact in 317 core cycles. Icarus compiled it
+in 133 s at 12.4 GB and simulated it in 364 s at 4.8 GB.
 
 | Figure | Whole design |
 |---|---|
@@ -465,9 +469,9 @@ detailed router then needs more time and memory.
 The table gives the layouts with every check met. Each row comes from `make
 pnr` on the unit named, with the command in the last column, and from its
 sign-off lines (`cll:` in `signoff.log`). `DIR` is the build folder. The SDC
-column names the input delay model of the run (see Constraints): the
-reference flop of the current SDC, the fixed insertion allowance before it,
-or the ideal edge before that. The lane FIFO mapping added since changes no
+column names the SDC of the run (see Constraints): this release's, or an
+earlier one with its input delay model, the reference flop or the ideal
+edge before it. The lane FIFO mapping added since changes no
 constraint of these units. The utilization is the one the port rule gives
 for the unit's synthesis result, and the density is the configuration's
 unless the unit has an entry in `run.sh`. No row has a negative slack, so
@@ -477,41 +481,30 @@ sign-off report.
 
 | Unit | Build | SDC | Cells after synthesis | Utilization | Density | DRC violations | Unrouted nets | Setup WC | Hold WC | Setup BC | Hold BC | Least clock latency | Run time | Command |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|
-| Credit manager (`cll_credit_mgr`) | default | reference flop | 991 | 40% | 0.55 | 0 | 0 | +1,619.5 ps | +93.0 ps | +1,946.9 ps | +48.5 ps | 49.0 ps | 6 min 36 s | `NUM_CORES=3 bash syn/run.sh pnr DIR cll_credit_mgr` |
-| Registers (`cll_regs`) | default | reference flop | 12,492 | 40% | 0.55 | 0 | 0 | +776.3 ps | +53.1 ps | +1,522.8 ps | +36.8 ps | 86.0 ps | 25 min | `NUM_CORES=6 bash syn/run.sh pnr DIR cll_regs` |
-| De-striper (`cll_lane_destripe`) | default | reference flop | 12,276 | 40% | 0.55 | 0 | 0 | +1,127.5 ps | +68.9 ps | +1,425.6 ps | +37.9 ps | 82.3 ps | 62 min 58 s | `NUM_CORES=1 bash syn/run.sh pnr DIR cll_lane_destripe` |
-| Link training (`cll_ltssm` with `cll_ltssm_select`, `cll_ltssm_causes` and `cll_ltssm_phy_reset`) | default | reference flop | 3,110 | 4.0% | 0.55 | 0 | 0 | +918.7 ps | +81.0 ps | +1,304.4 ps | +36.3 ps | 64.3 ps | 24 min | `NUM_CORES=4 bash syn/run.sh pnr DIR cll_ltssm` |
-| Control fill (`cll_tx_ctrl_fill`) | default | reference flop (none, no clocked sink) | 3,353 | 5.7% | 0.55 | 0 | 0 | +870.0 ps | +69.5 ps | +1,302.7 ps | +69.5 ps | no clocked sink | 6 min 24 s | `NUM_CORES=3 bash syn/run.sh pnr DIR cll_tx_ctrl_fill` |
-| Receive lane adapter (`cll_lane_adapter_rx`) | MAX_LANES 2 | ideal edge | 23,156 | 40% | 0.55 | 0 | 0 | +1,650.0 ps | +35.9 ps | +2,055.4 ps | +27.3 ps | core 78.8 ps, lane 101.7 ps | not recorded | `NUM_CORES=3 bash syn/run.sh pnr DIR cll_lane_adapter_rx` |
-| FEC encoder (`cll_fec_enc`) | default | reference flop | 14,746 | 40% | 0.55 | 0 | 0 | +1,282.0 ps | +83.4 ps | +1,720.8 ps | +37.6 ps | 81.0 ps | 38 min 45 s | `NUM_CORES=2 bash syn/run.sh pnr DIR cll_fec_enc` |
-| CRC-64 generator (`cll_crc64_gen`) | default | reference flop | 20,745 | 25% | 0.40 | 0 | 0 | +1,020.8 ps | +85.8 ps | +1,594.1 ps | +38.8 ps | 107.5 ps | 2 h 31 min | `NUM_CORES=4 bash syn/run.sh pnr DIR cll_crc64_gen` |
-| Transmit adapter lane FIFO (`cll_async_fifo`, WIDTH 257, DEPTH 16, write clock core) | default | reference flop | 19,986 | 40% | 0.55 | 0 | 0 | +1,331.4 ps | +60.7 ps | +1,812.5 ps | +25.3 ps | core 102.1 ps, lane 34.6 ps | 1 h 31 min | `NUM_CORES=4 bash syn/run.sh pnr DIR cll_async_fifo` |
-| Transmit adapter lane part (`cll_lane_tx_phy`) | default | reference flop, every port on the lane clock | 3,315 | 19.3% | 0.55 | 0 | 0 | +2,084.1 ps | +104.4 ps | +2,242.8 ps | +51.7 ps | lane 79.3 ps | 21 min | `NUM_CORES=4 bash syn/run.sh pnr DIR cll_lane_tx_phy` |
-| FEC decoder (`cll_fec_dec`, the decode section's split part) | TAG_W 67 | reference flop | 30,122 | 25% | 0.40 | 0 | 0 | +1,441.3 ps | +81.5 ps | +1,832.1 ps | +37.9 ps | 110.3 ps | 2 h 21 min | `NUM_CORES=6 bash syn/run.sh pnr DIR cll_fec_dec` |
-| CRC-64 checker (`cll_crc64_chk`, the decode section's split part) | default | reference flop | 15,992 | 25% | 0.40 | 0 | 0 | +1,089.5 ps | +102.3 ps | +1,677.0 ps | +47.8 ps | 43.4 ps | 1 h 15 min | `NUM_CORES=4 bash syn/run.sh pnr DIR cll_crc64_chk` |
+| Credit manager (`cll_credit_mgr`) | default | this release | 991 | 40% | 0.55 | 0 | 0 | +1,618.8 ps | +92.8 ps | +1,946.7 ps | +48.5 ps | 50.0 ps | 4 min | `NUM_CORES=3 bash syn/run.sh pnr DIR cll_credit_mgr` |
+| Registers (`cll_regs`) | default | this release | 12,492 | 40% | 0.55 | 0 | 0 | +835.0 ps | +46.3 ps | +1,513.8 ps | +36.2 ps | 84.0 ps | 32 min | `NUM_CORES=3 bash syn/run.sh pnr DIR cll_regs` |
+| De-striper (`cll_lane_destripe`) | default | this release | 12,283 | 40% | 0.55 | 0 | 0 | +1,105.6 ps | +68.9 ps | +1,411.8 ps | +41.0 ps | 82.6 ps | 21 min | `NUM_CORES=3 bash syn/run.sh pnr DIR cll_lane_destripe` |
+| Link training (`cll_ltssm` with `cll_ltssm_select`, `cll_ltssm_causes` and `cll_ltssm_phy_reset`) | default | this release | 3,205 | 4.1% | 0.55 | 0 | 0 | +923.1 ps | +84.0 ps | +1,308.0 ps | +38.0 ps | 60.9 ps | 9 min | `NUM_CORES=3 bash syn/run.sh pnr DIR cll_ltssm` |
+| Control fill (`cll_tx_ctrl_fill`) | default | this release (no clocked sink, so no reference flop) | 3,353 | 5.7% | 0.55 | 0 | 0 | +868.6 ps | +69.4 ps | +1,301.3 ps | +69.4 ps | no clocked sink | 9 min | `NUM_CORES=3 bash syn/run.sh pnr DIR cll_tx_ctrl_fill` |
+| Receive lane adapter (`cll_lane_adapter_rx`) | MAX_LANES 2 | ideal edge, 2,780 ps, lane FIFO before this release | 23,156 | 40% | 0.55 | 0 | 0 | +1,650.0 ps | +35.9 ps | +2,055.4 ps | +27.3 ps | core 78.8 ps, lane 101.7 ps | not recorded | `NUM_CORES=3 bash syn/run.sh pnr DIR cll_lane_adapter_rx` |
+| FEC encoder (`cll_fec_enc`) | default | this release | 14,746 | 40% | 0.55 | 0 | 0 | +1,285.2 ps | +84.1 ps | +1,737.2 ps | +38.3 ps | 83.2 ps | 27 min | `NUM_CORES=3 bash syn/run.sh pnr DIR cll_fec_enc` |
+| CRC-64 generator (`cll_crc64_gen`) | default | reference flop, 2,780 ps | 20,745 | 25% | 0.40 | 0 | 0 | +1,020.8 ps | +85.8 ps | +1,594.1 ps | +38.8 ps | 107.5 ps | 2 h 31 min | `NUM_CORES=4 bash syn/run.sh pnr DIR cll_crc64_gen` |
+| Transmit adapter lane FIFO (`cll_async_fifo`, WIDTH 257, DEPTH 16, write clock core) | default | reference flop, 2,780 ps, lane FIFO before this release | 19,986 | 40% | 0.55 | 0 | 0 | +1,331.4 ps | +60.7 ps | +1,812.5 ps | +25.3 ps | core 102.1 ps, lane 34.6 ps | 1 h 31 min | `NUM_CORES=4 bash syn/run.sh pnr DIR cll_async_fifo` |
+| Transmit adapter lane part (`cll_lane_tx_phy`) | default | this release, every port on the lane clock | 3,315 | 19.3% | 0.55 | 0 | 0 | +2,084.1 ps | +104.4 ps | +2,242.8 ps | +51.7 ps | lane 79.3 ps | 9 min | `NUM_CORES=3 bash syn/run.sh pnr DIR cll_lane_tx_phy` |
+| FEC decoder (`cll_fec_dec`, the decode section's split part) | TAG_W 67 | reference flop, 2,780 ps | 30,122 | 25% | 0.40 | 0 | 0 | +1,441.3 ps | +81.5 ps | +1,832.1 ps | +37.9 ps | 110.3 ps | 2 h 21 min | `NUM_CORES=6 bash syn/run.sh pnr DIR cll_fec_dec` |
+| CRC-64 checker (`cll_crc64_chk`, the decode section's split part) | default | reference flop, 2,780 ps | 15,992 | 25% | 0.40 | 0 | 0 | +1,089.5 ps | +102.3 ps | +1,677.0 ps | +47.8 ps | 43.4 ps | 1 h 15 min | `NUM_CORES=4 bash syn/run.sh pnr DIR cll_crc64_chk` |
 
-Every unit but the receive lane adapter ran on the release RTL or later
-RTL, and the current SDC. The link training's row is from its split into
-four modules and the configure restart on a lane_disable set after the
-choice (5.1 GB at its peak). Before them it had 3,107 cells, setup WC
-+925.8 ps, hold WC +83.0 ps, setup BC +1,300.9 ps and hold BC +37.1 ps. It
-had also run after its PHY reset request came to be held
-until its acknowledge and a lane_disable bit set in lock or configure came to
-send it through retrain (before them, 2,999 cells, setup WC +938.1 ps, hold
-WC +83.2 ps, setup BC +1,312.1 ps, hold BC +37.5 ps, and before the retrain
-on lost deskew 2,990 cells with +938.3 ps, +80.5 ps, +1,317.3 ps and
-+36.1 ps). The registers ran again after the error log came to merge a
-repeat reported in the cycle its entry is written (before it, 12,289 cells,
-+797.8 ps, +52.3 ps, +1,520.1 ps and +37.1 ps). The registers' last run and
-the de-striper's ran on a machine shared with a CI run. With the earlier SDCs the FEC encoder had passed with setup WC
-+1,426.0 ps and hold WC +32.2 ps, the registers with +985.7 ps and +29.4 ps,
-and the de-striper with +1,131.2 ps and +39.1 ps. The control fill has no
-flop, so its input delays stay on the ideal edge and its figures are the same
-as with the earlier SDCs. The credit manager's worst hold at WC went from
-+9.2 ps with the ideal edge to +93.0 ps, because the reference flop's clock
-arrival (about 120 ps at WC) now delays the launch of every input. The
-receive lane adapter was laid out with the ideal edge, and its RTL has not
-changed since.
+The rows marked "this release" ran on this release's RTL with its SDC: the
+core clock at 2,777.777 ps, every port on the clock of its logic with its
+delays, input delays from a reference flop, and a sign-off that fails on
+any port without a delay or an unconstrained endpoint (none in any of these
+runs). They ran on an eight-core machine shared with test runs, a
+whole-design synthesis and one other layout. The other rows are older
+runs at 2,780 ps under the earlier port rule, which left the link
+training's PHY status ports without delays, and have not run again. The
+transmit adapter's lane FIFO and the receive lane adapter also carry the
+lane FIFO from before its reset retiming. The link training row is from its
+new retrain cause and the de-striper's from its training-only mark.
 
 The CRC-64 generator passed on its third attempt, the first with its entry in
 the placement table. Its two attempts at 40% and 0.55 had been stopped in

@@ -4519,9 +4519,8 @@ The times in parentheses are from that run.
      - As reset
      - bmc, 52
      - pass (67 s). At 64 steps it did not finish in 900 s. Without the
-       reset width rule it fails at step 52, where a read reset and its
-       release both fall between two write clock edges, so the write half
-       enters the reset late and the read half takes a stale acknowledge
+       reset width rule it fails at step 52 (read_clear_drops_a), with
+       resets that the specification does not allow
    * - credit_mgr.main
      - Two credit managers facing each other at NUM_VC 2 and RX_VC_SLOTS 32,
        with lost and delayed credit fields and a core reset of either side.

@@ -4589,9 +4589,11 @@ The times in parentheses are from that run.
    * - mutant_m32.original
      - Transmit lane adapter at MAX_LANES 4, both clocks free. The torn flag
        is never set while every lane FIFO takes words, assuming the lane
-       FIFO's own assertions and no full lane FIFO outside a clear
-     - k-induction, 20
-     - proved (28 s)
+       FIFO's own assertions and no full lane FIFO outside a clear. The lane
+       FIFO's peer reset synchronizers are tied to the resets behind them by
+       counts of clock edges since each reset was released
+     - k-induction, 24
+     - proved (12 s)
    * - mutant_m32.miter
      - The adapter against mutant m32, outputs equal, given the result of
        the original task
@@ -5447,7 +5449,7 @@ lane FIFOs by the link harness).
      - Transmit lane adapter at MAX_LANES 4 with its four lane FIFOs, both
        clocks free within the ratio below. ``mutant_m32.original`` proves on
        the original alone that its torn flag is never set while every lane
-       FIFO takes words (k-induction, length 20). ``mutant_m32.miter`` proves
+       FIFO takes words (k-induction, length 24). ``mutant_m32.miter`` proves
        equal room, training ready, PHY valid and PHY data where valid, given
        that (k-induction, length 4)
      - Each solver step moves the core clock, the lane clock or both, the

@@ -337,7 +337,9 @@ module cll_lane_adapter_tx_m32_miter
 
 `ifdef GOLD_ONLY
   // Edges of each clock since each released reset was last low, so that the
-  // lane FIFO's peer reset synchronizers are tied to the resets behind them
+  // lane FIFO's peer reset synchronizers are tied to the resets behind them.
+  // A reset released in the step of a clock edge may miss that edge, so each
+  // bound has one edge to spare.
   function automatic logic [2:0] since_up(logic [2:0] count, logic low, logic step);
     if (low) begin
       return '0;
@@ -377,22 +379,22 @@ module cll_lane_adapter_tx_m32_miter
 
   for (genvar p = 0; p < MAX_LANES; p++) begin : g_peer_reset
     always_comb begin
-      if (lane_up_core_q >= 3'd2) begin
+      if (lane_rst_n && lane_up_core_q >= 3'd3) begin
         assert (u_gold.g_lane[p].u_fifo.w_peer_rst_caught_n);
       end
-      if (lane_up_core_q >= 3'd3 && core_up_core_q >= 3'd1) begin
+      if (lane_rst_n && core_rst_n && lane_up_core_q >= 3'd4 && core_up_core_q >= 3'd2) begin
         assert (u_gold.g_lane[p].u_fifo.u_read_rst_retime_w.meta_q);
       end
-      if (lane_up_core_q >= 3'd4 && core_up_core_q >= 3'd2) begin
+      if (lane_rst_n && core_rst_n && lane_up_core_q >= 3'd5 && core_up_core_q >= 3'd3) begin
         assert (u_gold.g_lane[p].u_fifo.w_peer_rst_n);
       end
-      if (core_up_lane_q >= 3'd2) begin
+      if (core_rst_n && core_up_lane_q >= 3'd3) begin
         assert (u_gold.g_lane[p].u_fifo.r_peer_rst_caught_n);
       end
-      if (core_up_lane_q >= 3'd3 && lane_up_lane_q >= 3'd1) begin
+      if (core_rst_n && lane_rst_n && core_up_lane_q >= 3'd4 && lane_up_lane_q >= 3'd2) begin
         assert (u_gold.g_lane[p].u_fifo.u_write_rst_retime_r.meta_q);
       end
-      if (core_up_lane_q >= 3'd4 && lane_up_lane_q >= 3'd2) begin
+      if (core_rst_n && lane_rst_n && core_up_lane_q >= 3'd5 && lane_up_lane_q >= 3'd3) begin
         assert (u_gold.g_lane[p].u_fifo.r_peer_rst_n);
       end
     end

@@ -10,7 +10,7 @@ miter
 
 [options]
 mode prove
-original: depth 20
+original: depth 24
 miter: depth 4
 multiclock on
 

@@ -2129,6 +2129,65 @@ outside ``make test``.
        counts no overflow
      - passes (link_msgpath, _depth32)
 
+Partner retrain, PHY reset and lane FIFO reset tests
+-----------------------------------------------------
+
+These tests come from the retrain causes and Detect sections of the training
+specification and from Clocks and resets. The link tests run in
+``dv/tb/tests_mend_train.cpp`` at x4, and on the lanes2 and lanes8 builds,
+and the lane FIFO bench in ``dv/unit/fifo``. Every link test also checks the
+PHY reset handshake at the ports: a request rises only while its
+acknowledge is low and stays up until the acknowledge, except when a core
+reset, a lane reset or LANE_DISABLE withdraws it, and every lane in a
+TS_CONFIG rx_lane_mask has completed a handshake of its own since the side
+went quiet. That last rule accepts a handshake that ends inside the 24
+cycles of retrain, which the specification does not allow, so it is a little
+looser than the specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 50 30
+
+   * - Test
+     - Stimulus and checks
+     - Status (make test entry)
+   * - partner_retrain_idle
+     - Both ends active, every flit acknowledged, RETRAIN_BAD_FLITS 0 at A
+       and TRAIN_TIMEOUT 5,000 at B. CONTROL.RETRAIN is written at B. Both
+       ends must send flits at full width again within 24 + T/8 + 2T + 500
+       cycles (11,149 for T = 5,000), with no training failure, link down or
+       degrade, and every message delivered once and in order
+     - passes, back in 618 cycles at x4, 641 at x2 and 606 at x8
+       (link_partner_retrain_idle and its lanes2 and lanes8 entries)
+   * - partner_retrain_unacked, partner_retrain_bad_flits
+     - The same with a flit of A unacknowledged (REPLAY_LIMIT 2 at A), and
+       with RETRAIN_BAD_FLITS 1 and 15 at A
+     - pass (link_partner_retrain_controls and the mend_train entries)
+   * - phy_reset_core_reset
+     - The PHY answers a request 3 to 40 lane cycles later and drops its
+       acknowledge 2 to 11 lane cycles after the request falls, or after
+       rst_ni rises when the request fell in reset. In A's first detect
+       rst_ni falls 0 to 2 core cycles after an acknowledge, for 3 to 5 core
+       cycles, eight draws a seed. Detect must wait for the old acknowledge
+       to drop, raise one request a lane and hold it until its own
+       acknowledge, and the link must train at full width and carry traffic
+     - passes at seeds 1 to 3, and at seed 1 on lanes2 and lanes8
+       (link_phy_reset_core_reset and its entries)
+   * - phy_reset_timing
+     - The PHY timing above with no core reset
+     - passes
+   * - lane_fifo_cdc
+     - A transmit FIFO (write 2.778 ns, read 4 ns) and a receive FIFO
+       (write 4 ns, read 2.778 ns) with drifting phase and traffic, about
+       600 resets a FIFO at every tenth of the other clock's period, a
+       quarter within 60 ns of the last. Outputs read by one side may change
+       only at that side's clock edges or in its own reset, and the words
+       after each reset must be exactly those written after it
+     - passes, 0 changes between edges and 0 lost, stale or reordered words
+       (lane_fifo_cdc). Its synchronizers resolve in one edge, so it cannot
+       show a pointer seen before its clear request (see README, Known
+       issues)
+
 Replay limit and null word tests
 --------------------------------
 

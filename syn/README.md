@@ -489,7 +489,7 @@ sign-off report.
 | Receive lane adapter (`cll_lane_adapter_rx`) | MAX_LANES 2 | ideal edge, 2,780 ps, lane FIFO before this release | 23,156 | 40% | 0.55 | 0 | 0 | +1,650.0 ps | +35.9 ps | +2,055.4 ps | +27.3 ps | core 78.8 ps, lane 101.7 ps | not recorded | `NUM_CORES=3 bash syn/run.sh pnr DIR cll_lane_adapter_rx` |
 | FEC encoder (`cll_fec_enc`) | default | this release | 14,746 | 40% | 0.55 | 0 | 0 | +1,285.2 ps | +84.1 ps | +1,737.2 ps | +38.3 ps | 83.2 ps | 27 min | `NUM_CORES=3 bash syn/run.sh pnr DIR cll_fec_enc` |
 | CRC-64 generator (`cll_crc64_gen`) | default | reference flop, 2,780 ps | 20,745 | 25% | 0.40 | 0 | 0 | +1,020.8 ps | +85.8 ps | +1,594.1 ps | +38.8 ps | 107.5 ps | 2 h 31 min | `NUM_CORES=4 bash syn/run.sh pnr DIR cll_crc64_gen` |
-| Transmit adapter lane FIFO (`cll_async_fifo`, WIDTH 257, DEPTH 16, write clock core) | default | reference flop, 2,780 ps, lane FIFO before this release | 19,986 | 40% | 0.55 | 0 | 0 | +1,331.4 ps | +60.7 ps | +1,812.5 ps | +25.3 ps | core 102.1 ps, lane 34.6 ps | 1 h 31 min | `NUM_CORES=4 bash syn/run.sh pnr DIR cll_async_fifo` |
+| Transmit adapter lane FIFO (`cll_async_fifo`, WIDTH 257, DEPTH 16, write clock core) | default | this release | 22,588 | 40% | 0.55 | 0 | 0 | +1,139.6 ps | +66.9 ps | +1,715.4 ps | +30.2 ps | core 105.1 ps, lane 38.3 ps | 28 min | `NUM_CORES=4 bash syn/run.sh pnr DIR cll_async_fifo` |
 | Transmit adapter lane part (`cll_lane_tx_phy`) | default | this release, every port on the lane clock | 3,315 | 19.3% | 0.55 | 0 | 0 | +2,084.1 ps | +104.4 ps | +2,242.8 ps | +51.7 ps | lane 79.3 ps | 9 min | `NUM_CORES=3 bash syn/run.sh pnr DIR cll_lane_tx_phy` |
 | FEC decoder (`cll_fec_dec`, the decode section's split part) | TAG_W 67 | reference flop, 2,780 ps | 30,122 | 25% | 0.40 | 0 | 0 | +1,441.3 ps | +81.5 ps | +1,832.1 ps | +37.9 ps | 110.3 ps | 2 h 21 min | `NUM_CORES=6 bash syn/run.sh pnr DIR cll_fec_dec` |
 | CRC-64 checker (`cll_crc64_chk`, the decode section's split part) | default | reference flop, 2,780 ps | 15,992 | 25% | 0.40 | 0 | 0 | +1,089.5 ps | +102.3 ps | +1,677.0 ps | +47.8 ps | 43.4 ps | 1 h 15 min | `NUM_CORES=4 bash syn/run.sh pnr DIR cll_crc64_chk` |
@@ -502,9 +502,11 @@ runs). They ran on an eight-core machine shared with test runs, a
 whole-design synthesis and one other layout. The other rows are older
 runs at 2,780 ps under the earlier port rule, which left the link
 training's PHY status ports without delays, and have not run again. The
-transmit adapter's lane FIFO and the receive lane adapter also carry the
-lane FIFO from before its reset retiming. The link training row is from its
-new retrain cause and the de-striper's from its training-only mark.
+receive lane adapter also carries the lane FIFO from before its reset
+retiming. The link training row is from its new retrain cause, the
+de-striper's from its training-only mark and the lane FIFO's from its reset
+retiming, which added 2,602 cells of peer reset synchronizers and their
+reset buffering.
 
 The CRC-64 generator passed on its third attempt, the first with its entry in
 the placement table. Its two attempts at 40% and 0.55 had been stopped in

@@ -505,8 +505,8 @@ training's PHY status ports without delays, and have not run again. The
 receive lane adapter also carries the lane FIFO from before its reset
 retiming. The link training row is from its new retrain cause, the
 de-striper's from its training-only mark and the lane FIFO's from its reset
-retiming, which added 2,602 cells of peer reset synchronizers and their
-reset buffering.
+retiming. The lane FIFO's cell count after synthesis rose from 19,986 to
+22,588 with it, and we have not traced which cells were added.
 
 The CRC-64 generator passed on its third attempt, the first with its entry in
 the placement table. Its two attempts at 40% and 0.55 had been stopped in

@@ -150,9 +150,9 @@ counted in core cycles, with a part cycle counted as a whole one.
 | Target | Required | Result | Make target (entry, test) |
 |---|---|---|---|
 | Payload slots filled under backlog, 16 to 256-byte messages over four channels | at least 97% | 100.00% in all four traffic phases, both directions | `make test` (link, fill) |
-| Goodput with 1% of flits uncorrectable in bursts of 1 to 8, 400 ns round trip, against error-free | at least 97% | 98.90%, 98.91%, 98.80%, 98.77% and 99.00% at seeds 1 to 5, every errored run's least round trip 401.2 to 405.3 ns | `make test` (link_goodput and link_goodput_s2 to s5, goodput) |
+| Goodput with 1% of flits uncorrectable in bursts of 1 to 8, 400 ns round trip, against error-free | at least 97% | 98.90%, 98.91%, 98.81%, 98.79% and 99.00% at seeds 1 to 5, every errored run's least round trip 401.2 to 403.3 ns | `make test` (link_goodput and link_goodput_s2 to s5, goodput) |
 | Corrupted payloads accepted over 200,000 flits with random and burst symbol errors | zero | 0 | `make test` (fec_soak) |
-| Last lane word of a clean flit to its first message word | at most 12 core cycles | at most 11, mean 9.02, over 2,462 flits | `make test` (link, latency) |
+| Last lane word of a clean flit to its first message word | at most 12 core cycles | at most 12, mean 9.01, over 2,545 flits | `make test` (link, latency) |
 | Setup slack at 360 MHz core and 250 MHz lane clock, ASAP7 slow corner, before placement, every port constrained | no negative slack | core -6.5 ps (missed), lane +2,329.1 ps (628,780 cells, 151 macros, 125,466 um^2) | `make synth` |
 
 | Other figure | Result | Make target (entry) |
@@ -166,10 +166,10 @@ counted in core cycles, with a part cycle counted as a whole one.
 | Mean time from a loss to the ack that frees its replay entry, against the 128-flit window | 117.2 to 127.6 flit times over seeds 1 to 5, both directions | `make test` (link_goodput to link_goodput_s5) |
 | Selective NAKs of one missing number against the specification's bound of 3 + floor(T / I), with I the RENAK_INTERVAL plus three flit times of the trained width | within the bound for every number in the errors, go-back-N, unequal-depth and loss recovery tests | `make test` (link, link_gbn, link_unequal, link_recovery) |
 | Lost NAKs and lost resends at the default registers: the NAK copy, the re-NAK after a lost copy, and the loss to the freeing ack | copy 9 outgoing flits after the first NAK, lost_first_nak freed 1,052 ns after the loss (bound 1,090 ns), lost_both re-NAKed 233 cycles after the copy (allowed 207 to 279), a NAK train whose copies were lost re-NAKed 259 cycles after the copies at x4, 271 at x2 and 248 to 250 at x8; every case at x4, x2 and x1 within the specification's bounds | `make test` (link_recovery, link_lanes2_recovery, link_plan nak_train_copies_lost) |
-| RTL line and branch coverage, test plan cover points | 98.79% of lines and branches (1,305 of 1,321, 26 excluded, in the default and REORDER_DEPTH 32 builds), 43 of 43 cover points over 375 test runs of every link entry, failing runs left out | `make test COVERAGE=1`, then `make coverage` |
-| Formal proofs | 7 proved by k-induction (credit manager: the sender's credit never exceeds the receiver's free space, at two sizes; the m32 mutant proofs of the transmit lane adapter; the m16 mutant proof of the sequencer at MAX_LANES 4, 2 and 8, with its cover task) and 1 by PDR (the m10 mutant proof of the de-striper, with its cover task), 9 bounded proofs pass (lane FIFO at depth 40 and 44; credit manager at 16; reorder engine in-order exactly-once release at 12, NAK progress after a loss at 10, the re-NAK within 5Q + 1 cycles at RENAK_INTERVAL 1 and x8 at 17, its own assertions at 8; sequencer, with the resend filter modeled, no replay entry freed without a covering ack and a NAKed flit replayed within four flit slots, at 14), and the 9 SVA runs of the same properties in Verilator pass, the reorder runs at x1, x8 and changing widths | `make formal` |
+| RTL line and branch coverage, test plan cover points | 98.72% of lines and branches (1,308 of 1,325, 26 excluded, in the default and REORDER_DEPTH 32 builds), 43 of 43 cover points over 417 test runs of every link entry, failing runs left out | `make test COVERAGE=1`, then `make coverage` |
+| Formal proofs | 7 proved by k-induction (credit manager: the sender's credit never exceeds the receiver's free space, at two sizes; the m32 mutant proofs of the transmit lane adapter; the m16 mutant proof of the sequencer at MAX_LANES 4, 2 and 8, with its cover task) and 1 by PDR (the m10 mutant proof of the de-striper, with its cover task), 10 bounded proofs pass (lane FIFO at depth 40, 44 and 52, each reset held over two edges of either clock; credit manager at 16; reorder engine in-order exactly-once release at 12, NAK progress after a loss at 10, the re-NAK within 5Q + 1 cycles at RENAK_INTERVAL 1 and x8 at 17, its own assertions at 8; sequencer, with the resend filter modeled, no replay entry freed without a covering ack and a NAKed flit replayed within four flit slots, at 14), and the 9 SVA runs of the same properties in Verilator pass, the reorder runs at x1, x8 and changing widths | `make formal` |
 | One-line RTL faults (27 in control logic, 23 in data paths; m19 and m48 gone with their lines) | 47 killed, 3 proved equivalent in use (m10, m16, m32, by the mutant proofs of `make formal`), none waived | `make mutants` |
-| Protocol model at 3-bit sequence numbers, with the once-only NAK renewal, the NAK copy and the resend filter | no error, 5,458,451 states and 30,049,065 rules fired in 110 s (118 s with the compile) at a load of 16 to 25 on eight cores | `make model` |
+| Protocol model at 3-bit sequence numbers, with the once-only NAK renewal, the NAK copy and the resend filter | no error, 6,490,660 states in 130 s on this release's model, whose go-back-N after a resume is not counted | `make model` |
 | Netlist of the whole default build in Icarus, two instances facing each other | every control output known after a reset from X (0 of 32 control samples unknown in reset and none in the 200 cycles after it); 96 of 96 messages delivered intact at x4 in 317 core cycles, on this release's RTL | `make netlist` |
 | Layout, every net routed, no DRC violation, no negative setup or hold slack at WC and BC, every port constrained at 360 MHz | pass on this release's RTL and SDC for the credit manager, registers, de-striper, link training, control fill, FEC encoder and the transmit adapter's lane FIFO and lane part. The CRC-64 generator, FEC decoder, CRC-64 checker and receive lane adapter (MAX_LANES 2) passed with an earlier SDC at 2,780 ps and have not run again. The sequencer (hold at BC -18.8 ps on its fifth attempt), reorder engine and unpacker (NUM_VC 2) are listed misses after their attempts. The packer channel lane, aligner and the transmit adapter's core part have not passed a layout (see `syn/README.md`) | `make pnr` |
 
@@ -178,22 +178,25 @@ whole flit times in its window.
 
 ## What was run
 
-The test, coverage, formal and mutant figures come from `bash .ci/run` on a
-clean clone of this release's RTL and tests, with an empty HOME, on an
-eight-core machine. It passed in 1,669 s (27 min 49 s), with a unit
-synthesis and Verilator runs beside it for its first minutes. `make lint`
-found every shipped build clean under Verilator and slang, `make elab` found
-no latch, loop, undriven or multiply driven net, the 19 proof tasks and 9 SVA
-runs of `make formal` passed, `make test` passed 123 of its 124 entries with
-the one listed known failure (link_tx_audit_vc2_block) failing as listed,
-`make coverage` gave the figures above, and `make mutants` killed 47 rows and
-found 3 proved. Only the documents changed after it. `make synth` and `make
-netlist` ran on this release's RTL, before two unused signals of the NAK copy
-queue were removed, which changes no logic. `make soak` ran as a whole on the
-RTL before the last two reorder engine changes. `make model` ran on the
-previous release's model, which this release does not change. The
-verification plan lists every test with its status and `make test` entry, and
-`syn/README.md` gives the timing and layout of each unit.
+The test, coverage, formal and mutant figures, and the targets table, come
+from `bash .ci/run` on a clean clone of this release's RTL and tests, with an
+empty HOME, on an eight-core machine. It passed in 2,019 s (33 min 39 s),
+with two unit layouts beside it. `make lint` found every shipped build clean
+under Verilator and slang, `make elab` found no latch, loop, undriven or
+multiply driven net, the 20 proof tasks and 9 SVA runs of `make formal`
+passed, `make test` passed 144 of its 145 entries with the one listed known
+failure (link_tx_audit_vc2_block_s4) failing as listed, `make coverage` gave
+98.72% of lines and branches (1,308 of 1,325, 26 excluded) and 43 of 43
+cover points over 417 runs, and `make mutants` killed 47 rows and found 3
+proved. Only the documents changed after it. The other figures of the
+second table come from the tests of earlier releases unless they name this
+one, and the rate figures were read again from this run and have not
+changed. `make synth` and `make netlist` ran on this release's RTL. `make
+soak` and `make model` did not run on this release's RTL (the protocol
+model changed with the replay limit and passed with 6,490,660 states in
+130 s on it). The verification plan lists every test with its status and
+`make test` entry, and `syn/README.md` gives the timing and layout of each
+unit.
 
 Not run, or run only in part:
 
@@ -380,10 +383,10 @@ Not run, or run only in part:
   reached. Its lane that fails every flit comes only before any other loss.
   A copy of the model that keeps the renewed mark across a resume still
   passed, so the model does not show that this clear is needed.
-- `make ci` took 27 minutes 49 seconds (1,669 s) with 124 test entries on an
-  eight-core machine that was not quite idle, within the half hour it aims
-  at, and the previous release's 92 entries took 26 minutes 16 seconds on an
-  idle one. The longest entry is link_recovery (866 s).
+- `make ci` took 33 minutes 39 seconds (2,019 s) with 145 test entries on
+  an eight-core machine that ran two unit layouts beside it, past the half
+  hour it aims at, and the previous release's 124 entries took 27 minutes
+  49 seconds. The longest entry is link_recovery (853 s).
 - A forward burst of 10 or more failed flits at x4 sends the first NAKs of
   its last numbers up to 8 flit times (23 core cycles) late, behind the
   copies of its first numbers, which puts the recovery loop at or past the

@@ -6236,15 +6236,16 @@ order of ``dv/tests.order``, and the Verilator builds go through ccache, with
 the cache in ``build/ccache``.
 
 Its last run, on a clean clone of this release with an empty HOME on an
-eight-core machine that ran a unit synthesis and Verilator runs beside it for
-its first minutes, passed in 1,669 s (27 min 49 s). ``make lint`` found every
-shipped build clean under Verilator and slang, ``make elab`` found no latch,
-loop, undriven or multiply driven net, ``make formal`` passed its 19 proof
-tasks and 9 Verilator runs, ``make test`` passed 123 of its 124 entries with
-link_tx_audit_vc2_block failing as listed (link_recovery 866 s, the longest
-entry), ``make coverage`` gave the figures of `Coverage`_, and ``make
-mutants`` killed 47 rows and counted m10, m16 and m32 as proved equivalent.
-The previous release's last run, with 92 entries and nothing else running,
+eight-core machine that ran two unit layouts beside it, passed in 2,019 s
+(33 min 39 s). ``make lint`` found every shipped build clean under Verilator
+and slang, ``make elab`` found no latch, loop, undriven or multiply driven
+net, ``make formal`` passed its 20 proof tasks and 9 Verilator runs, ``make
+test`` passed 144 of its 145 entries with link_tx_audit_vc2_block_s4 failing
+as listed (link_recovery 853 s, the longest entry), ``make coverage`` gave
+98.72% of lines and branches and 43 of 43 cover points, and ``make mutants``
+killed 47 rows and counted m10, m16 and m32 as proved equivalent. The
+previous release's last run, with 124 entries, passed in 1,669 s (27 min
+49 s). The one before it, with 92 entries and nothing else running,
 passed in 1,576 s (26 min 16 s), and the one before it, beside a layout and a
 seed soak, took 3,075 s (51 min 15 s), because the baseline of
 link_regs_renak passed the mutant limit of 900 s, which is now 1,800 s. Earlier runs: 3,212 s and 2,857 s beside a layout,

@@ -4255,7 +4255,7 @@ The figures below come from ``make coverage`` in one run of ``bash
 .ci/run`` on a clean clone of the release, after ``make test COVERAGE=1`` in
 the same run. Every link entry of ``dv/tests.list`` counts. Lines and
 branches come from the default build and its REORDER_DEPTH 32 variant, and
-cover points from every build. The report counts 375 passing test runs of the
+cover points from every build. The report counts 417 passing test runs of the
 link entries, with the failing runs of the listed known failure left out.
 
 .. list-table::
@@ -4267,7 +4267,7 @@ link entries, with the failing runs of the listed known failure left out.
      - Result (make coverage)
    * - RTL line and branch points
      - 90%
-     - 98.79% (1,305 of 1,321, with 26 excluded)
+     - 98.72% (1,308 of 1,325, with 26 excluded)
    * - Test plan cover points
      - all 43
      - 43 hit
@@ -4288,8 +4288,8 @@ The files with the lowest figures were:
      - 92.86% (39 of 42)
    * - ``rtl/cll_ltssm.sv``
      - 95.31% (61 of 64, with 1 excluded)
-   * - ``rtl/cll_rx_reorder_nak.sv``
-     - 97.26% (71 of 73)
+   * - ``rtl/cll_ltssm_causes.sv``
+     - 96.43% (27 of 28)
 
 The table gives every cover point with its hits summed over both instances
 and all counted tests, and the tests that hit it. A test named without an

@@ -2194,7 +2194,7 @@ Replay limit and null word tests
 These tests hold the link to two rules, progress at REPLAY_LIMIT 0 and a
 flit not held back by words with no kept slot. The replay limit tests run in link_replay_limit_zero,
 link_lanes2_replay_limit_zero and link_lanes8_replay_limit_zero, beside the
-sequencer designers' limit_zero cases, and the null word tests in
+sequencer's limit_zero cases, and the null word tests in
 link_null_words, link_lanes2_null_words, link_lanes8_null_words and
 link_vc8_null_words, all at seed 1.
 

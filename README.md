@@ -171,7 +171,7 @@ counted in core cycles, with a part cycle counted as a whole one.
 | One-line RTL faults (27 in control logic, 23 in data paths; m19 and m48 gone with their lines) | 47 killed, 3 proved equivalent in use (m10, m16, m32, by the mutant proofs of `make formal`), none waived | `make mutants` |
 | Protocol model at 3-bit sequence numbers, with the once-only NAK renewal, the NAK copy and the resend filter | no error, 6,490,660 states in 130 s on this release's model, whose go-back-N after a resume is not counted | `make model` |
 | Netlist of the whole default build in Icarus, two instances facing each other | every control output known after a reset from X (0 of 32 control samples unknown in reset and none in the 200 cycles after it); 96 of 96 messages delivered intact at x4 in 317 core cycles, on this release's RTL | `make netlist` |
-| Layout, every net routed, no DRC violation, no negative setup or hold slack at WC and BC, every port constrained at 360 MHz | pass on this release's RTL and SDC for the credit manager, registers, de-striper, link training, control fill, FEC encoder and the transmit adapter's lane FIFO and lane part. The CRC-64 generator, FEC decoder, CRC-64 checker and receive lane adapter (MAX_LANES 2) passed with an earlier SDC at 2,780 ps and have not run again. The sequencer (hold at BC -18.8 ps on its fifth attempt), reorder engine and unpacker (NUM_VC 2) are listed misses after their attempts. The packer channel lane, aligner and the transmit adapter's core part have not passed a layout (see `syn/README.md`) | `make pnr` |
+| Layout, every net routed, no DRC violation, no negative setup or hold slack at WC and BC, every port constrained at 360 MHz | pass on this release's RTL and SDC for the credit manager, registers, de-striper, link training, control fill, FEC encoder, receive lane adapter (MAX_LANES 2) and the transmit adapter's lane FIFO and lane part. The CRC-64 generator, FEC decoder and CRC-64 checker passed with an earlier SDC at 2,780 ps and have not run again. The sequencer (hold at BC -18.8 ps on its fifth attempt), reorder engine and unpacker (NUM_VC 2) are listed misses after their attempts. The packer channel lane, aligner and the transmit adapter's core part have not passed a layout (see `syn/README.md`) | `make pnr` |
 
 A rate above 100% means that the test counted one more new data flit than
 whole flit times in its window.
@@ -200,8 +200,8 @@ unit.
 
 Not run, or run only in part:
 
-- `make pnr` has met every check on six units and the transmit adapter's
-  lane FIFO and lane part on this release's RTL and SDC. Four units passed
+- `make pnr` has met every check on seven units and the transmit adapter's
+  lane FIFO and lane part on this release's RTL and SDC. Three units passed
   with an earlier SDC and have not run again, and the other units are
   listed under Known issues.
 - `make netlist` runs two netlists facing
@@ -302,11 +302,10 @@ Not run, or run only in part:
   only a timeout leaves such a lane out (design review LR3-2).
 - Layout is not closed (`syn/README.md`, Layout). On this release's RTL and
   SDC (360 MHz, every port constrained) the credit manager, registers,
-  de-striper, link training, control fill, FEC encoder and the transmit
-  adapter's lane FIFO and lane part pass `make pnr`. The CRC-64 generator,
-  FEC decoder, CRC-64 checker and the receive lane adapter passed with the
-  earlier SDC at 2,780 ps and have not run again, and the receive lane
-  adapter's row is from before the lane FIFO's reset retiming. The
+  de-striper, link training, control fill, FEC encoder, the receive lane
+  adapter (MAX_LANES 2) and the transmit adapter's lane FIFO and lane part
+  pass `make pnr`. The CRC-64 generator, FEC decoder and CRC-64 checker
+  passed with the earlier SDC at 2,780 ps and have not run again. The
   sequencer, laid out a fifth time on its RTL with the resend filter, routed with no DRC violation
   and met setup at both corners and hold at WC for the first time, but missed
   hold at BC by 18.8 ps (total -821.8 ps) at the address and write data of

@@ -486,7 +486,7 @@ sign-off report.
 | De-striper (`cll_lane_destripe`) | default | this release | 12,283 | 40% | 0.55 | 0 | 0 | +1,105.6 ps | +68.9 ps | +1,411.8 ps | +41.0 ps | 82.6 ps | 21 min | `NUM_CORES=3 bash syn/run.sh pnr DIR cll_lane_destripe` |
 | Link training (`cll_ltssm` with `cll_ltssm_select`, `cll_ltssm_causes` and `cll_ltssm_phy_reset`) | default | this release | 3,205 | 4.1% | 0.55 | 0 | 0 | +923.1 ps | +84.0 ps | +1,308.0 ps | +38.0 ps | 60.9 ps | 9 min | `NUM_CORES=3 bash syn/run.sh pnr DIR cll_ltssm` |
 | Control fill (`cll_tx_ctrl_fill`) | default | this release (no clocked sink, so no reference flop) | 3,353 | 5.7% | 0.55 | 0 | 0 | +868.6 ps | +69.4 ps | +1,301.3 ps | +69.4 ps | no clocked sink | 9 min | `NUM_CORES=3 bash syn/run.sh pnr DIR cll_tx_ctrl_fill` |
-| Receive lane adapter (`cll_lane_adapter_rx`) | MAX_LANES 2 | ideal edge, 2,780 ps, lane FIFO before this release | 23,156 | 40% | 0.55 | 0 | 0 | +1,650.0 ps | +35.9 ps | +2,055.4 ps | +27.3 ps | core 78.8 ps, lane 101.7 ps | not recorded | `NUM_CORES=3 bash syn/run.sh pnr DIR cll_lane_adapter_rx` |
+| Receive lane adapter (`cll_lane_adapter_rx`) | MAX_LANES 2 | this release | 23,245 | 40% | 0.55 | 0 | 0 | +1,710.6 ps | +59.2 ps | +2,045.4 ps | +28.4 ps | core 84.3 ps, lane 101.3 ps | 29 min | `NUM_CORES=3 bash syn/run.sh pnr DIR cll_lane_adapter_rx` |
 | FEC encoder (`cll_fec_enc`) | default | this release | 14,746 | 40% | 0.55 | 0 | 0 | +1,285.2 ps | +84.1 ps | +1,737.2 ps | +38.3 ps | 83.2 ps | 27 min | `NUM_CORES=3 bash syn/run.sh pnr DIR cll_fec_enc` |
 | CRC-64 generator (`cll_crc64_gen`) | default | reference flop, 2,780 ps | 20,745 | 25% | 0.40 | 0 | 0 | +1,020.8 ps | +85.8 ps | +1,594.1 ps | +38.8 ps | 107.5 ps | 2 h 31 min | `NUM_CORES=4 bash syn/run.sh pnr DIR cll_crc64_gen` |
 | Transmit adapter lane FIFO (`cll_async_fifo`, WIDTH 257, DEPTH 16, write clock core) | default | this release | 22,588 | 40% | 0.55 | 0 | 0 | +1,139.6 ps | +66.9 ps | +1,715.4 ps | +30.2 ps | core 105.1 ps, lane 38.3 ps | 28 min | `NUM_CORES=4 bash syn/run.sh pnr DIR cll_async_fifo` |
@@ -501,11 +501,10 @@ any port without a delay or an unconstrained endpoint (none in any of these
 runs). They ran on an eight-core machine shared with test runs, a
 whole-design synthesis and one other layout. The other rows are older
 runs at 2,780 ps under the earlier port rule, which left the link
-training's PHY status ports without delays, and have not run again. The
-receive lane adapter also carries the lane FIFO from before its reset
-retiming. The link training row is from its new retrain cause, the
-de-striper's from its training-only mark and the lane FIFO's from its reset
-retiming. The lane FIFO's cell count after synthesis rose from 19,986 to
+training's PHY status ports without delays, and have not run again. The link
+training row is from its new retrain cause, the
+de-striper's from its training-only mark, and the lane FIFO's and the
+receive lane adapter's from the FIFO's reset retiming. The lane FIFO's cell count after synthesis rose from 19,986 to
 22,588 with it, and we have not traced which cells were added.
 
 The CRC-64 generator passed on its third attempt, the first with its entry in

@@ -520,6 +520,8 @@ module cll_rx_reorder
       .range_count_i   (renew_valid ? renew_count : forget_count),
       .fill_valid_i    (fill_valid),
       .fill_entry_i    (fill_entry),
+      .arrive_valid_i  (commit && commit_is_data),
+      .arrive_seq_i    (commit_seq),
       .gbn_request_i   (gbn_request),
       .resume_i        (resume),
       .nak_valid_o     (nak_valid_o),

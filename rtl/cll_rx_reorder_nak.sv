@@ -39,6 +39,10 @@ module cll_rx_reorder_nak
     input logic             fill_valid_i,
     input logic [IDX_W-1:0] fill_entry_i,
 
+    // Good data flit ending in this cycle, whatever its class
+    input logic             arrive_valid_i,
+    input logic [SEQ_W-1:0] arrive_seq_i,
+
     input logic gbn_request_i,
 
     // Resume after retrain: the go-back-N that follows resends every missing flit
@@ -138,6 +142,8 @@ module cll_rx_reorder_nak
   logic pop_head;
 
   logic head_live;
+  logic head_arrives;
+  logic copy_arrives;
   logic copy_valid;
   logic copy_live;
   logic copy_renewed;
@@ -147,14 +153,19 @@ module cll_rx_reorder_nak
 
   // Nothing is offered in the cycle after a pop. A head or a copy whose flit
   // arrives in this cycle is withheld, and so is a copy that a renewal makes due
-  // again, because the renewal sends the re-NAK in its place.
+  // again, because the renewal sends the re-NAK in its place. The arrival is
+  // matched on the flit's seq rather than on the fill, because the fill waits for
+  // the class of the flit, which depends on R, and the NAK output feeds the
+  // control fill of the outgoing flit in the same cycle. A number that is due is
+  // inside the window and free, so its flit always fills it.
   assign copy_entry = copy_seq[IDX_W-1:0];
   assign copy_offset = copy_entry - range_first_i;
   assign copy_renewed = renew_valid_i && {1'b0, copy_offset} < range_count_i &&
       naked_q[copy_entry] && !renewed_q[copy_entry];
-  assign head_live = head_valid_q && due_q[head_entry_q] &&
-      !(fill_valid_i && fill_entry_i == head_entry_q);
-  assign copy_live = copy_valid && !(fill_valid_i && fill_entry_i == copy_entry) && !copy_renewed;
+  assign head_arrives = arrive_valid_i && arrive_seq_i == head_seq_q;
+  assign copy_arrives = arrive_valid_i && arrive_seq_i == copy_seq;
+  assign head_live = head_valid_q && due_q[head_entry_q] && !head_arrives;
+  assign copy_live = copy_valid && !copy_arrives && !copy_renewed;
   assign nak_valid_o = !hold_q && (gbn_pending_q || copy_live || head_live);
   assign nak_o.gbn = gbn_pending_q;
   assign nak_o.seq = gbn_pending_q ? expected_i : copy_live ? copy_seq : head_seq_q;
@@ -394,6 +405,16 @@ module cll_rx_reorder_nak
   `CLL_ASSERT_NEVER(again_without_due_a, |(again_q & ~due_q), clk_i, rst_ni)
   `CLL_ASSERT_NEVER(forget_stored_a, forget_valid_i && |(range_bits & occupied_i), clk_i, rst_ni)
   `CLL_ASSERT_NEVER(forget_and_renew_a, forget_valid_i && renew_valid_i, clk_i, rst_ni)
+  `CLL_ASSERT(fill_arrives_a,
+              !fill_valid_i || (arrive_valid_i && arrive_seq_i[IDX_W-1:0] == fill_entry_i), clk_i,
+              rst_ni)
+  `CLL_ASSERT(
+      head_arrival_fills_a,
+      !(head_valid_q && due_q[head_entry_q] && head_arrives) || (fill_valid_i && fill_entry_i == head_entry_q),
+      clk_i, rst_ni)
+  `CLL_ASSERT(copy_arrival_fills_a,
+              !(copy_valid && copy_arrives) || (fill_valid_i && fill_entry_i == copy_entry), clk_i,
+              rst_ni)
   `CLL_ASSERT(copy_waiting_a, !pop_copy || (naked_q[copy_entry] && !due_q[copy_entry]), clk_i,
               rst_ni)
 

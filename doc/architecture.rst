@@ -314,7 +314,12 @@ age and sets NAKed. The ticks after it raise the age, and the fifth makes the
 entry due again. A wrapping priority tree finds the oldest due entry after E,
 and the result is registered as the NAK head. The head is held back for one
 cycle after every pop so that a popped number is not offered twice, and a
-head whose flit has arrived in the meantime is dropped.
+head whose flit has arrived in the meantime is dropped. A head or a ripe copy
+whose flit ends in the current cycle is withheld. We match that flit on its
+seq rather than on the entry it fills, because the fill waits for the flit's
+class, which depends on R, while the NAK output feeds the control fill of the
+outgoing flit in the same cycle. A number that is due or waits on its NAK is
+inside the window and free, so its good flit always fills it.
 
 Each NAK sent that is neither a re-NAK, a go-back-N NAK nor a copy is pushed
 into the copy queue with the outgoing flit count, which advances on every

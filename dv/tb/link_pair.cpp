@@ -290,6 +290,7 @@ void LinkPair::sample_core(int side) {
     if (in_reset) continue;
 
     Source& src = source[side][vc];
+    if (slave_observer) slave_observer(side, vc, src.valid(), ready, __builtin_popcount(src.keep_slots()), now_);
     if (src.valid() && ready) {
       credit_taken(side, vc, __builtin_popcount(src.keep_slots()));
       size_t before = board[side][vc].sent.size();
@@ -320,6 +321,7 @@ void LinkPair::sample_core(int side) {
     idle_cycles_ = 0;
     delivered_words[side]++;
     delivered_slots[side] += uint64_t(snk.last_slots);
+    if (master_observer) master_observer(side, vc, snk.last_slots, now_);
 
     // Latency probe on the first word of a message at the measured side
     if (measure_latency && side == latency_side && first_word && valid_out) {

@@ -76,6 +76,10 @@ class LinkPair {
   // Every flit at a transmit port, whether it was damaged and when its last word reaches the partner
   std::function<void(const FlitInfo&, bool corrupted, uint64_t received)> flit_observer;
   uint64_t receive_time(int sender, const FlitInfo& info) const;
+  // Every core edge of each slave port outside reset, before the handshake
+  std::function<void(int side, int vc, bool valid, bool ready, int slots, uint64_t time)> slave_observer;
+  // Every word taken at a master port
+  std::function<void(int side, int vc, int slots, uint64_t time)> master_observer;
   uint64_t corrupted[kSides] = {};
   uint64_t sent_flits[kSides] = {};
   // A hook that rewrites a flit's link control in flight names what the partner will get

@@ -62,6 +62,7 @@ int test_rx_reorder_edge(Checks& checks, uint64_t seed, bool trace);
 int test_rx_latency_phases(Checks& checks, uint64_t seed, bool trace);
 int test_tx_credit_edge(Checks& checks, uint64_t seed, bool trace);
 int test_tx_channel_block(Checks& checks, uint64_t seed, bool trace);
+int test_credit_loop(Checks& checks, uint64_t seed, bool trace);
 int test_tx_held_slot(Checks& checks, uint64_t seed, bool trace);
 int test_tx_credit_vc_range(Checks& checks, uint64_t seed, bool trace);
 int test_mix(Checks& checks, uint64_t seed, bool trace);
@@ -1037,6 +1038,7 @@ const std::vector<TestEntry>& registry() {
       {"rx_latency_phases", test_rx_latency_phases},
       {"tx_credit_edge", test_tx_credit_edge},
       {"tx_channel_block", test_tx_channel_block},
+      {"credit_loop", test_credit_loop},
       {"tx_held_slot", test_tx_held_slot},
       {"tx_credit_vc_range", test_tx_credit_vc_range},
       {"lanes_audit_stripe", test_lanes_audit_stripe},

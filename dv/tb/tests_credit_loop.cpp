@@ -265,10 +265,27 @@ int test_credit_loop(Checks& checks, uint64_t seed, bool trace) {
                std::to_string(base.after_credit.count) + " words");
   checks.check(base.stalls_read, "TX_CREDIT_STALLS read", "");
 
-  // The same run with the channel shortened to the specification's round trip
+  // The same run with the channel shortened to the specification's round trip. The lane
+  // clock edges make the round trip move in steps, so a scratch run checks each setting.
   uint64_t trim = base.round_trip_min > 404000 ? uint64_t(base.round_trip_min - 404000) / 2 : 0;
   uint64_t delay[kSides];
-  for (int side = 0; side < kSides; side++) delay[side] = PairOptions().channel_delay_cycles * kLanePeriod - trim;
+  for (int attempt = 0; attempt < 4; attempt++) {
+    for (int side = 0; side < kSides; side++)
+      delay[side] = PairOptions().channel_delay_cycles * kLanePeriod - trim;
+    Checks scratch;
+    scratch.quiet_passes = true;
+    LoopResult trial;
+    bool ran = loop_run(scratch, seed, false, delay, "round trip setting", &trial);
+    checks.check(ran && scratch.failed() == 0, "round trip setting run",
+                 std::to_string(scratch.failed()) + " failed checks");
+    if (!ran) break;
+    if (trial.round_trip_min < 400000)
+      trim -= std::min(trim, uint64_t(2000));
+    else if (trial.round_trip_min > 408000)
+      trim += 2000;
+    else
+      break;
+  }
   LoopResult short_run;
   if (!loop_run(checks, seed, false, delay, "400 ns round trip", &short_run)) return 1;
   report(checks, "400 ns round trip", short_run);

@@ -235,19 +235,23 @@ Not run, or run only in part:
   buffer for 630.5 ps before placement. The arrival match should come from a
   register (`syn/README.md`, Timing after synthesis). This is the first
   attempt at the 360 MHz period.
-- At NUM_VC 2 and seed 4, tx_channel_block sees 220 of 3,473 new data flits
-  short while both channels offer whole words in every cycle, against the
-  specification's rule that every flit taken under backlog is full (`make
-  test`, link_tx_audit_vc2_block_s4, a listed known failure). Seeds 1 and 6
-  give full flits. A trace shows both channels credit
-  bound in that window: the available credit at A stays between 0 and 20
-  slots and its ports wait for credit in 39% of the cycles, and a channel
+- At NUM_VC 2, tx_channel_block sees short flits at seeds 4 and 7 (220 of
+  3,473 new data flits at seed 4) while both channels offer whole words in
+  every cycle, against the specification's rule that every flit taken under
+  backlog is full (`make test`, link_tx_audit_vc2_block_s4 and _s7, listed
+  known failures). Both channels wait for credit there, and a channel
   waiting for credit makes its part-filled flit eligible, as Packing and
-  arbitration requires. The credit loop works out at about 585 ns against a
-  455 ns round trip at the PHY ports, and whether the difference is inherent
-  or a slow credit return has not been found. Either the rule needs the
-  qualifier "while no port waits for credit" or the credit return is too
-  slow at NUM_VC 2. The default build and NUM_VC 8 give full flits.
+  arbitration requires, so the rule holds only while no port waits for
+  credit. The credit return is within the specification: B's credit
+  covering a freed slot leaves its PHY 19 to 35 ns after the slot leaves
+  the master port (`make test`, link_credit_loop_vc2). At x4 and NUM_VC 2 a
+  512-slot channel buffer, the largest RX_VC_SLOTS, lasts 585 ns, and the
+  credit loop measured at the ports is the two channel legs plus about
+  133 ns. The harness's default channel puts it at 580 to 593 ns, where the
+  ports wait for credit in about 39% of cycles, and at the 400 ns round
+  trip at about 545 ns, where no port waits and every flit is full at seeds
+  1 to 7. The rule needs that qualifier, and the default build and NUM_VC 8
+  give full flits.
 - Each half of a lane FIFO enters a reset of the other domain two or three
   of its own clock edges after that reset asserts. The half that is reset
   changes its clear request and its Gray pointer in the same instant, and a

@@ -27,7 +27,7 @@ case $unit in
     ;;
   rx_reorder)
     defines="+define+CLL_MAX_LANES=8"
-    files="$rtl/cll_ram_1r1w.sv $rtl/cll_rx_reorder_first.sv $rtl/cll_rx_reorder_copy.sv $rtl/cll_rx_reorder_nak.sv $rtl/cll_rx_reorder.sv"
+    files="$rtl/cll_ram_1r1w.sv $rtl/cll_rx_reorder_first.sv $rtl/cll_rx_reorder_copy.sv $rtl/cll_rx_reorder_nak.sv $rtl/cll_rx_reorder.sv formal/rx_reorder/cll_rx_reorder_nak_agree.sv"
     ;;
   tx_seq)
     defines="+define+CLL_MAX_LANES=8"

@@ -1,5 +1,5 @@
 // Port-level properties of cll_rx_reorder under arbitrary good, bad, duplicate
-// and out-of-window flits, one beat per flit
+// and out-of-window flits
 
 module cll_rx_reorder_props
   import cll_pkg::*;
@@ -55,7 +55,7 @@ module cll_rx_reorder_props
     endcase
   endfunction
 
-  // One flit is one beat, so every beat is both first and last
+  // Reset in the first cycle only
   logic started_q = 1'b0;
   logic rst_n;
 
@@ -119,21 +119,68 @@ module cll_rx_reorder_props
     width_q <= rst_n ? link_ctrl.width_log2 : width_pick_i;
   end
 
+  // Below x8 a flit takes several beats, and every later beat carries the
+  // header and status of its first. The tracking further down counts one beat
+  // as one flit, so only the arrival tasks run there.
+  logic flit_first;
+  logic flit_last;
+  logic [SEQ_W-1:0] flit_seq;
+  logic flit_good;
+  logic flit_is_data;
+  cll_lcw_t flit_lcw;
+
+  if (BEATS_PER_FLIT == 1) begin : g_one_beat
+    assign flit_first = 1'b1;
+    assign flit_last = 1'b1;
+    assign flit_seq = seq_raw_i;
+    assign flit_good = good_raw_i;
+    assign flit_is_data = is_data_raw_i;
+    assign flit_lcw = lcw_raw_i;
+  end else begin : g_beats
+    localparam logic [BEAT_IDX_W-1:0] LAST_BEAT = BEAT_IDX_W'(BEATS_PER_FLIT - 1);
+
+    logic [BEAT_IDX_W-1:0] beat_q = '0;
+    logic [SEQ_W-1:0] seq_q = '0;
+    logic good_q = 1'b0;
+    logic is_data_q = 1'b0;
+    cll_lcw_t lcw_q = '0;
+
+    // Beats may come with gaps, and a restart does not cut a flit short
+    always_ff @(posedge clk_i) begin
+      if (rst_n && in_valid_raw_i) begin
+        beat_q <= flit_last ? '0 : beat_q + 1'b1;
+      end
+      if (rst_n && in_valid_raw_i && flit_first) begin
+        seq_q <= seq_raw_i;
+        good_q <= good_raw_i;
+        is_data_q <= is_data_raw_i;
+        lcw_q <= lcw_raw_i;
+      end
+    end
+
+    assign flit_first = beat_q == '0;
+    assign flit_last = beat_q == LAST_BEAT;
+    assign flit_seq = flit_first ? seq_raw_i : seq_q;
+    assign flit_good = flit_first ? good_raw_i : good_q;
+    assign flit_is_data = flit_first ? is_data_raw_i : is_data_q;
+    assign flit_lcw = flit_first ? lcw_raw_i : lcw_q;
+  end
+
   always_comb begin
     in_valid = in_valid_raw_i;
     in_beat = '0;
-    in_beat.first = 1'b1;
-    in_beat.last = 1'b1;
-    in_beat.lcw = lcw_raw_i;
-    in_beat.lcw.seq = seq_raw_i;
-    in_beat.lcw.is_data = is_data_raw_i;
-    in_beat.status.good = good_raw_i;
-    in_beat.status.crc_fail = !good_raw_i;
+    in_beat.first = flit_first;
+    in_beat.last = flit_last;
+    in_beat.lcw = flit_lcw;
+    in_beat.lcw.seq = flit_seq;
+    in_beat.lcw.is_data = flit_is_data;
+    in_beat.status.good = flit_good;
+    in_beat.status.crc_fail = !flit_good;
     in_beat.data = '0;
     in_beat.data[BEAT_BITS-1-:DATA_W] = in_payload;
   end
 
-  assign in_payload = (good_raw_i && is_data_raw_i && seq_raw_i == watched_q) ? watched_data_q :
+  assign in_payload = (flit_good && flit_is_data && flit_seq == watched_q) ? watched_data_q :
       data_raw_i;
 
   // An outgoing flit takes the NAK on offer
@@ -212,8 +259,13 @@ module cll_rx_reorder_props
   assign out_payload = out_beat.data[BEAT_BITS-1-:DATA_W];
 
   // A partner restart comes at the end of training, long after the release
-  // pipe has drained, so it is only offered when nothing waits for release
+  // pipe has drained, so it is only offered when nothing waits for release.
+  // The arrival tasks offer it in any cycle, because it clears all the NAK state.
+`ifdef ANY_RESTART
+  assign fresh = resume_raw_i && fresh_raw_i;
+`else
   assign fresh = resume_raw_i && fresh_raw_i && (expected == oldest) && (ack_lead == 0);
+`endif
   assign ack_lead = oldest - next_release_q;
   assign nak_from_expected = nak.seq - expected;
   assign nak_from_release = nak.seq - next_release_q;

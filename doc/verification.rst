@@ -4626,6 +4626,26 @@ The times in parentheses are from that run.
        ``used_in_range_a``) in place of the wrapper's
      - bmc, 8
      - pass (182 s)
+   * - rx_reorder.arrive
+     - As order, with a partner restart in any cycle. A due head NAK or a ripe
+       copy is withheld when a good data flit with its number ends in the
+       cycle, and the write stage then fills that entry
+       (``head_arrival_fills_a``, ``copy_arrival_fills_a``,
+       ``fill_arrives_a``). A match on the fill would withhold exactly the
+       same NAKs (``head_rules_agree_a``, ``copy_rules_agree_a``)
+     - bmc, 13
+     - pass (80 s, see below)
+   * - rx_reorder.arrive_x4
+     - As arrive at MAX_LANES 4, where a flit takes two beats, with gaps
+       allowed between them, and is classified a beat before it commits
+     - bmc, 12
+     - pass (40 s, see below)
+   * - rx_reorder.arrive_cover
+     - As arrive. A due head NAK's flit arrives alone, above E, with a
+       renewal, at a resume, with a go-back-N NAK pending and after a partner
+       restart, and a ripe copy's flit arrives
+     - cover, 13
+     - reached (9 s, see below)
    * - tx_seq
      - Sequencer at REPLAY_DEPTH 32 and MAX_LANES 8 with retrains, a width
        that changes at a resume and renak_interval 0 to 63. The window never
@@ -4699,6 +4719,21 @@ NAK in ``cll_rx_reorder_nak.sv`` and the flits since each first NAK in
 the other tasks remove the engine's assertions and with them the counters.
 The sequencer proof took 261 s against 145 s, with its larger filter record
 and the free renak_interval and width.
+
+The three arrival tasks were added after that run. Their times come from a
+run of the reorder proofs alone (``FORMAL_ONLY=rx_reorder make formal``) at
+a load average of about 16, in which order, nak, renak and unit took 104 s,
+98 s, 44 s and 68 s. They add 129 s of proof time, about a minute of
+``make formal`` at two proofs at a time. In an earlier run at a load average
+of about 22, arrive took 190 s. The two agreement checks and the covers sit
+in ``cll_rx_reorder_nak_agree.sv``, which is bound into the NAK tracker for
+these tasks and for the Verilator reorder runs. A copy is ripe only on the
+ninth outgoing flit after its first NAK, so its own flit can arrive at step
+12 at x8 and at step 13 at x4 at the earliest. The arrive task reaches that
+case in its last step only, and arrive_x4 checks the head case alone. On
+copies of the NAK tracker, one that never matches a copy's arrival failed
+arrive at step 12 (``copy_rules_agree_a``), and one that never matches the
+head's failed arrive_x4 at step 5 (``head_rules_agree_a``).
 
 The bounded proofs hold only up to their depth, counted in core cycles from
 reset. The rx_reorder and tx_seq depths are where the run time became too

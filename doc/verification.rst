@@ -2204,6 +2204,18 @@ the retrain's flush drops it, so the go-back-N of the resume sends the flit
 again and is not counted. We allow 1 to 3 retrains of A. Only the harness's cycle watchdog of 400,000 core cycles
 without a message transfer decides that the link has stopped.
 
+The limit_resume tests keep a NAKed number at B across a resume at
+REPLAY_LIMIT 0 (link_limit_resume, link_lanes2_limit_resume,
+link_lanes8_limit_resume and link_limit_resume_s13). Re-NAK and replay timer
+gives a least number of retrains, one for the first loss and, with
+RENAK_INTERVAL 0 at A, one for each lost copy after a resume, but no upper
+bound. B makes every NAKed and missing number due again at its resume, and a
+NAK of the oldest flit that reaches A outside its resend filter's window costs
+a counted resend and another retrain. The tests therefore bound the time to
+deliver every message and print the retrain count. The figures below are from
+seeds 1 to 5, run outside `make test`, which runs seed 1 and, for
+limit_resume_resend at x4, seed 13.
+
 The null word tests bound the time from the word that makes channel 0's flit
 eligible to that flit's first lane word at A's PHY transmit port. One round
 robin turn is NUM_VC flit times, the lane queue of Flit issue is
@@ -2234,6 +2246,45 @@ eligible.
    * - replay_limit_zero_renak_off
      - As replay_limit_zero with RENAK_INTERVAL 0 at A as well
      - passes at x4, x2 and x8, as replay_limit_zero
+   * - limit_resume_resend
+     - REPLAY_LIMIT 0 and RENAK_INTERVAL 0 at A. A sends 100 messages under
+       backlog, its new data flits 20 and 21 reach B uncorrectable, and the
+       first copy of 20 after the first resume that sends one is lost as
+       well. Every message must arrive within 20,000 core cycles, A must
+       retrain at least twice, both ends must end active at the trained
+       width, and each end's LT_RETRAINS must equal the start markers on its
+       wire
+     - passes at x4, x2 and x8, 2 to 4 retrains and every message within
+       1,731 to 2,870 core cycles at seeds 1 to 5. At seed 13 at x4 A
+       retrains 14 times in 8,606 cycles, and 12 of those retrains start
+       before any copy of flit 20 has left A (link_limit_resume_s13)
+   * - limit_resume_resend_twice
+     - As limit_resume_resend with the first copy lost after each of two
+       resumes. A must retrain at least three times
+     - passes, 3 to 5 retrains within 2,464 to 3,640 cycles
+   * - limit_resume_nak
+     - As limit_resume_resend with no copy lost, and every selective NAK
+       of 20 or 21 from B lost before the first retrain, which A's replay
+       timer then starts. A must retrain at least once
+     - passes, 1 or 2 retrains within 1,966 to 2,220 cycles
+   * - limit_resume_nak_partner
+     - As limit_resume_nak with retrain_req written at B 100 cycles after
+       the first lost NAK, so B starts the retrain. A need not retrain on
+       its own count
+     - passes, 1 or 2 retrains within 876 to 1,779 cycles
+   * - limit_resume_renak_a
+     - As limit_resume_resend with A's RENAK_INTERVAL at its reset value.
+       A must retrain at least once
+     - passes, 1 or 2 retrains within 1,156 to 2,055 cycles
+   * - limit_resume_renak_b, limit_resume_nak_renak_b
+     - As limit_resume_resend and limit_resume_nak with RENAK_INTERVAL 0 at
+       B as well
+     - passes, 1 to 7 retrains within 1,730 to 4,590 cycles
+   * - limit_resume_both
+     - As limit_resume_resend with REPLAY_LIMIT 0 and RENAK_INTERVAL 0 at B
+       as well, 100 messages from B, and B's new data flit 20 uncorrectable
+       at A
+     - passes, 3 retrains within 1,274 to 2,117 cycles
    * - null_words_flit
      - A's channels 1 and up take 16-slot messages in whole words in every
        cycle. Channel 0 takes one word of 2 kept slots with TLAST and then a

@@ -21,6 +21,17 @@ enum class NullWords { kFlit, kOpen, kIdle };
 int test_null_words(Checks& checks, uint64_t seed, bool trace, NullWords mode);
 int test_replay_limit_zero(Checks& checks, uint64_t seed, bool trace, bool renak_off);
 
+// Replay limit 0 and re-NAK off at A, with a NAKed number held across a resume
+struct LimitResume {
+  const char* name;
+  int resumes_lost;  // resumes after which the first copy of the lost flit is lost too; 0 loses B's NAKs instead
+  bool renak_b;      // B's RENAK_INTERVAL 0 as well
+  bool both;         // B at REPLAY_LIMIT 0 and RENAK_INTERVAL 0, with traffic and a loss of its own
+  bool partner_retrain = false;  // B's retrain_req written once a NAK of the lost flit has been lost
+  bool renak_a = false;          // A's RENAK_INTERVAL left at its reset value
+};
+int test_limit_resume(Checks& checks, uint64_t seed, bool trace, const LimitResume& variant);
+
 namespace cases {
 
 constexpr uint64_t kTrainCycles = 300000;

@@ -2206,13 +2206,15 @@ without a message transfer decides that the link has stopped.
 
 The limit_resume tests keep a NAKed number at B across a resume at
 REPLAY_LIMIT 0 (link_limit_resume, link_lanes2_limit_resume,
-link_lanes8_limit_resume and link_limit_resume_s13). Re-NAK and replay timer
-gives a least number of retrains, one for the first loss and, with
-RENAK_INTERVAL 0 at A, one for each lost copy after a resume, but no upper
-bound. B makes every NAKed and missing number due again at its resume, and a
-NAK of the oldest flit that reaches A outside its resend filter's window costs
-a counted resend and another retrain. The tests therefore bound the time to
-deliver every message and print the retrain count. The figures below are from
+link_lanes8_limit_resume and link_limit_resume_s13). The interface
+specification (Re-NAK and replay timer) gives a least number of retrains, one
+for the first loss and, with RENAK_INTERVAL 0 at A, one for each lost copy
+after a resume, but no upper bound. B makes every NAKed and missing number due
+again at its resume. When that NAK of the oldest flit reaches A after A has
+entered active, and either before the go-back-N of the resume has resent the
+flit or after the resend filter's window, A resends the flit for the NAK, the
+resend counts, and the link retrains again. The tests therefore bound the time
+to deliver every message and print the retrain count. The figures below are from
 seeds 1 to 5, run outside `make test`, which runs seed 1 and, for
 limit_resume_resend at x4, seed 13.
 

@@ -2377,9 +2377,26 @@ for 2,000 core cycles, because no field can then still be on its way.
      - passes in the default build and at NUM_VC 8 (link_tx_audit,
        link_tx_audit_vc8), also at seeds 2 to 6 of the default build, and at
        NUM_VC 2 and seed 1 (link_tx_audit_vc2_block) since a word with no
-       kept slot stopped holding back a flit. Fails at NUM_VC 2 and seed 4
-       (link_tx_audit_vc2_block_s4, a known failure): 220 of 3,473 flits are
-       short with both channels open. Seed 6 passes
+       kept slot stopped holding back a flit. Fails at NUM_VC 2 and seeds 4
+       and 7 (link_tx_audit_vc2_block_s4 and _s7, known failures): 220 of
+       3,473 flits are short at seed 4 with both channels open, while both
+       wait for credit (see credit_loop). Seed 6 passes
+   * - credit_loop
+     - Every channel of A offers whole words in every cycle. Each slot is
+       timed at A's slave port, A's PHY transmit port, B's PHY receive port,
+       B's master port, the first flit leaving B whose credit field covers
+       it, and A's PHY receive port. The credit covering a freed slot must
+       leave B's PHY within NUM_VC + 4 flit times and 4 core cycles of the
+       slot leaving B's master port, and no field may cover a slot before
+       that. The 4 cycles are the test's allowance for the freed count and
+       the crossing, for which the specification gives no figure. The run is
+       then repeated with the channel stepped until the least round trip is
+       400 to 408 ns. It prints the loop, its stages and TX_CREDIT_STALLS
+     - passes in the default build and at NUM_VC 2 and 8, seed 4
+       (link_credit_loop, link_credit_loop_vc2, link_credit_loop_vc8). At
+       NUM_VC 2 over the harness's default channel the loop to A's PHY is
+       545 to 597 ns against the 585 ns that a 512-slot buffer lasts, and at
+       the 400 ns round trip 515 to 534 ns with no credit stall
    * - tx_held_slot
      - Twelve rounds in which each channel of A, at random, stops offering
        after the first word of a message of 9 to 16 slots, stops before the

@@ -488,7 +488,7 @@ sign-off report.
 | Control fill (`cll_tx_ctrl_fill`) | default | this release (no clocked sink, so no reference flop) | 3,353 | 5.7% | 0.55 | 0 | 0 | +868.6 ps | +69.4 ps | +1,301.3 ps | +69.4 ps | no clocked sink | 9 min | `NUM_CORES=3 bash syn/run.sh pnr DIR cll_tx_ctrl_fill` |
 | Receive lane adapter (`cll_lane_adapter_rx`) | MAX_LANES 2 | this release | 23,245 | 40% | 0.55 | 0 | 0 | +1,710.6 ps | +59.2 ps | +2,045.4 ps | +28.4 ps | core 84.3 ps, lane 101.3 ps | 29 min | `NUM_CORES=3 bash syn/run.sh pnr DIR cll_lane_adapter_rx` |
 | FEC encoder (`cll_fec_enc`) | default | this release | 14,746 | 40% | 0.55 | 0 | 0 | +1,285.2 ps | +84.1 ps | +1,737.2 ps | +38.3 ps | 83.2 ps | 27 min | `NUM_CORES=3 bash syn/run.sh pnr DIR cll_fec_enc` |
-| CRC-64 generator (`cll_crc64_gen`) | default | reference flop, 2,780 ps | 20,745 | 25% | 0.40 | 0 | 0 | +1,020.8 ps | +85.8 ps | +1,594.1 ps | +38.8 ps | 107.5 ps | 2 h 31 min | `NUM_CORES=4 bash syn/run.sh pnr DIR cll_crc64_gen` |
+| CRC-64 generator (`cll_crc64_gen`) | default | this release | 20,745 | 25% | 0.40 | 0 | 0 | +1,050.2 ps | +86.1 ps | +1,611.0 ps | +39.0 ps | 108.8 ps | 55 min | `NUM_CORES=8 bash syn/run.sh pnr DIR cll_crc64_gen` |
 | Transmit adapter lane FIFO (`cll_async_fifo`, WIDTH 257, DEPTH 16, write clock core) | default | this release | 22,588 | 40% | 0.55 | 0 | 0 | +1,139.6 ps | +66.9 ps | +1,715.4 ps | +30.2 ps | core 105.1 ps, lane 38.3 ps | 28 min | `NUM_CORES=4 bash syn/run.sh pnr DIR cll_async_fifo` |
 | Transmit adapter lane part (`cll_lane_tx_phy`) | default | this release, every port on the lane clock | 3,315 | 19.3% | 0.55 | 0 | 0 | +2,084.1 ps | +104.4 ps | +2,242.8 ps | +51.7 ps | lane 79.3 ps | 9 min | `NUM_CORES=3 bash syn/run.sh pnr DIR cll_lane_tx_phy` |
 | FEC decoder (`cll_fec_dec`, the decode section's split part) | TAG_W 67 | reference flop, 2,780 ps | 30,122 | 25% | 0.40 | 0 | 0 | +1,441.3 ps | +81.5 ps | +1,832.1 ps | +37.9 ps | 110.3 ps | 2 h 21 min | `NUM_CORES=6 bash syn/run.sh pnr DIR cll_fec_dec` |
@@ -507,14 +507,17 @@ de-striper's from its training-only mark, and the lane FIFO's and the
 receive lane adapter's from the FIFO's reset retiming. The lane FIFO's cell count after synthesis rose from 19,986 to
 22,588 with it, and we have not traced which cells were added.
 
-The CRC-64 generator passed on its third attempt, the first with its entry in
+On this release's SDC the CRC-64 generator passed again in 55 minutes with
+eight router threads, its detailed router going from 3,909 violations after
+the first pass to 833, 493, 1 and 0, at a peak of 12.8 GB. Before that it
+passed on its third attempt, the first with its entry in
 the placement table. Its two attempts at 40% and 0.55 had been stopped in
 detail routing, with 3,773 violations at 80% of the router's first pass and
 with 5,138 after it. At 25% the first pass left 4,788, and the router brought
 them down to 877, 504, 6 and 0 in four more passes. Detail routing took
 2 h 3 min and 11.0 GB at its peak, on a die 1.6 times as large (the run at
-40% had reached 8.6 GB when it was stopped). Its worst setup path at WC ends at `beat_o[858]`, and its worst input
-hold path at BC runs from `beat_i[446]` to `beat_o[446]` with +77.8 ps.
+40% had reached 8.6 GB when it was stopped). In that run its worst setup path at WC ended at `beat_o[858]`, and its worst input
+hold path at BC ran from `beat_i[446]` to `beat_o[446]` with +77.8 ps.
 
 The FEC decoder passed on its second attempt, the first with its entry in
 the placement table (25% and 0.40, like the CRC-64 units). Its first attempt

@@ -1118,14 +1118,16 @@ same-cycle case of each row failed on the RTL before its fix.
        of 1 went out and the sender resent a flit already delivered
      - minor, a wasted resend
      - The head is withheld in the cycle a flit fills its entry
-     - reorder_review_head (make test)
+     - reorder_review_head, reorder_review_head_l8 and
+       reorder_review_head_l2 (make test)
    * - RR-2
      - First NAK of 1 on flit 0, and the resend of 1 commits in the cycle
        flit 9 leaves. The ripe copy of 1 was still sent
      - minor, a wasted resend
      - The copy is withheld in the cycle a flit fills its entry, and the
        queue drops it next cycle because the number no longer waits
-     - reorder_review_arrival (make test)
+     - reorder_review_arrival, reorder_review_arrival_l8 and
+       reorder_review_arrival_l2 (make test)
    * - RR-3
      - First NAKs of 1 and 2 on flits 0 and 1, and the resend of 2 commits
        in the cycle flit 9 takes the ripe copy of 1. The copy went out and
@@ -1136,7 +1138,8 @@ same-cycle case of each row failed on the RTL before its fix.
        Contention row now says a renewal, because a fifth tick in the cycle
        of a copy does not count (the next row), which the two rows had
        stated against each other
-     - reorder_review_renewal (make test)
+     - reorder_review_renewal, reorder_review_renewal_l8 and
+       reorder_review_renewal_l2 (make test)
    * - RR-4
      - At x8 the copy head misses flits 9 and 10 (a go-back-N NAK takes 9,
        the hold takes 10), so its age is 11. The link retrains and
@@ -1147,6 +1150,21 @@ same-cycle case of each row failed on the RTL before its fix.
      - check only
      - The check now holds in every cycle a flit leaves
      - reorder_review_degrade (make test)
+
+The cases of RR-1 to RR-3 run at MAX_LANES 4 with REORDER_DEPTH 128, at
+MAX_LANES 8 with 32 and at MAX_LANES 2 with 256 (the entries ending in _l8
+and _l2). A flit takes two beats at MAX_LANES 4, four at 2, and one at 8,
+where it is classified and committed in the same cycle. The outgoing flits
+of these cases leave three cycles apart, the spacing of x4, so each row also
+has a paced case (head_withheld_on_paced_arrival,
+copy_dropped_on_paced_arrival and copy_dropped_on_paced_renewal) in which
+they leave at the line rate of the full width, at every one of the 25 clock
+phases of that rate. A first run without the arriving flit finds the
+outgoing flit that takes the head's NAK or the copy. A second run ends the
+flit of that number in exactly that cycle and checks that the NAK was on
+offer just before the flit's last beat. It then checks that no NAK of the
+number leaves (for RR-3, that one re-NAK of 1 follows on a later flit) and
+that every flit reaches the unpacker whole, once and in order.
 
 The review also reasoned two cases it could not show at the time. A directed
 bench (dv/unit/reorder/tb_probe_reorder.sv) later showed both, each beside a

@@ -7,6 +7,8 @@ module tb_review_reorder
 );
 
   localparam int unsigned FULL_WIDTH_LOG2 = $clog2(MAX_LANES);
+  // Flit time of the full width in hundredths of a core cycle
+  localparam int unsigned FLIT_TIME_X100 = 144 << (3 - FULL_WIDTH_LOG2);
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -66,12 +68,63 @@ module tb_review_reorder
   typedef struct {
     logic [SEQ_W-1:0] seq;
     bit gbn;
+    bit copy;
     longint unsigned at;
+    int step;
     int unsigned flit;
   } nak_rec_t;
   nak_rec_t nak_log[$];
   int unsigned flit_count = 0;
   int unsigned renak_events = 0;
+  int step = 0;
+
+  // Beats delivered to the unpacker
+  typedef struct {
+    logic [SEQ_W-1:0] seq;
+    bit first;
+    bit last;
+    logic [31:0] word;
+  } out_rec_t;
+  out_rec_t out_log[$];
+
+  always @(posedge clk) begin
+    if (rst_n && out_valid) begin
+      out_log.push_back('{out_beat.lcw.seq, out_beat.first, out_beat.last, out_beat.data[31:0]});
+    end
+  end
+
+  function automatic logic [31:0] beat_word(input int unsigned seq, input int unsigned beat);
+    return {8'ha5, 6'd0, SEQ_W'(seq), 8'(beat)};
+  endfunction
+
+  // Every flit of the list delivered whole, once and in order, and nothing else
+  task automatic check_delivered(input int unsigned seqs[$]);
+    int unsigned seq;
+    int unsigned beat;
+    int unsigned expected_beats;
+    bit match;
+    expected_beats = seqs.size() * BEATS_PER_FLIT;
+    if (out_log.size() != expected_beats) begin
+      fail($sformatf("%0d beats delivered, expected %0d", out_log.size(), expected_beats));
+      foreach (out_log[i]) $display("  delivered beat %0d: seq %0d", i, out_log[i].seq);
+      return;
+    end
+    foreach (out_log[i]) begin
+      seq   = seqs[i/BEATS_PER_FLIT];
+      beat  = i % BEATS_PER_FLIT;
+      match = out_log[i].seq == SEQ_W'(seq) && out_log[i].word == beat_word(seq, beat);
+      match &= out_log[i].first == (beat == 0) && out_log[i].last == (beat == BEATS_PER_FLIT - 1);
+      if (!match)
+        fail($sformatf(
+             "delivered beat %0d is seq %0d, word %h, expected beat %0d of %0d",
+             i,
+             out_log[i].seq,
+             out_log[i].word,
+             beat,
+             seq
+             ));
+    end
+  endtask
 
   always @(posedge clk) if (rst_n) renak_events += events.renak;
 
@@ -90,7 +143,9 @@ module tb_review_reorder
     if (nak_valid) begin
       rec.seq  = nak.seq;
       rec.gbn  = nak.gbn;
+      rec.copy = !nak.gbn && dut.u_nak.copy_live;
       rec.at   = cycle;
+      rec.step = step;
       rec.flit = flit_count;
       nak_log.push_back(rec);
     end
@@ -135,6 +190,7 @@ module tb_review_reorder
       in_beat.lcw = lcw;
       in_beat.status.good = good;
       in_beat.status.crc_fail = !good;
+      in_beat.data[31:0] = beat_word(seq, b);
       // Let the engine's outputs settle on this beat before the flit takes a NAK
       #0.1;
       if (flit_on_last && b == BEATS_PER_FLIT - 1) take_flit();
@@ -164,6 +220,7 @@ module tb_review_reorder
     link_ctrl.width_log2 = WIDTH_LOG_W'(width_log2);
     rst_n = 1'b1;
     nak_log.delete();
+    out_log.delete();
     flit_count   = 0;
     renak_events = 0;
     idle_cycles(2);
@@ -299,7 +356,245 @@ module tb_review_reorder
     finish_test(degrade ? "copy_age_across_degrade" : "copy_age_across_retrain", e0);
   endtask
 
-  // +only=head, arrival, renewal or degrade runs one pair of cases
+  // Outgoing flits at the line rate of the full width, flit k in cycle
+  // ceil(k + phase flit times) less that of flit 0. The pattern repeats every 25 flits.
+  function automatic int paced_cycle(input int unsigned k, input int unsigned phase);
+    return int'((FLIT_TIME_X100 * (k + phase) + 99) / 100 - (FLIT_TIME_X100 * phase + 99) / 100);
+  endfunction
+
+  // The NAK on offer in the cycle of an arrival, sampled before its last beat is driven
+  bit offered_valid;
+  bit offered_copy;
+  logic [SEQ_W-1:0] offered_seq;
+
+  // Paced outgoing flits from cycle BEATS_PER_FLIT of the run on. With arrive_at at
+  // 0 or more, good data flit arrive_seq arrives with its last beat in that cycle.
+  task automatic paced_run(input int unsigned phase, input int unsigned flits, input int arrive_at,
+                           input int unsigned arrive_seq);
+    int unsigned next_flit = 0;
+    int beat;
+    bit outgoing;
+    cll_lcw_t lcw;
+    lcw = '0;
+    lcw.is_data = 1'b1;
+    lcw.seq = SEQ_W'(arrive_seq);
+    lcw.ack = SEQ_W'(1023);
+    lcw.nak_seq = SEQ_W'(1023);
+    lcw.slot_count = 4'd14;
+    offered_valid = 1'b0;
+    offered_copy = 1'b0;
+    offered_seq = '0;
+    step = 0;
+    while (next_flit < flits) begin
+      outgoing = paced_cycle(next_flit, phase) + BEATS_PER_FLIT == step;
+      in_valid = 1'b0;
+      in_beat  = '0;
+      #0.05;
+      if (step == arrive_at) begin
+        offered_valid = nak_valid && !nak.gbn;
+        offered_copy  = dut.u_nak.copy_live;
+        offered_seq   = nak.seq;
+      end
+      beat = step + BEATS_PER_FLIT - 1 - arrive_at;
+      if (arrive_at >= 0 && beat >= 0 && beat < BEATS_PER_FLIT) begin
+        in_valid = 1'b1;
+        in_beat.first = (beat == 0);
+        in_beat.last = (beat == BEATS_PER_FLIT - 1);
+        in_beat.lcw = lcw;
+        in_beat.status.good = 1'b1;
+        in_beat.data[31:0] = beat_word(arrive_seq, beat);
+      end
+      #0.05;
+      if (outgoing) begin
+        take_flit();
+        next_flit++;
+      end
+      @(negedge clk);
+      flit_sent = 1'b0;
+      nak_pop   = 1'b0;
+      step++;
+    end
+    in_valid = 1'b0;
+    in_beat  = '0;
+  endtask
+
+  // First selective NAK of seq in the log, a first NAK or a copy as asked
+  function automatic int nak_index(input logic [SEQ_W-1:0] seq, input bit copy);
+    foreach (nak_log[i]) begin
+      if (!nak_log[i].gbn && nak_log[i].seq == seq && nak_log[i].copy == copy) return i;
+    end
+    return -1;
+  endfunction
+
+  function automatic int nak_step(input logic [SEQ_W-1:0] seq, input bit copy);
+    int index = nak_index(seq, copy);
+    return (index < 0) ? -1 : nak_log[index].step;
+  endfunction
+
+  function automatic int nak_flit(input logic [SEQ_W-1:0] seq, input bit copy);
+    int index = nak_index(seq, copy);
+    return (index < 0) ? -1 : int'(nak_log[index].flit);
+  endfunction
+
+  function automatic int unsigned copy_latest();
+    return (FULL_WIDTH_LOG2 == 3) ? NAK_COPY_LATEST_X8 : NAK_COPY_LATEST;
+  endfunction
+
+  task automatic dump_naks();
+    string kind;
+    foreach (nak_log[i]) begin
+      kind = nak_log[i].gbn ? "go-back-N NAK" : nak_log[i].copy ? "copy of" : "NAK";
+      $display("  flit %0d, run cycle %0d: %s %0d", nak_log[i].flit, nak_log[i].step, kind,
+               nak_log[i].seq);
+    end
+  endtask
+
+  // Flits 1 to 3 are missing and outgoing flits leave at the line rate of the
+  // full width. A run without the resend finds the outgoing flit that takes the
+  // NAK of 3, and in a second run flit 3 ends in exactly that cycle, at every
+  // clock phase of the pacing. Contention table: the NAK of an arriving flit is
+  // withheld and the flit is used.
+  task automatic test_head_paced();
+    int unsigned e0 = errors;
+    int target;
+    for (int unsigned phase = 0; phase < 25; phase++) begin
+      reset_all(FULL_WIDTH_LOG2);
+      send_data(0);
+      send_data(4);
+      idle_cycles(6);
+      paced_run(phase, 24, -1, 0);
+      target = nak_step(3, 1'b0);
+      if (target < 0 || nak_count(1) != 2 || nak_count(2) != 2) begin
+        fail($sformatf("phase %0d setup: NAKs of 1 to 3 not sent as expected", phase));
+        dump_naks();
+        continue;
+      end
+
+      reset_all(FULL_WIDTH_LOG2);
+      send_data(0);
+      send_data(4);
+      idle_cycles(6);
+      paced_run(phase, 24, target, 3);
+      if (!(offered_valid && !offered_copy && offered_seq == SEQ_W'(3)))
+        fail($sformatf("phase %0d setup: NAK of 3 not on offer as flit 3 ends", phase));
+      if (nak_count(3) != 0) begin
+        fail($sformatf("phase %0d: NAK of 3 taken in the cycle flit 3 arrived", phase));
+        dump_naks();
+      end
+      check_delivered('{0});
+      send_data(1);
+      send_data(2);
+      idle_cycles(40);
+      check_delivered('{0, 1, 2, 3, 4});
+    end
+    finish_test("head_withheld_on_paced_arrival", e0);
+  endtask
+
+  // Flit 1 is missing and outgoing flits leave at the line rate of the full
+  // width. A run without the resend finds the flit that takes the copy of the
+  // NAK of 1, and in a second run flit 1 ends in exactly that cycle. Contention
+  // table: a copy ripe in the cycle its number's flit arrives is dropped.
+  task automatic test_copy_paced();
+    int unsigned e0 = errors;
+    int target;
+    int first;
+    int spacing;
+    for (int unsigned phase = 0; phase < 25; phase++) begin
+      reset_all(FULL_WIDTH_LOG2);
+      send_data(0);
+      send_data(2);
+      idle_cycles(6);
+      paced_run(phase, 16, -1, 0);
+      target  = nak_step(1, 1'b1);
+      first   = nak_flit(1, 1'b0);
+      spacing = nak_flit(1, 1'b1) - first;
+      if (target < 0 || first < 0 || spacing < NAK_COPY_SPACING || spacing > copy_latest()) begin
+        fail($sformatf("phase %0d setup: copy of 1 not sent on a ripe flit", phase));
+        dump_naks();
+        continue;
+      end
+
+      reset_all(FULL_WIDTH_LOG2);
+      send_data(0);
+      send_data(2);
+      idle_cycles(6);
+      paced_run(phase, 16, target, 1);
+      if (!(offered_valid && offered_copy && offered_seq == SEQ_W'(1)))
+        fail($sformatf("phase %0d setup: copy of 1 not on offer as flit 1 ends", phase));
+      if (nak_count(1) != 1) begin
+        fail($sformatf("phase %0d: copy of 1 sent in the cycle flit 1 arrived", phase));
+        dump_naks();
+      end
+      idle_cycles(40);
+      check_delivered('{0, 1, 2});
+    end
+    finish_test("copy_dropped_on_paced_arrival", e0);
+  endtask
+
+  // Flits 1 and 2 are missing, S is 4, and outgoing flits leave at the line rate
+  // of the full width. The resend of 2 ends in exactly the cycle that a run
+  // without it sends the copy of 1, and it renews the NAK of 1. Contention
+  // table: the copy is dropped and 1 is NAKed as a re-NAK in its place.
+  task automatic test_renewal_paced();
+    int unsigned e0 = errors;
+    int target;
+    int unsigned renewals;
+    bit late;
+    int unsigned renaks;
+    int unsigned naks_1;
+    int unsigned naks_2;
+    for (int unsigned phase = 0; phase < 25; phase++) begin
+      reset_all(FULL_WIDTH_LOG2);
+      send_data(0);
+      send_data(3);
+      idle_cycles(6);
+      paced_run(phase, 20, -1, 0);
+      target = nak_step(1, 1'b1);
+      if (target < 0 || nak_step(2, 1'b0) < 0) begin
+        fail($sformatf("phase %0d setup: first NAK of 2 or copy of 1 not sent", phase));
+        dump_naks();
+        continue;
+      end
+
+      reset_all(FULL_WIDTH_LOG2);
+      send_data(0);
+      send_data(3);
+      idle_cycles(6);
+      renaks = renak_events;
+      paced_run(phase, 20, target, 2);
+      if (!(offered_valid && offered_copy && offered_seq == SEQ_W'(1)))
+        fail($sformatf("phase %0d setup: copy of 1 not on offer as flit 2 ends", phase));
+      // Exactly one NAK of 1 from the arrival on, a re-NAK on a later flit
+      renewals = 0;
+      late = 1'b0;
+      foreach (nak_log[i]) begin
+        if (!nak_log[i].gbn && nak_log[i].seq == SEQ_W'(1) && nak_log[i].step >= target) begin
+          renewals++;
+          if (nak_log[i].step == target || nak_log[i].copy) late = 1'b1;
+        end
+      end
+      renaks = renak_events - renaks;
+      naks_1 = nak_count(1);
+      naks_2 = nak_count(2);
+      if (renewals != 1 || late || renaks != 1 || naks_1 != 2 || naks_2 != 1) begin
+        fail($sformatf(
+             "phase %0d: %0d re-NAKs, %0d NAKs of 1 and %0d of 2, expected the copy of 1 replaced by one re-NAK",
+             phase,
+             renaks,
+             naks_1,
+             naks_2
+             ));
+        dump_naks();
+      end
+      check_delivered('{0});
+      send_data(1);
+      idle_cycles(40);
+      check_delivered('{0, 1, 2, 3});
+    end
+    finish_test("copy_dropped_on_paced_renewal", e0);
+  endtask
+
+  // +only=head, arrival, renewal or degrade runs one group of cases
   string only;
 
   function automatic bit selected(input string group);
@@ -312,14 +607,17 @@ module tb_review_reorder
     if (selected("head")) begin
       test_head_withheld_on_arrival(1'b0);
       test_head_withheld_on_arrival(1'b1);
+      test_head_paced();
     end
     if (selected("arrival")) begin
       test_copy_dropped_on_arrival(1'b0);
       test_copy_dropped_on_arrival(1'b1);
+      test_copy_paced();
     end
     if (selected("renewal")) begin
       test_copy_dropped_on_renewal(1'b0);
       test_copy_dropped_on_renewal(1'b1);
+      test_renewal_paced();
     end
     if (selected("degrade")) begin
       if (MAX_LANES == 8 && REORDER_DEPTH == 32) begin
@@ -343,7 +641,7 @@ module tb_review_reorder
 
   // Cycle watchdog
   initial begin
-    repeat (20000) @(posedge clk);
+    repeat (400000) @(posedge clk);
     $display("%0d passed, %0d failed", passed, failed + 1);
     $fatal(1, "watchdog: review bench did not finish");
   end

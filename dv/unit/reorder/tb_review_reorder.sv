@@ -253,6 +253,8 @@ module tb_review_reorder
     idle_cycles(4);
     if (nak_count(1) != 0)
       fail($sformatf("NAK of 1 taken in the cycle its flit arrived (%0d NAKs)", nak_count(1)));
+    idle_cycles(40);
+    check_delivered('{0, 1, 2});
     finish_test(same_cycle ? "head_withheld_on_arrival" : "head_withheld_after_arrival", e0);
   endtask
 
@@ -274,6 +276,8 @@ module tb_review_reorder
     out_flits(4);
     if (nak_count(1) != 1)
       fail($sformatf("copy of 1 sent in the cycle its flit arrived (%0d NAKs of 1)", nak_count(1)));
+    idle_cycles(40);
+    check_delivered('{0, 1, 2});
     finish_test(same_cycle ? "copy_dropped_on_arrival" : "copy_dropped_after_arrival", e0);
   endtask
 
@@ -300,6 +304,10 @@ module tb_review_reorder
       fail($sformatf("%0d re-NAKs after the renewal", renak_events - renaks));
     if (nak_count(1) != 2)
       fail($sformatf("%0d NAKs of 1, copy sent in the cycle its number was renewed", nak_count(1)));
+    check_delivered('{0});
+    send_data(1);
+    idle_cycles(40);
+    check_delivered('{0, 1, 2, 3});
     finish_test(same_cycle ? "copy_dropped_on_renewal" : "copy_dropped_after_renewal", e0);
   endtask
 

@@ -5010,11 +5010,11 @@ it, so its entry is whole for the go-back-N after resume.
 Mutation testing
 ================
 
-``dv/mutants/mutants.tsv`` holds 50 one-line RTL faults. These are deliberate
+``dv/mutants/mutants.tsv`` holds 52 one-line RTL faults. These are deliberate
 test bugs, applied only to a copy of ``rtl/`` and never part of the product.
 Each row gives the unit, whether the line is control or data logic, the file
 and line, the old and the new text, and the test from ``dv/tests.list`` that
-must catch it. 27 of the rows are in control logic and 23 in data logic.
+must catch it. 29 of the rows are in control logic and 23 in data logic.
 
 .. list-table::
    :header-rows: 1
@@ -5056,10 +5056,11 @@ must catch it. 27 of the rows are in control logic and 23 in data logic.
      - 3
      - tx_seq
    * - rx_reorder
-     - m17, m18, m36, m47, m49, m52
-     - 4
+     - m17, m18, m36, m47, m49, m52, m53, m54
+     - 6
      - 2
-     - reorder, reorder_review_arrival (m47), reorder_review_head (m49)
+     - reorder, reorder_review_arrival (m47), reorder_review_head (m49),
+       reorder_review_head_l8 (m53), reorder_review_arrival_l8 (m54)
    * - rx_unpacker
      - m20, m21, m22, m37
      - 2
@@ -5096,8 +5097,8 @@ must catch it. 27 of the rows are in control logic and 23 in data logic.
      - 0
      - link_regs_renak
    * - total
-     - 50
-     - 27
+     - 52
+     - 29
      - 23
      -
 
@@ -5105,7 +5106,7 @@ Row m19 (rx_reorder, data, ``aged_d[i] = 1'b1;`` in
 ``cll_rx_reorder_nak.sv``) has left the table, because its line was removed
 when the quarter-interval age count replaced the aged bit. The table keeps no
 placeholder for it, so a draw numbers a new row after the highest id in the
-table (m52 next), not after the row count, and no id is used twice.
+table (m55 next), not after the row count, and no id is used twice.
 
 The split of link training into ``cll_ltssm``, ``cll_ltssm_phy_reset``,
 ``cll_ltssm_select`` and ``cll_ltssm_causes`` moved no row to another file.
@@ -5213,6 +5214,16 @@ In the copy queue the first control and data lines of the order (99 and 112)
 both fell in the piece. In the NAK tracker line 163 came third, after lines
 117 and 298. In the sequencer line 230 was the 13th control line of the order
 and line 196 the 18th data line.
+
+Rows m53 and m54 were not drawn. They were added by hand when the NAK tracker
+began to recognise an arriving flit by comparing the seq of a good data flit
+that ends in the cycle with the head's and the ripe copy's number
+(``cll_rx_reorder_nak.sv`` lines 165 and 166, ``head_arrives`` and
+``copy_arrives``). Each takes the fault that ``scripts/mutant_ops.py fault``
+gives its line (``==`` to ``!=``) and names the MAX_LANES 8 entry of its
+review case, because there a flit is classified and committed in one cycle
+and the compare is the only thing that withholds the NAK. Both rows are
+control rows and were committed before they ran.
 
 Judging rows
 ------------
@@ -5455,6 +5466,19 @@ m48 was a data row and m47 still stands on its line, so line 97 replaces m48
 as m52 (``head_live = 1'b1`` to ``1'b0`` at cll_rx_reorder_copy.sv:97, no copy
 is ever offered, judged by reorder). m47, m49 and m52 were run on the new RTL
 with ``bash scripts/mutants.sh run DIR m47 m49 m52``.
+
+m53 and m54 were judged with ``MUTANT_JOBS=1 VERILATOR_JOBS=2 bash
+scripts/mutants.sh run DIR m53 m54`` (88 s with both baselines). Both were
+killed by the bench's own checks, not by an assertion, in the same-cycle
+case and in every phase of the paced case of their group. On m53 the NAK of
+the arriving number (1 in the same-cycle case, 3 in the paced one) leaves in
+the cycle its flit arrives, and on m54 the copy of 1 leaves in the cycle flit
+1 arrives. The control cases, which move the arrival
+one cycle, passed on both mutants. On a copy of ``rtl/`` with either compare
+replaced by a constant 0 instead, the same two cases of its group failed at
+MAX_LANES 8, 4 and 2, and the renewal group passed with the copy compare
+gone, because there the arriving flit is not the copy's number and the
+renewal withholds the copy.
 
 Proofs of the unkilled rows
 ---------------------------

@@ -1164,7 +1164,11 @@ outgoing flit that takes the head's NAK or the copy. A second run ends the
 flit of that number in exactly that cycle and checks that the NAK was on
 offer just before the flit's last beat. It then checks that no NAK of the
 number leaves (for RR-3, that one re-NAK of 1 follows on a later flit) and
-that every flit reaches the unpacker whole, once and in order.
+that every flit reaches the unpacker whole, once and in order. The head
+group also ends flit 1 in the cycle of a resume, which makes every number
+that is NAKed and still missing due again (head_filled_on_resume). The flit
+is used and 1 is not NAKed again, while in the control case without flit 1
+the resume makes 1 due and it is NAKed again.
 
 The review also reasoned two cases it could not show at the time. A directed
 bench (dv/unit/reorder/tb_probe_reorder.sv) later showed both, each beside a

@@ -258,6 +258,65 @@ module tb_review_reorder
     finish_test(same_cycle ? "head_withheld_on_arrival" : "head_withheld_after_arrival", e0);
   endtask
 
+  // The NAK of 1 leaves on flit 0 and the link retrains. Flit 1 ends in the
+  // cycle of the resume, which makes every number that is NAKed and still
+  // missing due again. The flit is used and 1 is not NAKed again. The control
+  // case sends no flit 1, so 1 is NAKed again after the resume.
+  task automatic test_head_withheld_on_resume(input bit arrive);
+    int unsigned e0 = errors;
+    reset_all(FULL_WIDTH_LOG2);
+    send_data(0);
+    send_data(2);
+    idle_cycles(6);
+    out_flits(1);
+    if (nak_count(1) != 1) fail("first NAK of 1 not taken by flit 0");
+
+    // Retrain
+    link_ctrl.active = 1'b0;
+    link_ctrl.flush  = 1'b1;
+    @(negedge clk);
+    link_ctrl.flush = 1'b0;
+    idle_cycles(20);
+
+    // Resume in the cycle of the last beat
+    for (int unsigned b = 0; b < BEATS_PER_FLIT; b++) begin
+      in_valid = arrive;
+      in_beat = '0;
+      in_beat.first = (b == 0);
+      in_beat.last = (b == BEATS_PER_FLIT - 1);
+      in_beat.lcw.is_data = 1'b1;
+      in_beat.lcw.seq = SEQ_W'(1);
+      in_beat.lcw.ack = SEQ_W'(1023);
+      in_beat.lcw.nak_seq = SEQ_W'(1023);
+      in_beat.lcw.slot_count = 4'd14;
+      in_beat.status.good = 1'b1;
+      in_beat.data[31:0] = beat_word(1, b);
+      if (b == BEATS_PER_FLIT - 1) begin
+        link_ctrl.active = 1'b1;
+        link_ctrl.resume = 1'b1;
+        link_ctrl.resume_seq = '0;
+      end
+      @(negedge clk);
+    end
+    link_ctrl.resume = 1'b0;
+    in_valid = 1'b0;
+    in_beat = '0;
+    idle_cycles(2);
+    out_flits(6);
+
+    if (arrive) begin
+      if (nak_count(1) != 1)
+        fail($sformatf(
+             "1 NAKed again after its flit arrived in the resume cycle (%0d NAKs)", nak_count(1)));
+      idle_cycles(40);
+      check_delivered('{0, 1, 2});
+    end else begin
+      if (nak_count(1) != 2) fail("1 not NAKed again after the resume");
+      check_delivered('{0});
+    end
+    finish_test(arrive ? "head_filled_on_resume" : "head_due_after_resume", e0);
+  endtask
+
   // The first NAK of 1 leaves on flit 0 and its copy is ripe from flit 9. The
   // resend of 1 commits in the cycle flit 9 leaves. Contention table: a copy ripe
   // in the cycle its number's flit arrives is dropped.
@@ -616,6 +675,8 @@ module tb_review_reorder
       test_head_withheld_on_arrival(1'b0);
       test_head_withheld_on_arrival(1'b1);
       test_head_paced();
+      test_head_withheld_on_resume(1'b0);
+      test_head_withheld_on_resume(1'b1);
     end
     if (selected("arrival")) begin
       test_copy_dropped_on_arrival(1'b0);

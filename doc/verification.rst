@@ -5877,7 +5877,9 @@ Known issues and weaknesses
 
 ``dv/mutants/survivors.list`` and ``dv/soak_known_failures.list`` are
 empty, and ``dv/known_failures.list`` holds link_tx_audit_vc2_block_s4
-(short flits under backlog at NUM_VC 2, below). link_mix_s7 left it when the
+(short flits under backlog at NUM_VC 2, below) and
+link_lanes2_recovery_renak_s2 (a renewal filtered behind a re-NAK at x2,
+below). link_mix_s7 left it when the
 harness credit rule came to take a step of 128 units as a step forward. link_goodput_s4 and the seven
 soak entries that failed their round trip check left them with the pass
 skid of the reorder engine, and link_lane_training_ready with the configure
@@ -5926,6 +5928,23 @@ reading the code.
        MAX_LANES 8 (seed 1) no number was NAKed more than twice, and none
        went over the bound. In the default build at seed 1 no number was
        NAKed more than once. Open
+   * - A renewal right behind a re-NAK is filtered at x2
+     - renak_not_filtered at MAX_LANES 2 fails its check that every renewal
+       and re-NAK reaching the sender is answered by a resend at seeds 2
+       and 3 (seed 1 passes). At seed 2 the re-NAK counter NAKs flit 594
+       again, and five outgoing flits later the resend of flit 625 renews
+       it. The sender resends 594 for the re-NAK 60 ns after it arrives, and
+       the renewal arrives 20 ns after that resend, inside the window of the
+       resend filter, which drops it as section Resend filter of the
+       interface specification requires. The next re-NAK recovers the flit
+       within the case's bound. The case excuses a filtered renewal only at
+       x1, and section Re-NAK and replay timer says that at x2 to x8 a
+       renewal arrives after the window, which leaves out a re-NAK from the
+       counter just ahead of the renewal. Either the case and that sentence
+       allow this or the receiver should not renew a number that it NAKed
+       within the window. The RTL before the NAK output matched arriving
+       flits on their seq gives the same result. Listed in
+       ``dv/known_failures.list`` (link_lanes2_recovery_renak_s2). Open
    * - null_word_wait leaves a cycle without a word
      - The harness source offers its next word in the step that takes the
        last one, and null_word_wait sets its null words up only after the

@@ -5936,7 +5936,7 @@ reading the code.
        it. The sender resends 594 for the re-NAK 60 ns after it arrives, and
        the renewal arrives 20 ns after that resend, inside the window of the
        resend filter, which drops it as section Resend filter of the
-       interface specification requires. The next re-NAK recovers the flit
+       interface specification requires. Later re-NAKs recover the flit
        within the case's bound. The case excuses a filtered renewal only at
        x1, and section Re-NAK and replay timer says that at x2 to x8 a
        renewal arrives after the window, which leaves out a re-NAK from the

@@ -6058,19 +6058,20 @@ reading the code.
        the flit back behind null words. null_words_flit sets the null words
        up while the message word is on offer. Open
    * - Short flits under backlog at NUM_VC 2
-     - tx_channel_block at NUM_VC 2 and seed 1 sees 94 of 3,473 new data
-       flits with 12 or 13 slots (fill 99.71%) while both channels of A offer
+     - tx_channel_block at NUM_VC 2 gives short flits at seeds 4 and 7 (220
+       of 3,473 new data flits at seed 4) while both channels of A offer
        whole words in every cycle, against the interface specification's
        rule that under backlog every flit taken is full (Packing and
-       arbitration). B's credit fields left A about 230 slots, and A's ports
-       waited only for flit buffer room. With one-word messages of four slots,
-       which leave no slot held, the short flits remain. Seed 4 gives 248 and
-       239 short flits in two windows (fill 98.39% and 98.12%), seed 6 one
-       flit of 8 slots, and seeds 2, 3 and 5 full flits. The cause is not
-       known from the ports. Seed 1 gives full flits since a word with no
-       kept slot stopped holding back a flit, and seed 4 now gives 220 short
-       flits of 3,473 and 256 of 3,472. Listed in ``dv/known_failures.list``
-       (link_tx_audit_vc2_block_s4). Open
+       arbitration). credit_loop shows both channels waiting for credit
+       there. At x4 and NUM_VC 2 a 512-slot channel buffer lasts 585 ns, and
+       the harness's default channel puts the loop at 580 to 593 ns, so the
+       ports wait in about 39% of the cycles, and a waiting port makes its
+       part-filled flit eligible, as the same section requires. B's credit
+       return takes 19 to 35 ns, within the specification. At the 400 ns
+       round trip no port waits and every flit is full at seeds 1 to 7. The
+       rule needs the qualifier "while no port of its channel waits for
+       credit", and the test should judge fill only there. Listed in
+       ``dv/known_failures.list`` (link_tx_audit_vc2_block_s4 and _s7). Open
    * - The lane audit leaves some lane rules unjudged
      - The PHY model drops its reset acknowledge with the request, so the
        rule that a new request waits for the last acknowledge to fall is not

@@ -252,6 +252,17 @@ Not run, or run only in part:
   trip at about 545 ns, where no port waits and every flit is full at seeds
   1 to 7. The rule needs that qualifier, and the default build and NUM_VC 8
   give full flits.
+- At MAX_LANES 2 and seeds 2 and 3, renak_not_filtered fails its check
+  that a renewal at x2 to x8 arrives after the sender's resend filter
+  window (`make test`, link_lanes2_recovery_renak_s2, a listed known
+  failure). The re-NAK counter NAKs a flit again, a resend five outgoing
+  flits later renews the same number, and the renewal reaches the sender
+  20 ns after the resend that answered the re-NAK, inside the filter's
+  window, so the filter drops it, which Resend filter allows. Later
+  re-NAKs recover the flit within the test's bound. The sentence of Re-NAK
+  and replay timer that puts the renewal after the window at x2 to x8
+  does not hold when a re-NAK precedes the renewal. The same run fails on
+  the previous release's RTL.
 - Each half of a lane FIFO enters a reset of the other domain two or three
   of its own clock edges after that reset asserts. The half that is reset
   changes its clear request and its Gray pointer in the same instant, and a

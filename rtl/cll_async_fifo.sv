@@ -1,12 +1,11 @@
 // Asynchronous FIFO with Gray-coded pointers and a two-sided clear.
-// Either side can request a clear with a flush. The request is acknowledged by
-// the other side once it has zeroed its pointer, and neither side moves data
-// until the four-phase handshake has finished, so both ends restart empty.
-// A reset of either side resets both halves, handshake and synchronizers
-// included, because a half reset alone would leave old request and acknowledge
-// levels in flight that the other half could take for a new handshake. Each
-// half takes the other side's reset through synchronizers on its own clock,
-// so it enters and leaves that reset only at its own clock edges.
+// Either side can request a clear with a flush, and a reset of either side
+// resets the handshake and synchronizers of both halves and raises both
+// requests. A request is acknowledged by the other side once it has zeroed its
+// pointer, and neither side moves data until the four-phase handshake has
+// finished, so both ends restart empty. The Gray pointers that cross are kept
+// out of the reset and are zeroed only one own clock edge after the hold is
+// seen, so the other half always sees the request before the pointer jumps.
 
 `include "cll_assert.svh"
 
@@ -149,7 +148,7 @@ module cll_async_fifo #(
         end
       end
       CLEAR_REQ: begin
-        if (r_ack_in_w) begin
+        if (r_ack_in_w && (wgray_q == '0)) begin
           w_state_d = CLEAR_DROP;
         end
       end
@@ -169,24 +168,29 @@ module cll_async_fifo #(
   assign w_hold = (w_state_q != CLEAR_IDLE) || r_req_in_w || w_ack_q;
 
   // Write pointer
+  logic w_zero_q;
   logic [PTR_W-1:0] wbin_q;
   logic [PTR_W-1:0] wbin_d;
+  logic [PTR_W-1:0] wgray_d;
   logic [PTR_W-1:0] wfill;
   logic wfull;
   logic wpush;
 
   assign wfill = wbin_q - gray_to_bin(rgray_in_w);
   assign wfull = wfill[PTR_W-1];
-  assign wready_o = !w_hold && !wfull;
+  assign wready_o = !w_hold && !w_zero_q && !wfull;
   assign wpush = wvalid_i && wready_o;
-  assign wfill_o = wfill;
+  assign wfill_o = (w_hold || w_zero_q) ? '0 : wfill;
 
   always_comb begin
-    wbin_d = wbin_q;
-    if (w_hold) begin
-      wbin_d = '0;
+    wbin_d  = wbin_q;
+    wgray_d = wgray_q;
+    if (w_zero_q) begin
+      wbin_d  = '0;
+      wgray_d = '0;
     end else if (wpush) begin
-      wbin_d = wbin_q + 1'b1;
+      wbin_d  = wbin_q + 1'b1;
+      wgray_d = bin_to_gray(wbin_d);
     end
   end
 
@@ -195,15 +199,22 @@ module cll_async_fifo #(
       w_state_q   <= CLEAR_REQ;
       w_pending_q <= 1'b0;
       w_ack_q     <= 1'b0;
-      wbin_q      <= '0;
-      wgray_q     <= '0;
+      w_zero_q    <= 1'b0;
     end else begin
       w_state_q   <= w_state_d;
       w_pending_q <= w_pending_d;
       w_ack_q     <= r_req_in_w && (wgray_q == '0);
-      wbin_q      <= wbin_d;
-      wgray_q     <= bin_to_gray(wbin_d);
+      w_zero_q    <= w_hold;
     end
+  end
+
+  // The pointers are left out of the reset, so a reset asserted at any phase
+  // of our clock cannot move the Gray pointer together with the request. They
+  // are zeroed from w_zero_q, one edge after the hold is seen, and hold a
+  // random value from power-up until then, while both halves are held.
+  always_ff @(posedge wclk_i) begin
+    wbin_q  <= wbin_d;
+    wgray_q <= wgray_d;
   end
 
   always_ff @(posedge wclk_i) begin
@@ -229,7 +240,7 @@ module cll_async_fifo #(
         end
       end
       CLEAR_REQ: begin
-        if (w_ack_in_r) begin
+        if (w_ack_in_r && (rgray_q == '0)) begin
           r_state_d = CLEAR_DROP;
         end
       end
@@ -249,22 +260,27 @@ module cll_async_fifo #(
   assign r_hold = (r_state_q != CLEAR_IDLE) || w_req_in_r || r_ack_q;
 
   // Read pointer
+  logic r_zero_q;
   logic [PTR_W-1:0] rbin_q;
   logic [PTR_W-1:0] rbin_d;
+  logic [PTR_W-1:0] rgray_d;
   logic rempty;
   logic rpop;
 
   assign rempty = (rgray_q == wgray_in_r);
-  assign rvalid_o = !r_hold && !rempty;
+  assign rvalid_o = !r_hold && !r_zero_q && !rempty;
   assign rpop = rready_i && rvalid_o;
   assign rdata_o = mem[rbin_q[ADDR_W-1:0]];
 
   always_comb begin
-    rbin_d = rbin_q;
-    if (r_hold) begin
-      rbin_d = '0;
+    rbin_d  = rbin_q;
+    rgray_d = rgray_q;
+    if (r_zero_q) begin
+      rbin_d  = '0;
+      rgray_d = '0;
     end else if (rpop) begin
-      rbin_d = rbin_q + 1'b1;
+      rbin_d  = rbin_q + 1'b1;
+      rgray_d = bin_to_gray(rbin_d);
     end
   end
 
@@ -273,15 +289,19 @@ module cll_async_fifo #(
       r_state_q   <= CLEAR_REQ;
       r_pending_q <= 1'b0;
       r_ack_q     <= 1'b0;
-      rbin_q      <= '0;
-      rgray_q     <= '0;
+      r_zero_q    <= 1'b0;
     end else begin
       r_state_q   <= r_state_d;
       r_pending_q <= r_pending_d;
       r_ack_q     <= w_req_in_r && (rgray_q == '0);
-      rbin_q      <= rbin_d;
-      rgray_q     <= bin_to_gray(rbin_d);
+      r_zero_q    <= r_hold;
     end
+  end
+
+  // Out of the reset, as on the write side
+  always_ff @(posedge rclk_i) begin
+    rbin_q  <= rbin_d;
+    rgray_q <= rgray_d;
   end
 
   // Checks also follow the reset inputs. A reset synchronizer that starts in
@@ -297,9 +317,21 @@ module cll_async_fifo #(
   `CLL_ASSERT_NEVER(write_overflow_a, wvalid_i && !w_hold && wfull, wclk_i, w_check_n)
   `CLL_ASSERT_NEVER(read_underflow_a, rready_i && !rvalid_o, rclk_i, r_check_n)
   `CLL_ASSERT(fill_in_range_a, w_hold || (wfill <= PTR_W'(DEPTH)), wclk_i, w_check_n)
-  `CLL_ASSERT(hold_keeps_empty_w_a, !w_hold || (wbin_d == '0), wclk_i, w_check_n)
-  `CLL_ASSERT(hold_keeps_empty_r_a, !r_hold || (rbin_d == '0), rclk_i, r_check_n)
   `CLL_ASSERT(ack_only_when_empty_w_a, !w_ack_q || (wgray_q == '0), wclk_i, w_check_n)
   `CLL_ASSERT(ack_only_when_empty_r_a, !r_ack_q || (rgray_q == '0), rclk_i, r_check_n)
+
+  // Pointer moves: one Gray step, or a zeroing one edge into a hold
+  `CLL_ASSERT(gray_step_w_a, w_zero_q || ($countones(wgray_d ^ wgray_q) <= 1), wclk_i, w_check_n)
+  `CLL_ASSERT(gray_step_r_a, r_zero_q || ($countones(rgray_d ^ rgray_q) <= 1), rclk_i, r_check_n)
+  `CLL_ASSERT(gray_matches_bin_w_a, wgray_q == bin_to_gray(wbin_q), wclk_i, w_check_n && !w_hold)
+  `CLL_ASSERT(gray_matches_bin_r_a, rgray_q == bin_to_gray(rbin_q), rclk_i, r_check_n && !r_hold)
+
+  // A request is withdrawn, and a hold ends, only with our pointer at zero
+  `CLL_ASSERT(request_ends_empty_w_a, !w_req || (w_state_d == CLEAR_REQ) || (wgray_q == '0),
+              wclk_i, w_check_n)
+  `CLL_ASSERT(request_ends_empty_r_a, !r_req || (r_state_d == CLEAR_REQ) || (rgray_q == '0),
+              rclk_i, r_check_n)
+  `CLL_ASSERT(hold_ends_empty_w_a, w_hold || !w_zero_q || (wbin_q == '0), wclk_i, w_check_n)
+  `CLL_ASSERT(hold_ends_empty_r_a, r_hold || !r_zero_q || (rbin_q == '0), rclk_i, r_check_n)
 
 endmodule

@@ -300,6 +300,69 @@ module cll_async_fifo_props #(
     end
   end
 
+`ifdef META_SYNC
+  // With the metastable synchronizer model, a half outside its hold never
+  // sees the other pointer torn (a mix of the values before and after one
+  // change) or moving back, as it would if the pointer jumped ahead of the
+  // clear request
+  function automatic logic [PTR_W-1:0] gray_to_bin(logic [PTR_W-1:0] gray);
+    logic [PTR_W-1:0] bin;
+    bin[PTR_W-1] = gray[PTR_W-1];
+    for (int i = PTR_W - 2; i >= 0; i--) begin
+      bin[i] = bin[i+1] ^ gray[i];
+    end
+    return bin;
+  endfunction
+
+  logic [PTR_W-1:0] wgray_in_r;
+  logic [PTR_W-1:0] rgray_in_w;
+  logic [PTR_W-1:0] wgray_in_r_q = '0;
+  logic [PTR_W-1:0] rgray_in_w_q = '0;
+  logic read_held_q = 1'b1;
+  logic write_held_q = 1'b1;
+  logic write_torn_in_r;
+  logic read_torn_in_w;
+  logic [PTR_W-1:0] write_advance_in_r;
+  logic [PTR_W-1:0] read_advance_in_w;
+
+  assign wgray_in_r = u_fifo.u_to_read_sync.sync_q[PTR_W-1:0];
+  assign rgray_in_w = u_fifo.u_to_write_sync.sync_q[PTR_W-1:0];
+  assign write_torn_in_r = (wgray_in_r != u_fifo.u_to_read_sync.sync_new_q[PTR_W-1:0]) &&
+      (wgray_in_r != u_fifo.u_to_read_sync.sync_old_q[PTR_W-1:0]);
+  assign read_torn_in_w = (rgray_in_w != u_fifo.u_to_write_sync.sync_new_q[PTR_W-1:0]) &&
+      (rgray_in_w != u_fifo.u_to_write_sync.sync_old_q[PTR_W-1:0]);
+  assign write_advance_in_r = gray_to_bin(wgray_in_r) - gray_to_bin(wgray_in_r_q);
+  assign read_advance_in_w = gray_to_bin(rgray_in_w) - gray_to_bin(rgray_in_w_q);
+
+  always_ff @(posedge rclk_i) begin
+    wgray_in_r_q <= wgray_in_r;
+    read_held_q  <= !rrst_n || u_fifo.r_hold;
+  end
+
+  always_ff @(posedge wclk_i) begin
+    rgray_in_w_q <= rgray_in_w;
+    write_held_q <= !wrst_n || u_fifo.w_hold;
+  end
+
+  always @(posedge rclk_i) begin
+    if (rrst_n && !u_fifo.r_hold) begin
+      no_torn_pointer_r_a : assert (!write_torn_in_r);
+      if (!read_held_q) begin
+        pointer_forward_r_a : assert (write_advance_in_r <= PTR_W'(DEPTH));
+      end
+    end
+  end
+
+  always @(posedge wclk_i) begin
+    if (wrst_n && !u_fifo.w_hold) begin
+      no_torn_pointer_w_a : assert (!read_torn_in_w);
+      if (!write_held_q) begin
+        pointer_forward_w_a : assert (read_advance_in_w <= PTR_W'(DEPTH));
+      end
+    end
+  end
+`endif
+
 `else
 
   int unsigned fail_count[7];

@@ -458,11 +458,13 @@ module cll_lane_adapter_tx_m32_miter
       assert ((u_gold.g_lane[p].u_fifo.w_state_q == u_mutant.g_lane[p].u_fifo.w_state_q) &&
               (u_gold.g_lane[p].u_fifo.w_pending_q == u_mutant.g_lane[p].u_fifo.w_pending_q) &&
               (u_gold.g_lane[p].u_fifo.w_ack_q == u_mutant.g_lane[p].u_fifo.w_ack_q) &&
+              (u_gold.g_lane[p].u_fifo.w_zero_q == u_mutant.g_lane[p].u_fifo.w_zero_q) &&
               (u_gold.g_lane[p].u_fifo.wbin_q == u_mutant.g_lane[p].u_fifo.wbin_q) &&
               (u_gold.g_lane[p].u_fifo.wgray_q == u_mutant.g_lane[p].u_fifo.wgray_q));
       assert ((u_gold.g_lane[p].u_fifo.r_state_q == u_mutant.g_lane[p].u_fifo.r_state_q) &&
               (u_gold.g_lane[p].u_fifo.r_pending_q == u_mutant.g_lane[p].u_fifo.r_pending_q) &&
               (u_gold.g_lane[p].u_fifo.r_ack_q == u_mutant.g_lane[p].u_fifo.r_ack_q) &&
+              (u_gold.g_lane[p].u_fifo.r_zero_q == u_mutant.g_lane[p].u_fifo.r_zero_q) &&
               (u_gold.g_lane[p].u_fifo.rbin_q == u_mutant.g_lane[p].u_fifo.rbin_q) &&
               (u_gold.g_lane[p].u_fifo.rgray_q == u_mutant.g_lane[p].u_fifo.rgray_q));
       assert ((u_gold.g_lane[p].u_fifo.u_to_write_sync.meta_q ==

@@ -4580,6 +4580,18 @@ The times in parentheses are from that run.
      - pass (67 s). At 64 steps it did not finish in 900 s. Without the
        reset width rule it fails at step 52 (read_clear_drops_a), with
        resets that the specification does not allow
+   * - async_fifo.meta
+     - As reset, with every ``cll_sync`` replaced by a formal model in which
+       a bit whose input changed in the solver step before a clock edge can
+       resolve to its old value there and arrive an edge late. Outside its
+       hold, neither half sees the other pointer torn (a mix of its values
+       before and after one change) or moving back
+     - bmc, 44
+     - pass (16 s), run alone with sby and not yet in a ``make formal`` run.
+       A lane FIFO that resets its Gray pointers together with the clear
+       request fails it at step 42 (pointer_forward_r_a, the read side sees
+       the write pointer drop to zero before the request), and with only the
+       torn pointer checks kept it fails at step 43 (no_torn_pointer_r_a)
    * - credit_mgr.main
      - Two credit managers facing each other at NUM_VC 2 and RX_VC_SLOTS 32,
        with lost and delayed credit fields and a core reset of either side.

@@ -248,17 +248,20 @@ Not run, or run only in part:
   or a slow credit return has not been found. Either the rule needs the
   qualifier "while no port waits for credit" or the credit return is too
   slow at NUM_VC 2. The default build and NUM_VC 8 give full flits.
-- Each half of a lane FIFO enters a reset of the other domain two or three
-  of its own clock edges after that reset asserts. The half that is reset
-  changes its clear request and its Gray pointer in the same instant, and a
-  synchronizer can resolve the pointer one edge before the request, so in
-  that window the other half can for one cycle see a pointer that is
-  neither the old nor the cleared one. A receive FIFO's read side can then
-  offer one stale word to the aligner, or a transmit FIFO's write side can
-  take a word into a FIFO that the reset then empties. Both happen only
-  around a reset, which always retrains the link, and the lane FIFO bench
-  cannot show them because its synchronizers resolve in one edge (found by
-  reasoning, `make test`, lane_fifo_cdc).
+- A lane FIFO half whose own reset asserts inside the setup window of a clock
+  edge at which it pushes or pops can take that step into its Gray pointer
+  and not into its RAM write, or the reverse. The step changes one pointer
+  bit, so the other half never sees a torn pointer, but it can see the step
+  an edge before the clear request, and a receive FIFO's core side can then
+  offer the aligner one word from a slot that was not written. This needs a
+  lane reset to land on a push, which always retrains the link. It was found
+  by reasoning, and no test or proof can show it, because neither the
+  simulators nor the proofs model a reset that arrives inside a setup window.
+  The multi-bit jump of a pointer to zero always comes after the other half
+  holds (see Clocks and resets in the architecture document), and the
+  async_fifo.meta proof, whose synchronizer model lets the bits of one word
+  resolve an edge apart, finds no torn or backward pointer used outside a
+  hold to depth 44 (`make formal`, run alone with sby).
 - At RENAK_INTERVAL 0 every resend after the go-back-N of a resume counts
   toward the replay limit, so at REPLAY_LIMIT 0 a NAK that the partner sends
   again at its own resume could start a second retrain for the same loss

@@ -2184,9 +2184,41 @@ looser than the specification.
        only at that side's clock edges or in its own reset, and the words
        after each reset must be exactly those written after it
      - passes, 0 changes between edges and 0 lost, stale or reordered words
-       (lane_fifo_cdc). Its synchronizers resolve in one edge, so it cannot
-       show a pointer seen before its clear request (see README, Known
-       issues)
+       (lane_fifo_cdc). It also passes at seeds 1 to 4 with the
+       synchronizer model of lane_fifo_reset_meta (``run.sh --meta``),
+       because few of its resets fall in the model's 20 ps window
+   * - lane_fifo_reset, lane_fifo_reset_meta
+     - The same two FIFOs with about 400 resets of each side, half of them
+       placed 1 to 40 ps before a rising edge of the other clock and the
+       rest anywhere in its period, a quarter within 60 ns of the last. About
+       100 flushes come from the core side as the adapters use them (write
+       side of the transmit FIFO, read side of the receive FIFO), half of
+       them taken 1 to 40 ps before the other clock's edge. The offer rates
+       are drawn again at each reset, so most resets find the FIFO partly
+       full. A word offered by the read side must have been written, must
+       not have been popped before and must not be older than a clear the
+       read side has taken part in. An accepted word may go missing only if
+       a clear that the write side takes part in follows it. The other side
+       is given three of its edges to take part in a clear, and the
+       specification gives no timing for a flush, so a flush is given the
+       same. Neither side may accept or offer a word in its own reset, or in
+       the other side's reset from its fourth edge after the reset input
+       falls to its fourth edge after it rises. After a read side reset the
+       write side must be ready by its sixth edge after the reset input
+       rises. Outputs change only at their own side's edges.
+       lane_fifo_reset_meta builds the bench with a model of ``cll_sync``
+       (``dv/unit/fifo/cll_sync_meta.sv``) in which a bit that moved within
+       20 ps before an edge settles at random to its old or new value, so a
+       Gray pointer can arrive torn and a bit one edge late
+     - fail, listed. The write side is first ready 12 to 13 lane edges
+       (receive) and 16 to 19 core edges (transmit) after a read side reset
+       input rises, at seeds 1 to 8 (lane_fifo_reset), where the
+       specification has it leave the reset after four or five. Every other
+       check passes with the plain synchronizers. With the model, a write
+       side reset placed just before a read clock edge makes the read side
+       offer a word it has already popped, in both FIFOs
+       (lane_fifo_reset_meta, figures in README, Known issues). No read
+       side reset or flush gave a bad word
 
 Replay limit and null word tests
 --------------------------------

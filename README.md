@@ -253,12 +253,26 @@ Not run, or run only in part:
   changes its clear request and its Gray pointer in the same instant, and a
   synchronizer can resolve the pointer one edge before the request, so in
   that window the other half can for one cycle see a pointer that is
-  neither the old nor the cleared one. A receive FIFO's read side can then
-  offer one stale word to the aligner, or a transmit FIFO's write side can
-  take a word into a FIFO that the reset then empties. Both happen only
-  around a reset, which always retrains the link, and the lane FIFO bench
-  cannot show them because its synchronizers resolve in one edge (found by
-  reasoning, `make test`, lane_fifo_cdc).
+  neither the old nor the cleared one. The read side can then offer a
+  stale word (to the aligner on receive, to the PHY on transmit), or the
+  write side can take a word into a FIFO that the reset then empties. Both happen only
+  around a reset, which always retrains the link. The second is allowed by
+  Clocks and resets, which drops a word written before the write side sees
+  a read side reset. The first is seen with a synchronizer model that
+  settles a bit at random when it moved within 20 ps before an edge. At
+  seeds 1 to 16, after the 1,629 write side resets that fell in that window
+  on the receive FIFO and the 1,544 on the transmit FIFO, the read side
+  offered 123 and 22 words that it had already popped. The 3,152 read side
+  resets and 795 flushes in the window gave no bad word (`make test`,
+  lane_fifo_reset_meta, a listed known failure).
+- After a read side reset, the write side of a lane FIFO is first ready 12
+  to 13 lane edges (receive FIFO) or 16 to 19 core edges (transmit FIFO)
+  after the reset input rises, while Clocks and resets has it leave the
+  other domain's reset four or five edges after (`make test`,
+  lane_fifo_reset, a listed known failure). No word is lost, because the
+  write side accepts nothing in that time, and a lane reset retrains the
+  link in any case. Either the specification gives the longer time or the
+  write side must be ready sooner.
 - At RENAK_INTERVAL 0 every resend after the go-back-N of a resume counts
   toward the replay limit, so at REPLAY_LIMIT 0 a NAK that the partner sends
   again at its own resume could start a second retrain for the same loss

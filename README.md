@@ -262,6 +262,14 @@ Not run, or run only in part:
   async_fifo.meta proof, whose synchronizer model lets the bits of one word
   resolve an edge apart, finds no torn or backward pointer used outside a
   hold to depth 44 (`make formal`, run alone with sby).
+- After a read side reset, the write side of a lane FIFO is first ready 12
+  to 13 lane edges (receive FIFO) or 16 to 19 core edges (transmit FIFO)
+  after the reset input rises, while Clocks and resets has it leave the
+  other domain's reset four or five edges after (`make test`,
+  lane_fifo_reset, a listed known failure). No word is lost, because the
+  write side accepts nothing in that time, and a lane reset retrains the
+  link in any case. Either the specification gives the longer time or the
+  write side must be ready sooner.
 - At RENAK_INTERVAL 0 every resend after the go-back-N of a resume counts
   toward the replay limit, so at REPLAY_LIMIT 0 a NAK that the partner sends
   again at its own resume could start a second retrain for the same loss

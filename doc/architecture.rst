@@ -521,27 +521,30 @@ synchronizer on its own clock, so the logic of one domain that its own reset
 does not reach, such as the sequencer's issue decision behind the transmit
 FIFO's fill, only ever sees the FIFO change at its own clock edges.
 
-The Gray pointers that cross between the two halves are left out of the
-reset. A reset raises the half's clear request at once, at any phase of its
-clock, but the pointer keeps its value until the half has seen its own hold
-for one clock edge and is then zeroed at the next. The jump to zero therefore
-comes at least two edges of the half's clock after the request rose, and a
-flush gives the same spacing. Because the request has by then been stable on
-the crossing wires for a full clock period, the other half's synchronizer
-shows it no later than any bit of the jump, even when some pointer bits
-resolve an edge apart, and that half is already holding when it could see a
-torn pointer. A half withdraws its request and acknowledges the other's only
-with its own pointer at zero, so neither half leaves its hold before the
-other pointer has settled at zero.
+A reset raises the half's clear request at once, at any phase of its clock,
+but its Gray pointer must not jump to zero in the same instant, or the other
+half's synchronizer could show the jump an edge before the request. The
+pointers therefore take the half's reset through a one-bit ``cll_sync`` on
+the half's own clock and are zeroed at the second or third clock edge after
+the reset asserts. A flush zeroes the pointer one edge after the half has
+seen its own hold, which gives the same spacing. Because the request has by
+then been stable on the crossing wires for a full clock period, the other
+half's synchronizer shows it no later than any bit of the jump, even when
+some pointer bits resolve an edge apart, and that half is already holding
+when it could see a torn pointer. A half withdraws its request and
+acknowledges the other's only with its own pointer at zero, so neither half
+leaves its hold before the other pointer has settled at zero.
 
-For example, after a lane reset of a receive FIFO the lane side raises its
-request at once, keeps the old write pointer through the reset and zeroes it
-at the second lane clock edge after the reset is released. The core side has
-been holding since it saw the request, and it resumes only after the lane
-side has withdrawn it. From power-up the pointers hold random values until
-this first zeroing, while both halves hold. The write side reports a fill of
-zero while it holds, and each side takes or offers a word again one cycle
-after its hold ends.
+For example, when the lane reset of a receive FIFO asserts, the lane side
+raises its request at once and zeroes its write pointer two or three lane
+clock edges later. The core side has been holding since it saw the request,
+and it resumes only after the lane side has withdrawn it. At power-up the
+pointer reset is unknown for its first two edges, but every reset is held
+for at least two cycles of the slower clock, so the pointers are zero before
+either half leaves its reset. The write side reports a fill of zero while it
+holds, and each side takes or offers a word again one cycle after its hold
+ends. The handshake spends most of its time in synchronizer stages, and the
+interface specification bounds it in Clocks and resets.
 
 A lane reset costs a retrain and nothing else. A core reset loses what that
 side had in flight and makes the next training fresh, and the partner then

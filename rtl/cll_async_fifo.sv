@@ -3,9 +3,9 @@
 // resets the handshake and synchronizers of both halves and raises both
 // requests. A request is acknowledged by the other side once it has zeroed its
 // pointer, and neither side moves data until the four-phase handshake has
-// finished, so both ends restart empty. The Gray pointers that cross are kept
-// out of the reset and are zeroed only one own clock edge after the hold is
-// seen, so the other half always sees the request before the pointer jumps.
+// finished, so both ends restart empty. A reset reaches the Gray pointers two
+// own clock edges late, and a flush zeroes them one edge into the hold, so the
+// other half always sees the request before the pointer jumps.
 
 `include "cll_assert.svh"
 
@@ -208,13 +208,29 @@ module cll_async_fifo #(
     end
   end
 
-  // The pointers are left out of the reset, so a reset asserted at any phase
-  // of our clock cannot move the Gray pointer together with the request. They
-  // are zeroed from w_zero_q, one edge after the hold is seen, and hold a
-  // random value from power-up until then, while both halves are held.
-  always_ff @(posedge wclk_i) begin
-    wbin_q  <= wbin_d;
-    wgray_q <= wgray_d;
+  // A reset raises our request at any phase of our clock, and a pointer
+  // cleared in the same instant could reach the other half ahead of it. We
+  // reset the pointers two of our edges later, once the request has been
+  // stable for at least a whole period.
+  logic w_pointer_rst_n;
+
+  cll_sync #(
+      .WIDTH(1)
+  ) u_write_pointer_rst (
+      .clk_i (wclk_i),
+      .rst_ni(1'b1),
+      .d_i   (w_rst_n),
+      .q_o   (w_pointer_rst_n)
+  );
+
+  always_ff @(posedge wclk_i or negedge w_pointer_rst_n) begin
+    if (!w_pointer_rst_n) begin
+      wbin_q  <= '0;
+      wgray_q <= '0;
+    end else begin
+      wbin_q  <= wbin_d;
+      wgray_q <= wgray_d;
+    end
   end
 
   always_ff @(posedge wclk_i) begin
@@ -298,10 +314,26 @@ module cll_async_fifo #(
     end
   end
 
-  // Out of the reset, as on the write side
-  always_ff @(posedge rclk_i) begin
-    rbin_q  <= rbin_d;
-    rgray_q <= rgray_d;
+  // Pointer reset two edges late, as on the write side
+  logic r_pointer_rst_n;
+
+  cll_sync #(
+      .WIDTH(1)
+  ) u_read_pointer_rst (
+      .clk_i (rclk_i),
+      .rst_ni(1'b1),
+      .d_i   (r_rst_n),
+      .q_o   (r_pointer_rst_n)
+  );
+
+  always_ff @(posedge rclk_i or negedge r_pointer_rst_n) begin
+    if (!r_pointer_rst_n) begin
+      rbin_q  <= '0;
+      rgray_q <= '0;
+    end else begin
+      rbin_q  <= rbin_d;
+      rgray_q <= rgray_d;
+    end
   end
 
   // Checks also follow the reset inputs. A reset synchronizer that starts in

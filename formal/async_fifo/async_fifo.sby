@@ -3,7 +3,8 @@
 # side at any time, and the reset task adds resets of either side at any time.
 # The reset_deep task is the reset task run deeper, to 52 steps. The meta task
 # is the reset task with a synchronizer model whose bits can resolve an edge
-# apart, and adds that no torn pointer is used outside a hold.
+# apart, and adds that no torn pointer is used outside a hold. It also runs to
+# 52 steps, because a pointer reset together with the request fails at step 44.
 [tasks]
 traffic
 flush
@@ -18,7 +19,7 @@ traffic: depth 40
 flush: depth 44
 reset: depth 44
 reset_deep: depth 52
-meta: depth 44
+meta: depth 52
 
 [engines]
 smtbmc bitwuzla

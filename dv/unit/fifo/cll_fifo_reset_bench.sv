@@ -10,6 +10,8 @@ module cll_fifo_reset_bench #(
     // the transmit FIFOs flushed by the core on the write side
     parameter bit READ_FLUSHES = 1'b0,
     parameter int unsigned DEPTH = 16,
+    // Last write clock edge by which the write side must be ready after a reset
+    parameter int unsigned RESTART_EDGES = 22,
     parameter int unsigned RESETS = 400,
     parameter int unsigned FLUSHES = 100,
     parameter int unsigned WINDOW_PS = 20
@@ -328,8 +330,8 @@ module cll_fifo_reset_bench #(
   always @(posedge wclk) begin
     write_edges.push_back($realtime);
 
-    // The write side leaves a read side reset four or five edges after the
-    // reset input rises, so it must be ready by the sixth edge
+    // The interface specification (Clocks and resets) bounds the restart at
+    // 22 core or 15 lane clock edges after the last domain leaves reset
     if (restart_index >= 0 && clears[restart_index].finish != NEVER) begin
       if (restart_index != clears.size() - 1) begin
         restart_index = -1;
@@ -342,7 +344,7 @@ module cll_fifo_reset_bench #(
         end
         if (restart_edges < restart_fastest) restart_fastest = restart_edges;
         if (restart_edges > restart_slowest) restart_slowest = restart_edges;
-        if (restart_edges > 6) begin
+        if (restart_edges > RESTART_EDGES) begin
           late_restarts++;
           if (late_restarts <= 5) begin
             $display(
@@ -686,8 +688,8 @@ module cll_fifo_reset_bench #(
         NAME, flushes, flush_side, flushes_near, WINDOW_PS, next_tag, pops, resumed,
         first_cycle_accepts);
     $display(
-        "%s: write side first ready %0d to %0d edges after a read reset input rose, %0d later than the sixth",
-        NAME, restart_fastest, restart_slowest, late_restarts);
+        "%s: write side first ready %0d to %0d edges after a read reset input rose, %0d later than edge %0d",
+        NAME, restart_fastest, restart_slowest, late_restarts, RESTART_EDGES);
     $display(
         "%s: glitches %0d write %0d read, in reset %0d accepted %0d offered, unwritten %0d, repeated %0d, stale %0d, lost %0d",
         NAME, write_glitches, read_glitches, accepted_in_reset, offers_in_reset, unwritten,

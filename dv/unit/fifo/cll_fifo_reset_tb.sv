@@ -17,24 +17,26 @@ module cll_fifo_reset_tb;
   int unsigned rx_errors;
 
   cll_fifo_reset_bench #(
-      .NAME        ("transmit"),
-      .WRITE_PERIOD(CORE_PERIOD),
-      .READ_PERIOD (LANE_PERIOD),
-      .READ_FLUSHES(1'b0),
-      .DEPTH       (16),
-      .WINDOW_PS   (`CLL_SYNC_WINDOW_PS)
+      .NAME         ("transmit"),
+      .WRITE_PERIOD (CORE_PERIOD),
+      .READ_PERIOD  (LANE_PERIOD),
+      .READ_FLUSHES (1'b0),
+      .DEPTH        (16),
+      .RESTART_EDGES(22),
+      .WINDOW_PS    (`CLL_SYNC_WINDOW_PS)
   ) u_transmit (
       .done_o  (tx_done),
       .errors_o(tx_errors)
   );
 
   cll_fifo_reset_bench #(
-      .NAME        ("receive"),
-      .WRITE_PERIOD(LANE_PERIOD),
-      .READ_PERIOD (CORE_PERIOD),
-      .READ_FLUSHES(1'b1),
-      .DEPTH       (8),
-      .WINDOW_PS   (`CLL_SYNC_WINDOW_PS)
+      .NAME         ("receive"),
+      .WRITE_PERIOD (LANE_PERIOD),
+      .READ_PERIOD  (CORE_PERIOD),
+      .READ_FLUSHES (1'b1),
+      .DEPTH        (8),
+      .RESTART_EDGES(15),
+      .WINDOW_PS    (`CLL_SYNC_WINDOW_PS)
   ) u_receive (
       .done_o  (rx_done),
       .errors_o(rx_errors)

@@ -261,15 +261,16 @@ Not run, or run only in part:
   holds (see Clocks and resets in the architecture document), and the
   async_fifo.meta proof, whose synchronizer model lets the bits of one word
   resolve an edge apart, finds no torn or backward pointer used outside a
-  hold to depth 44 (`make formal`, run alone with sby).
-- After a read side reset, the write side of a lane FIFO is first ready 12
-  to 13 lane edges (receive FIFO) or 16 to 19 core edges (transmit FIFO)
-  after the reset input rises, while Clocks and resets has it leave the
-  other domain's reset four or five edges after (`make test`,
-  lane_fifo_reset, a listed known failure). No word is lost, because the
-  write side accepts nothing in that time, and a lane reset retrains the
-  link in any case. Either the specification gives the longer time or the
-  write side must be ready sooner.
+  hold to depth 52 (`make formal`, run alone with sby).
+- The lane FIFO reset bench passes its entries at seed 1, but two runs of
+  its seed sweep fail a check on the stimulus rather than on the FIFO
+  (`bash dv/unit/fifo/run.sh --bench reset 2` and `--meta --bench reset 9`).
+  At seed 2 a word written after a reset of the transmit FIFO is offered
+  for 21 read edges and the reader, popping in one edge of four, has not
+  taken it when the next reset comes. At seed 9 with the synchronizer model,
+  199 of 405 read resets find the transmit FIFO partly full, one short of
+  the half the bench asks for. Neither run gives a bad word or a late
+  restart. The resume check could ask for an offer rather than a pop.
 - At RENAK_INTERVAL 0 every resend after the go-back-N of a resume counts
   toward the replay limit, so at REPLAY_LIMIT 0 a NAK that the partner sends
   again at its own resume could start a second retrain for the same loss

@@ -1586,11 +1586,12 @@ that domain's clock edges. A word written in the edges before the write side
 sees a read side reset is dropped, and the read side can still deliver words
 in the edges before it sees a write side reset.
 
-Both sides then run the clear handshake before they move words again. After
-the last domain to be reset leaves its reset, or after the last flush of a
-lane FIFO is taken, the core side of the FIFO accepts or offers words by its
-22nd core clock edge and the lane side by its 15th lane clock edge (about
-61 ns at the clocks above).
+Before a lane FIFO moves words again, its two sides agree across the
+crossing that it is empty. After the last domain to be reset leaves its
+reset, or after the core empties the FIFO at the start of a retrain, the
+core side of the FIFO accepts or offers words by its 22nd core clock edge
+and the lane side by its 15th lane clock edge (about 61 ns at the clocks
+above).
 
 Each reset input must be held low for at least two cycles of the slower
 clock (8 ns at the clocks above). The core samples the lane reset through a

@@ -2184,9 +2184,51 @@ looser than the specification.
        only at that side's clock edges or in its own reset, and the words
        after each reset must be exactly those written after it
      - passes, 0 changes between edges and 0 lost, stale or reordered words
-       (lane_fifo_cdc). Its synchronizers resolve in one edge, so it cannot
-       show a pointer seen before its clear request (see README, Known
-       issues)
+       (lane_fifo_cdc). It also passes at seeds 1 to 4 with the
+       synchronizer model of lane_fifo_reset_meta (``run.sh --meta``),
+       because few of its resets fall in the model's 20 ps window
+   * - lane_fifo_reset, lane_fifo_reset_meta
+     - The same two FIFOs with about 400 resets of each side, half of them
+       placed 1 to 40 ps before a rising edge of the other clock and the
+       rest anywhere in its period, a quarter within 60 ns of the last. About
+       100 flushes come from the core side as the adapters use them (write
+       side of the transmit FIFO, read side of the receive FIFO), half of
+       them taken 1 to 40 ps before the other clock's edge. The offer rates
+       are drawn again at each reset, so most resets find the FIFO partly
+       full. A word offered by the read side must have been written, must
+       not have been popped before and must not be older than a clear the
+       read side has taken part in. An accepted word may go missing only if
+       a clear that the write side takes part in follows it. The other side
+       is given three of its edges to take part in a clear, and the
+       specification gives no timing for a flush, so a flush is given the
+       same. Neither side may accept or offer a word in its own reset, or in
+       the other side's reset from its fourth edge after the reset input
+       falls to its fourth edge after it rises. After a read side reset the
+       write side must be ready by the bound of Clocks and resets, its 22nd
+       core clock edge (transmit) or 15th lane clock edge (receive) after
+       the read side leaves its reset. A word written after a reset must be
+       popped before the next reset unless that one comes within 60 ns, and
+       at least half the resets of each side must find the FIFO partly
+       full. Outputs change only at their own side's edges.
+       lane_fifo_reset_meta builds the bench with a model of ``cll_sync``
+       (``dv/unit/fifo/cll_sync_meta.sv``) in which a bit that moved within
+       20 ps before an edge settles at random to its old or new value, so a
+       Gray pointer can arrive torn and a bit one edge late
+     - pass at seed 1, the seed of both entries. At seeds 1 to 8
+       (lane_fifo_reset) the write side is first ready 17 to 20 core edges
+       (transmit) and 13 to 14 lane edges (receive) after a read side
+       reset, and with the model at seeds 1 to 16 (lane_fifo_reset_meta)
+       15 to 20 and 11 to 15. The model lets a first flop take an input
+       that moves in the same time step as its edge, so a synchronizer fed
+       from its own clock domain can pass a change an edge early, and its
+       restart times start lower for that reason. No run gave a bad word, a word moved in reset,
+       an output change between edges or a late restart. Two runs fail a
+       check on the stimulus (README, Known issues). At seed 2 without the
+       model, a word written after a write reset of the transmit FIFO was
+       offered for 21 read edges, and the reader, which pops in one edge of
+       four there, had not popped it when the next reset came. At seed 9
+       with the model, 199 of the transmit FIFO's 405 read resets found it
+       partly full, one short of half
 
 Replay limit and null word tests
 --------------------------------
@@ -4650,6 +4692,18 @@ The times in parentheses are from that run.
      - pass (67 s). At 64 steps it did not finish in 900 s. Without the
        reset width rule it fails at step 52 (read_clear_drops_a), with
        resets that the specification does not allow
+   * - async_fifo.meta
+     - As reset, with every ``cll_sync`` replaced by a formal model in which
+       a bit whose input changed in the solver step before a clock edge can
+       resolve to its old value there and arrive an edge late. Outside its
+       hold, neither half sees the other pointer torn (a mix of its values
+       before and after one change) or moving back
+     - bmc, 52
+     - pass (75 s), run alone with sby and not yet in a ``make
+       formal`` run. The same lane FIFO with its Gray pointers reset
+       together with the clear request fails it at step 44
+       (pointer_forward_r_a, the read side sees the write pointer drop to
+       zero before the request), which sets the depth
    * - credit_mgr.main
      - Two credit managers facing each other at NUM_VC 2 and RX_VC_SLOTS 32,
        with lost and delayed credit fields and a core reset of either side.

@@ -263,17 +263,29 @@ Not run, or run only in part:
   and replay timer that puts the renewal after the window at x2 to x8
   does not hold when a re-NAK precedes the renewal. The same run fails on
   the previous release's RTL.
-- Each half of a lane FIFO enters a reset of the other domain two or three
-  of its own clock edges after that reset asserts. The half that is reset
-  changes its clear request and its Gray pointer in the same instant, and a
-  synchronizer can resolve the pointer one edge before the request, so in
-  that window the other half can for one cycle see a pointer that is
-  neither the old nor the cleared one. A receive FIFO's read side can then
-  offer one stale word to the aligner, or a transmit FIFO's write side can
-  take a word into a FIFO that the reset then empties. Both happen only
-  around a reset, which always retrains the link, and the lane FIFO bench
-  cannot show them because its synchronizers resolve in one edge (found by
-  reasoning, `make test`, lane_fifo_cdc).
+- A lane FIFO half whose own reset asserts inside the setup window of a clock
+  edge at which it pushes or pops can take that step into its Gray pointer
+  and not into its RAM write, or the reverse. The step changes one pointer
+  bit, so the other half never sees a torn pointer, but it can see the step
+  an edge before the clear request, and a receive FIFO's core side can then
+  offer the aligner one word from a slot that was not written. This needs a
+  lane reset to land on a push, which always retrains the link. It was found
+  by reasoning, and no test or proof can show it, because neither the
+  simulators nor the proofs model a reset that arrives inside a setup window.
+  The multi-bit jump of a pointer to zero always comes after the other half
+  holds (see Clocks and resets in the architecture document), and the
+  async_fifo.meta proof, whose synchronizer model lets the bits of one word
+  resolve an edge apart, finds no torn or backward pointer used outside a
+  hold to depth 52 (`make formal`, run alone with sby).
+- The lane FIFO reset bench passes its entries at seed 1, but two runs of
+  its seed sweep fail a check on the stimulus rather than on the FIFO
+  (`bash dv/unit/fifo/run.sh --bench reset 2` and `--meta --bench reset 9`).
+  At seed 2 a word written after a reset of the transmit FIFO is offered
+  for 21 read edges and the reader, popping in one edge of four, has not
+  taken it when the next reset comes. At seed 9 with the synchronizer model,
+  199 of 405 read resets find the transmit FIFO partly full, one short of
+  the half the bench asks for. Neither run gives a bad word or a late
+  restart. The resume check could ask for an offer rather than a pop.
 - At RENAK_INTERVAL 0 every resend after the go-back-N of a resume counts
   toward the replay limit, so at REPLAY_LIMIT 0 a NAK that the partner sends
   again at its own resume could start a second retrain for the same loss

@@ -191,12 +191,14 @@ age counter, which stops at its maximum, is at least the re-NAK interval I
 when the ack moves or at resume. The counter must reach the largest I,
 65,570 cycles at x1, so it is 17 bits wide. With ``renak_interval`` at zero
 the flag never closes. A second flag marks the go-back-N that a resume
-started, until the pass ends or a go-back-N NAK starts a new one. Its resends
-restart the counter and close the first flag like a counted resend, but
-they never add to the count, because the resend that reached the limit was
-dropped by the retrain's flush and this pass is the one that sends it.
-Timer replays count whatever the flag. Because the flag is a register, the
-limit compare sees nothing new on the issue path. The rule matters at a
+started, until the pass ends or a go-back-N NAK starts a new one. While it
+is set no resend adds to the count, whatever its cause, although a resend of
+the oldest flit still restarts the counter and closes the first flag. The
+resend that reached the limit was dropped by the retrain's flush, and the
+partner NAKs every missing number again at its own resume, so nothing resent
+during the pass shows a failed copy. Outside the pass, timer replays count
+whatever the first flag. Because both flags are registers, the limit compare
+sees nothing new on the issue path. The rule matters at a
 REORDER_DEPTH 32 receiver facing a 128-flit window. There the oldest flit
 can be resent within one round trip for its first NAK, for the one renewal
 of that NAK by a resend, for a go-back-N NAK and by the go-back-N pass

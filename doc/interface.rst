@@ -1141,10 +1141,9 @@ specification's 400 ns round trip and gives the setting for a longer channel
 
 - renak_interval 0: the counter does not tick and every age stands still.
   Nothing is re-NAKed, the go-back-N record below stands until E moves, and
-  every resend of the oldest flit outside the go-back-N of a resume counts
-  toward the replay limit. Ages
-  already counted go on from where they stood when a non-zero value is
-  written.
+  the interval no longer spaces the resends that count toward the replay
+  limit. Ages already counted go on from where they stood when a non-zero
+  value is written.
 - renak_interval 1 to 4: I is the three flit times plus 1 to 4 cycles (6 to 9
   cycles at x8, 10 to 13 at x4, 19 to 22 at x2, 36 to 39 at x1) and Q is 2 to
   10. A missing number is NAKed again about every I cycles, long before its
@@ -1291,26 +1290,39 @@ hold the interval). The age is compared as at least I and stops at a maximum
 above the largest I, so a lower renak_interval written mid-run takes effect
 at once. The count is cleared when the ack moves and at resume, and the
 first resend after an ack move counts. A core reset clears the count as well.
-The go-back-N that a resume starts is never counted, although its resend of
-the oldest flit restarts the interval as a counted resend would. A go-back-N
-NAK that arrives during that pass starts a new pass, which is counted as
-usual. A counted resend made while the count equals register
-``replay_limit`` clears the count and starts a retrain. The retrain's flush
-drops that resend before it reaches the PHY port, so the wire carries
-replay_limit counted resends of the flit before the retrain (none at a limit
-of 0), besides any resends that the interval kept from counting. The
-go-back-N of the resume then sends the flit again. The replay buffer and
-sequence state are kept across the retrain. At the default limit of 8, the ninth counted resend
-of one flit starts the retrain, and eight counted resends have reached the
-wire by then. With ``renak_interval`` at zero every resend counts, except
-those of the go-back-N after a resume.
+With ``renak_interval`` at zero every resend of the oldest flit counts, apart
+from the exception that follows.
+
+No resend counts while the go-back-N that a resume started is under way,
+whatever its cause (a selective NAK, a renewal or a timer replay), although a
+resend of the oldest flit still restarts the interval as a counted resend
+would. The partner makes every NAKed number due again at its own resume, and
+a resend for such a NAK shows no failed copy. The pass lasts until it has resent the last flit sent before the
+retrain. A go-back-N NAK that arrives during the pass starts a new pass, which
+is counted as usual, and counting also resumes once the pass ends.
+
+A counted resend made while the count equals register ``replay_limit`` clears
+the count and starts a retrain. The retrain's flush drops that resend before
+it reaches the PHY port, so the wire carries replay_limit counted resends of
+the flit before the retrain (none at a limit of 0), besides any resends that
+the interval kept from counting. The go-back-N of the resume then sends the
+flit again. The replay buffer and sequence state are kept across the retrain.
+At the default limit of 8, the ninth counted resend of one flit starts the
+retrain, and eight counted resends have reached the wire by then.
 
 A replay_limit of 0 retrains at the first counted resend of the oldest flit.
 For example, when new data flit 20 arrives uncorrectable and is the oldest
 flit once the ack of 19 arrives, its resend for the NAK starts the retrain
-and is dropped. The partner then advertises an E of 20, and the go-back-N of
-the resume delivers flit 20 without counting, so one retrain recovers the
-loss.
+and is dropped. The partner then advertises an E of 20 and NAKs 20 again at
+its resume. The go-back-N of our resume delivers flit 20, and a resend for
+that NAK made during the pass is not counted, so one retrain recovers the
+loss. When the pass is short, the NAK can arrive after it has ended and
+before the ack of 20, and its resend then costs one more retrain if it comes
+more than I + 2 cycles after the pass's resend of 20, which restarted the
+interval. That needs a renak_interval well below the round trip, as at 0. The
+pass sent 20 ahead of that resend, so the partner holds 20 by the second
+resume and names it in no further NAK, unless the second retrain's flush
+drops that copy before it leaves the lane FIFOs.
 
 The interval keeps resends that answer one loss from using up the limit.
 Within one round trip the oldest flit can be resent for its first NAK, for
@@ -2015,13 +2027,13 @@ a resend, the NAK copy, the resend filter, and the go-back-N record with its
 re-NAK expiry. The liveness property is that from every reachable state a
 state can be reached in which all items are delivered and acknowledged.
 
-The replay count follows `Re-NAK and replay timer`_. A timer replay of the
-oldest flit always counts, and so does the first resend after the ack moves or
-a resume, unless it belongs to the go-back-N that a resume started. Such a
-resend is never counted but restarts the interval. Any other resend of the
-oldest flit counts only if the count interval has ended since the last
-counted resend. The interval is only read at
-a resend, so the model chooses at each such resend whether it has ended.
+The replay count follows `Re-NAK and replay timer`_. While the go-back-N that
+a resume started is under way no resend is counted, but each restarts the
+interval. Otherwise a timer replay of the oldest flit counts, and so does the
+first resend after the ack moves or a resume. Any other resend of the oldest
+flit counts only if the count interval has ended since the last counted
+resend. The interval is only read at a resend, so the model chooses at each
+such resend whether it has ended.
 Choosing that it always has stands for RENAK_INTERVAL 0. While the lane fails
 every forward flit, no flit gets through and the lane fault is spent, so only
 the replay limit can retrain. On that lane the timer expires only while the

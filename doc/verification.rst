@@ -633,7 +633,13 @@ retrain, and the go-back-N of the resume that follows must resend the whole
 window with no retrain request. With renak_interval 200 a NAK of the oldest
 flit inside the interval from the pass's resend must be resent without a
 request. A NAK past the interval (at once with renak_interval 0) and then a
-timer replay must each ask for retrain.
+timer replay must each ask for retrain. limit_zero_pass resumes at full width
+with renak_interval 0 and 200 and resends the oldest flit three times during
+the pass, for a NAK that arrives before the pass reaches it, for a NAK after
+the pass has resent it outside the filter window, and for a timer replay.
+None of these may ask for retrain, and the pass must still end in order. The
+first NAK of the oldest flit past the interval after the pass must ask for
+retrain.
 replay_limit_spacing spaces its burst of NAKs past the filter window, so that
 each NAK is resent.
 
@@ -711,13 +717,14 @@ checks as the copy comes up only whether its number is due again.
    * - make model, MODEL_THREADS=2, before the NAK copy and the filter
      - 5,083,020 states and 29,382,150 rules fired, with no failure. Three
        runs on a machine loaded well past its core count took 207 s to 255 s
-   * - make model, MODEL_THREADS=6, with the go-back-N of a resume not
-       counted
-     - 6,490,660 states and 35,622,363 rules fired, with no invariant,
-       assertion, cover or liveness failure, in 130 s (134 s with the C
-       compile) at a load average of about 6 to 10 on eight cores. An
-       earlier run with MODEL_THREADS=4 at a load average of about 26 went
-       past the five-minute limit and so failed
+   * - make model, MODEL_THREADS=6, with no resend counted while the
+       go-back-N of a resume is under way
+     - 6,293,938 states and 34,247,860 rules fired, with no invariant,
+       assertion, cover or liveness failure, in 101 s (106 s with the C
+       compile) at a load average of about 6 to 9 on eight cores. With only
+       the pass's own resends left uncounted, the model explored 6,490,660
+       states in 130 s, and a run with MODEL_THREADS=4 at a load average of
+       about 26 went past the five-minute limit and so failed
 
 The faults below are deliberate test faults. Each was applied to a copy of
 the committed model, never to the model itself, and the copy was checked

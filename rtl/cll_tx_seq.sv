@@ -220,11 +220,12 @@ module cll_tx_seq
   // While a go-back-N passes a receiver that misses the oldest flit, every copy
   // above it renews that NAK, and those repeats within one round trip say
   // nothing about a failed copy.
-  // The go-back-N that a resume starts is never counted, because the retrain's
-  // flush drops the resend that reached the limit and this pass sends it again.
-  // Counting it would retrain again at every resume when replay_limit is 0.
+  // Nothing counts while the go-back-N that a resume started is under way. The
+  // partner NAKs every missing number again at its own resume, and a resend for
+  // such a NAK shows no failed copy, so counting it would retrain again at every
+  // resume when replay_limit is 0.
   assign interval_resend = issue_oldest && (count_open_q || (!nak_head_live && timer_replay));
-  assign count_resend = interval_resend && !(gbn_issue && resume_pass_q);
+  assign count_resend = interval_resend && !resume_pass_q;
   assign count_interval = renak_cycles(cfg_i.renak_interval, link_ctrl_i.width_log2);
 
   always_comb begin
@@ -260,7 +261,7 @@ module cll_tx_seq
     if (can_issue && !nak_head_live && timer_replay) begin
       timeout_pending_d = 1'b0;
     end
-    if (can_issue && !nak_head_live && !timer_replay && gbn_q) begin
+    if (gbn_issue) begin
       gbn_ptr_d = gbn_ptr_q + SEQ_W'(1);
       gbn_d = (gbn_ptr_d != next_seq_q);
     end
@@ -586,10 +587,9 @@ module cll_tx_seq
   `CLL_ASSERT(resume_pass_in_gbn_a, !resume_pass_q || gbn_q, clk_i, rst_ni)
   `CLL_ASSERT(resume_pass_set_at_resume_a, !resume_pass_d || resume_pass_q || link_ctrl_i.resume,
               clk_i, rst_ni)
-  `CLL_ASSERT(
-      resume_pass_uncounted_a,
-      !(gbn_issue && resume_pass_q) || (!replay_limit_hit && replay_count_d <= replay_count_q),
-      clk_i, rst_ni)
+  `CLL_ASSERT(resume_pass_uncounted_a,
+              !resume_pass_q || (!replay_limit_hit && replay_count_d <= replay_count_q), clk_i,
+              rst_ni)
 
 `ifndef SYNTHESIS
   // Slot of the last resend of each number, kept apart from the filter

@@ -164,8 +164,8 @@ end;
 -- A resend of the oldest flit counts when it is a timer replay, the first
 -- since the count was cleared, or when the count interval has ended. The
 -- interval is read only here, so whether it has ended is chosen per resend.
--- A resend of the go-back-N that a resume started restarts the interval but
--- is not counted.
+-- No resend is counted while the go-back-N that a resume started is under
+-- way, but each restarts the interval.
 procedure tx_resend(s : seq_t; timer : boolean; ended : boolean; pass : boolean);
 var f : fwd_flit_t;
 begin
@@ -242,7 +242,7 @@ begin
     n := tx_naks[0];
     tx_nak_pop();
     if dist(n, inc(tx_acked)) < outstanding() then
-      tx_resend(n, false, ended, false);
+      tx_resend(n, false, ended, tx_resume_pass);
       sent := true;
     end;
   end;
@@ -250,7 +250,7 @@ begin
   if !sent & tx_timeout then
     tx_timeout := false;
     if outstanding() > 0 then
-      tx_resend(inc(tx_acked), true, ended, false);
+      tx_resend(inc(tx_acked), true, ended, tx_resume_pass);
       sent := true;
     end;
   end;

@@ -172,7 +172,7 @@ class Sender {
   uint16_t next_ = 0, oldest_ = 0;
   std::map<uint16_t, uint64_t> stored_;  // seq to id
   std::deque<uint16_t> resend_;
-  std::set<uint16_t> resume_pass_;  // queued by the last resume, never counted
+  std::set<uint16_t> resume_pass_;  // queued by the last resume or during its pass, never counted
   uint64_t timer_start_ = 0;
   int oldest_replays_ = 0;
   bool retrain_ = false;

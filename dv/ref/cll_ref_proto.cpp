@@ -131,9 +131,14 @@ Sender::Sender(int replay_depth, uint64_t replay_timeout, int replay_limit)
 
 bool Sender::window_full() const { return outstanding() >= depth_; }
 
+// A resend asked for while the go-back-N of a resume is under way joins it
+// and is not counted either
 void Sender::queue_resend(uint16_t from, uint16_t to_exclusive) {
-  for (uint16_t seq = from; seq != to_exclusive; seq = seq_add(seq, 1))
+  bool in_pass = !resume_pass_.empty();
+  for (uint16_t seq = from; seq != to_exclusive; seq = seq_add(seq, 1)) {
     if (std::find(resend_.begin(), resend_.end(), seq) == resend_.end()) resend_.push_back(seq);
+    if (in_pass) resume_pass_.insert(seq);
+  }
 }
 
 TxFlit Sender::next(bool have_new, uint64_t new_id, uint64_t now) {
@@ -208,9 +213,9 @@ bool Sender::resume(uint16_t resume_seq, uint64_t now) {
     for (int i = 0; i < advance; i++) stored_.erase(seq_add(oldest_, i));
     oldest_ = resume_seq;
   }
-  // The go-back-N of a resume is never counted toward the limit
-  queue_resend(oldest_, next_);
+  // Nothing counts toward the limit until the go-back-N of the resume is sent
   resume_pass_.clear();
+  queue_resend(oldest_, next_);
   for (uint16_t seq = oldest_; seq != next_; seq = seq_add(seq, 1)) resume_pass_.insert(seq);
   timer_start_ = now;
   oldest_replays_ = 0;

@@ -302,7 +302,8 @@ void check_replay(std::mt19937_64& rng, double loss, int reorder_depth, uint64_t
 }
 
 // Replay limit 0: the NAK resend of the oldest flit asks for retrain, and the
-// go-back-N of the resume resends the window without asking again
+// go-back-N of the resume resends the window without asking again. A NAK of
+// the oldest flit during that pass is not counted either, and one after it is.
 void check_limit_zero() {
   Sender sender(32, 100000, 0);
   uint64_t now = 0;
@@ -312,9 +313,11 @@ void check_limit_zero() {
   bool first = resend.replay && resend.seq == 2 && sender.retrain_requested();
   bool valid = sender.resume(2, now++);
   bool pass = valid && !sender.retrain_requested();
-  for (uint16_t seq = 2; seq < 8; seq++) {
+  const uint16_t order[] = {2, 3, 4, 5, 6, 7, 2};
+  for (uint16_t seq : order) {
     TxFlit flit = sender.next(false, 0, now++);
     pass = pass && flit.replay && flit.seq == seq && !sender.retrain_requested();
+    if (seq == 3) sender.feedback(1, 2, false, now++);
   }
   sender.feedback(1, 2, false, now++);
   resend = sender.next(false, 0, now++);

@@ -791,6 +791,67 @@ module tb_cll_tx_seq
     check("limit_zero_resume", e0);
   endtask
 
+  // With replay_limit 0 nothing counts while the go-back-N of a resume is
+  // under way. A NAK of the oldest flit before the pass reaches it, a NAK after
+  // the pass has resent it and a timer replay all resend it without a retrain.
+  // The first NAK of it past the count interval after the pass counts.
+  task automatic test_limit_zero_pass();
+    int unsigned e0 = errors;
+    int unsigned intervals[2] = '{0, RENAK_RESET};
+    int unsigned window = filter_slots(FULL_WIDTH_LOG2);
+    int unsigned slot;
+    int unsigned timeouts_before;
+    int unsigned retrain_before;
+    foreach (intervals[r]) begin
+      string label = $sformatf("limit_zero_pass renak %0d", intervals[r]);
+      restart(FULL_WIDTH_LOG2);
+      cfg.renak_interval = 16'(intervals[r]);
+      cfg.replay_limit   = 8'd0;
+      nak_and_resend(label, 0, slot);
+      cycles(4);
+
+      // NAK ahead of the pass
+      retrain_before = count_retrain;
+      retrain(0, 1'b0);
+      nak_and_resend({label, " before the pass"}, 0, slot);
+
+      // NAK after the pass resent 0, outside the resend filter
+      issue_slots(window + 2);
+      nak_and_resend({label, " after the pass resent 0"}, 0, slot);
+
+      // Timer replay
+      timeouts_before = count_timeout;
+      cfg.replay_timeout = 16'd20;
+      cycles(30);
+      cfg.replay_timeout = '0;
+      if (count_timeout - timeouts_before != 1)
+        fail($sformatf("%s: %0d timer expiries, expected 1", label, count_timeout - timeouts_before
+             ));
+      issue_slots(1);
+      last_slot_resends({label, " timer"}, 0, slot);
+
+      // Rest of the pass
+      issue_slots(REPLAY_DEPTH - window - 2);
+      cycles(4);
+      if (resends_of(0, 0) != 4)
+        fail($sformatf("%s: %0d resends of 0 after the resume, expected 4", label, resends_of(0, 0)
+             ));
+      if (last_resend_slot(REPLAY_DEPTH - 1) != issued - 1)
+        fail($sformatf("%s: pass did not end in the last slot", label));
+      if (count_retrain != retrain_before)
+        fail($sformatf("%s: resend during the pass asked for retrain", label));
+
+      // Past the pass, the filter window and the interval
+      issue_slots(window);
+      cycles(intervals[r] + three_flit_times(FULL_WIDTH_LOG2) + COUNT_EXTRA + 8);
+      nak_and_resend({label, " after the pass"}, 0, slot);
+      cycles(4);
+      if (count_retrain - retrain_before != 1)
+        fail($sformatf("%s: resend after the pass not counted", label));
+    end
+    check("limit_zero_pass", e0);
+  endtask
+
   initial begin
     int unsigned e0;
     int unsigned n;
@@ -1059,6 +1120,7 @@ module tb_cll_tx_seq
     test_count_interval();
     test_count_after_clear();
     test_limit_zero_resume();
+    test_limit_zero_pass();
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "sequencer testbench failed");

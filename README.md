@@ -169,7 +169,7 @@ counted in core cycles, with a part cycle counted as a whole one.
 | RTL line and branch coverage, test plan cover points | 98.72% of lines and branches (1,308 of 1,325, 26 excluded, in the default and REORDER_DEPTH 32 builds), 43 of 43 cover points over 417 test runs of every link entry, failing runs left out | `make test COVERAGE=1`, then `make coverage` |
 | Formal proofs | 7 proved by k-induction (credit manager: the sender's credit never exceeds the receiver's free space, at two sizes; the m32 mutant proofs of the transmit lane adapter; the m16 mutant proof of the sequencer at MAX_LANES 4, 2 and 8, with its cover task) and 1 by PDR (the m10 mutant proof of the de-striper, with its cover task), 10 bounded proofs pass (lane FIFO at depth 40, 44 and 52, each reset held over two edges of either clock; credit manager at 16; reorder engine in-order exactly-once release at 12, NAK progress after a loss at 10, the re-NAK within 5Q + 1 cycles at RENAK_INTERVAL 1 and x8 at 17, its own assertions at 8; sequencer, with the resend filter modeled, no replay entry freed without a covering ack and a NAKed flit replayed within four flit slots, at 14), and the 9 SVA runs of the same properties in Verilator pass, the reorder runs at x1, x8 and changing widths | `make formal` |
 | One-line RTL faults (27 in control logic, 23 in data paths; m19 and m48 gone with their lines) | 47 killed, 3 proved equivalent in use (m10, m16, m32, by the mutant proofs of `make formal`), none waived | `make mutants` |
-| Protocol model at 3-bit sequence numbers, with the once-only NAK renewal, the NAK copy and the resend filter | no error, 6,490,660 states in 130 s on this release's model, whose go-back-N after a resume is not counted | `make model` |
+| Protocol model at 3-bit sequence numbers, with the once-only NAK renewal, the NAK copy and the resend filter | no error, 6,293,938 states in 101 s on this release's model, which counts no resend while the go-back-N of a resume is under way | `make model` |
 | Netlist of the whole default build in Icarus, two instances facing each other | every control output known after a reset from X (0 of 32 control samples unknown in reset and none in the 200 cycles after it); 96 of 96 messages delivered intact at x4 in 317 core cycles, on this release's RTL | `make netlist` |
 | Layout, every net routed, no DRC violation, no negative setup or hold slack at WC and BC, every port constrained at 360 MHz | pass on this release's RTL and SDC for the credit manager, registers, de-striper, link training, control fill, FEC encoder, receive lane adapter (MAX_LANES 2) and the transmit adapter's lane FIFO and lane part. The CRC-64 generator, FEC decoder and CRC-64 checker passed with an earlier SDC at 2,780 ps and have not run again. The sequencer (hold at BC -18.8 ps on its fifth attempt), reorder engine and unpacker (NUM_VC 2) are listed misses after their attempts. The packer channel lane, aligner and the transmit adapter's core part have not passed a layout (see `syn/README.md`) | `make pnr` |
 

@@ -2213,17 +2213,19 @@ without a message transfer decides that the link has stopped.
 
 The limit_resume tests keep a NAKed number at B across a resume at
 REPLAY_LIMIT 0 (link_limit_resume, link_lanes2_limit_resume,
-link_lanes8_limit_resume and link_limit_resume_s13). The interface
-specification (Re-NAK and replay timer) gives a least number of retrains, one
-for the first loss and, with RENAK_INTERVAL 0 at A, one for each lost copy
-after a resume, but no upper bound. B makes every NAKed and missing number due
-again at its resume. When that NAK of the oldest flit reaches A after A has
-entered active, and either before the go-back-N of the resume has resent the
-flit or after the resend filter's window, A resends the flit for the NAK, the
-resend counts, and the link retrains again. The tests therefore bound the time
-to deliver every message and print the retrain count. The figures below are from
-seeds 1 to 5, run outside `make test`, which runs seed 1 and, for
-limit_resume_resend at x4, seed 13.
+link_lanes8_limit_resume and link_limit_resume_s13). B makes every NAKed and
+missing number due again at its resume, and that NAK of the oldest flit
+reaches A close to A's own resume. The interface specification (Re-NAK and
+replay timer) counts no resend while the go-back-N of a resume is under way,
+so the first loss costs one retrain and the pass delivers the flit. A lost
+copy after a resume costs a retrain only when the resend for it is made after
+the pass. A NAK that reaches A just after a short pass has ended can cost one
+more retrain. Every test therefore requires at
+least one retrain of A and at most two for each loss, counting the first
+loss, each lost copy after a resume, B's own lost flit and a retrain_req at
+B. Every message must also arrive within 20,000 core cycles. The figures
+below are from seeds 1 to 5 at x4 and seed 1 at x2 and x8, run outside `make
+test`, which runs seed 1 and, for limit_resume_resend at x4, seed 13.
 
 The null word tests bound the time from the word that makes channel 0's flit
 eligible to that flit's first lane word at A's PHY transmit port. One round
@@ -2254,46 +2256,48 @@ eligible.
        964 to 1,188 core cycles
    * - replay_limit_zero_renak_off
      - As replay_limit_zero with RENAK_INTERVAL 0 at A as well
-     - passes at x4, x2 and x8, as replay_limit_zero
+     - passes at x4, x2 and x8, one retrain of A and every message within
+       968 to 1,211 core cycles
    * - limit_resume_resend
      - REPLAY_LIMIT 0 and RENAK_INTERVAL 0 at A. A sends 100 messages under
        backlog, its new data flits 20 and 21 reach B uncorrectable, and the
        first copy of 20 after the first resume that sends one is lost as
        well. Every message must arrive within 20,000 core cycles, A must
-       retrain at least twice, both ends must end active at the trained
+       retrain 1 to 4 times, both ends must end active at the trained
        width, and each end's LT_RETRAINS must equal the start markers on its
        wire
-     - passes at x4, x2 and x8, 2 to 4 retrains and every message within
-       1,731 to 2,870 core cycles at seeds 1 to 5. At seed 13 at x4 A
-       retrains 14 times in 8,606 cycles, and 12 of those retrains start
-       before any copy of flit 20 has left A (link_limit_resume_s13)
+     - passes at x4, x2 and x8, 2 retrains and every message within 1,731
+       to 1,984 core cycles. At seed 13 at x4 the NAK from B's resume is
+       resent during the pass and the pass delivers flit 20, so A retrains
+       once in 1,046 cycles (link_limit_resume_s13)
    * - limit_resume_resend_twice
      - As limit_resume_resend with the first copy lost after each of two
-       resumes. A must retrain at least three times
-     - passes, 3 to 5 retrains within 2,464 to 3,640 cycles
+       resumes. A must retrain 1 to 6 times
+     - passes, 3 retrains within 2,472 to 2,760 cycles
    * - limit_resume_nak
      - As limit_resume_resend with no copy lost, and every selective NAK
        of 20 or 21 from B lost before the first retrain, which A's replay
-       timer then starts. A must retrain at least once
-     - passes, 1 or 2 retrains within 1,966 to 2,220 cycles
+       timer then starts. A must retrain once or twice
+     - passes, 1 retrain within 1,975 to 2,172 cycles
    * - limit_resume_nak_partner
      - As limit_resume_nak with retrain_req written at B 100 cycles after
        the first lost NAK, so B starts the retrain. A need not retrain on
-       its own count
-     - passes, 1 or 2 retrains within 876 to 1,779 cycles
+       its own count, and may retrain 1 to 4 times
+     - passes, 1 or 2 retrains within 883 to 1,165 cycles
    * - limit_resume_renak_a
      - As limit_resume_resend with A's RENAK_INTERVAL at its reset value.
-       A must retrain at least once
-     - passes, 1 or 2 retrains within 1,156 to 2,055 cycles
+       A must retrain 1 to 4 times
+     - passes, 1 or 2 retrains within 1,190 to 1,836 cycles
    * - limit_resume_renak_b, limit_resume_nak_renak_b
      - As limit_resume_resend and limit_resume_nak with RENAK_INTERVAL 0 at
-       B as well
-     - passes, 1 to 7 retrains within 1,730 to 4,590 cycles
+       B as well, with 1 to 4 and 1 or 2 retrains of A
+     - passes, 2 and 1 retrains within 1,730 to 1,900 and 1,980 to 2,140
+       cycles
    * - limit_resume_both
      - As limit_resume_resend with REPLAY_LIMIT 0 and RENAK_INTERVAL 0 at B
        as well, 100 messages from B, and B's new data flit 20 uncorrectable
-       at A
-     - passes, 3 retrains within 1,274 to 2,117 cycles
+       at A. A must retrain 1 to 6 times
+     - passes, 2 or 3 retrains within 1,296 to 1,607 cycles
    * - null_words_flit
      - A's channels 1 and up take 16-slot messages in whole words in every
        cycle. Channel 0 takes one word of 2 kept slots with TLAST and then a

@@ -57,12 +57,8 @@ constexpr uint16_t kFirstLost = 20;
 constexpr int kLostNew = 2;  // new data flits 20 and 21
 constexpr int kMessages = 100;
 
-// The specification gives a least number of retrains for these cases but no
-// upper bound. Every resume makes each NAKed and missing number due again at
-// the partner, and a NAK of the oldest flit that the resend filter does not
-// drop costs a counted resend, so a NAK sent at one resume can start the next
-// retrain. We check progress instead: every message must arrive within this
-// many core cycles of the first one. A retrain with its resume takes about 600
+// Besides the count of retrains, every message must arrive within this many
+// core cycles of the first one. A retrain with its resume takes about 600
 // cycles and the replay timer 1,024 at reset, so the bound leaves room for
 // some 30 retrains.
 constexpr uint64_t kProgressCycles = 20000;
@@ -331,18 +327,30 @@ int test_limit_resume(Checks& checks, uint64_t seed, bool trace, const LimitResu
   checks.check(active && pair.link_up(), "link active at its width",
                text_of("expected active at x%d on both ends; seen ", width) + states);
 
-  // A counted resend at count 0 starts a retrain, and with A's re-NAK off every
-  // resend of 20 after a lost copy, other than the go-back-N of a resume, is a
-  // counted one. Each lost copy of 20 is then followed by a retrain, and so is
-  // the first loss. With the re-NAK on, a resend within the interval of the
-  // go-back-N does not count, so only the first loss must retrain.
-  const uint32_t least = uint32_t(1 + (variant.renak_a ? 0 : variant.resumes_lost));
+  // A counted resend at count 0 starts a retrain, so the first loss must
+  // retrain. A lost copy of 20 after a resume need not. No resend counts during
+  // the go-back-N of the resume, so when B's NAK of that copy reaches A before
+  // the pass ends, the resend for it recovers the loss without a retrain.
+  const uint32_t least = 1;
   const uint32_t least_hits = variant.partner_retrain ? 0 : 1;
   checks.check(counts[0].valid && counts[0].retrains >= least && counts[0].limit_hits >= least_hits,
                "retrains for the losses",
                text_of("expected A LT_RETRAINS at least %u and TX_REPLAY_LIMIT at least %u; seen ", least,
                        least_hits) +
                    seen);
+
+  // Upper bound from Re-NAK and replay timer. No resend counts while the
+  // go-back-N of a resume is under way, so a loss costs at most one counted
+  // retrain and the pass of its resume delivers the flit. A NAK that the
+  // partner sent at its resume can still reach A just after a short pass has
+  // ended and before that copy is acked, and its resend costs one more
+  // retrain, so we allow two for each loss: the first one, each lost copy
+  // after a resume, B's own lost flit, and the retrain_req at B.
+  const uint32_t losses = uint32_t(1 + variant.resumes_lost + (variant.both ? 1 : 0) +
+                                   (variant.partner_retrain ? 1 : 0));
+  const uint32_t most = 2 * losses;
+  checks.check(counts[0].valid && counts[0].retrains <= most, "at most two retrains per loss",
+               text_of("expected A LT_RETRAINS at most %u for %u losses; seen ", most, losses) + seen);
 
   // Every retrain from active ends in one entry to active at each end, and
   // each entry writes one start marker
@@ -356,7 +364,8 @@ int test_limit_resume(Checks& checks, uint64_t seed, bool trace, const LimitResu
 
   // What the README's weakness is about: replay limit hits beyond one for each
   // lost copy of a flit, or any at all after a retrain_req
-  const int extra_a = int(counts[0].limit_hits) - (variant.partner_retrain ? 0 : int(least));
+  const int lost_copies = variant.renak_a ? 0 : variant.resumes_lost;
+  const int extra_a = int(counts[0].limit_hits) - (variant.partner_retrain ? 0 : 1 + lost_copies);
   const int extra_b = variant.both ? int(counts[1].limit_hits) - 1 : int(counts[1].limit_hits);
   std::printf("EXTRA %s x%d seed %llu: A replay limit hits beyond its losses %d, B %d; A retrained %d times before "
               "a copy of flit %u left\n",

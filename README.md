@@ -263,12 +263,20 @@ Not run, or run only in part:
   around a reset, which always retrains the link, and the lane FIFO bench
   cannot show them because its synchronizers resolve in one edge (found by
   reasoning, `make test`, lane_fifo_cdc).
-- At RENAK_INTERVAL 0 every resend after the go-back-N of a resume counts
-  toward the replay limit, so at REPLAY_LIMIT 0 a NAK that the partner sends
-  again at its own resume could start a second retrain for the same loss
-  (found by reasoning). The replay limit tests see exactly one retrain at
-  x2, x4 and x8 (`make test`, link_replay_limit_zero and its lanes2 and
-  lanes8 entries).
+- At REPLAY_LIMIT 0 with RENAK_INTERVAL 0 the NAK that the partner sends
+  again at its own resume can still start a second retrain for one loss
+  when it arrives after a short go-back-N pass has ended and before the ack
+  of the resent flit, because resends count again once the pass ends (found
+  by reasoning). At the reset RENAK_INTERVAL the pass's resend of the flit
+  restarts the count interval, so that NAK's resend counts only if it comes
+  more than I + 2 cycles later. The pass has sent the flit by then, so the
+  link tests allow two retrains per loss. If that retrain's flush drops the
+  pass's copy before it leaves the lane FIFOs, the partner NAKs the flit
+  again at the next resume, and nothing bounds how often that repeats. No
+  test has shown either case. The limit_resume tests see at most one
+  retrain per loss at x4 at seeds 1 to 5 and at x2 and x8 at seed 1, and at
+  seed 13 at x4 one retrain in 1,046 cycles (`make test`, link_limit_resume
+  and its lanes2, lanes8 and s13 entries).
 - Goodput and duplex_goodput reach 97% with the least round trip at 400 to
   408 ns at every seed from 1 to 40, where earlier designs missed at seeds
   1, 22 and 24 and duplex_goodput at 6, 16, 20, 22, 24 and 28 (first NAKs

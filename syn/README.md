@@ -492,7 +492,7 @@ sign-off report.
 | Transmit adapter lane FIFO (`cll_async_fifo`, WIDTH 257, DEPTH 16, write clock core) | default | this release | 22,588 | 40% | 0.55 | 0 | 0 | +1,139.6 ps | +66.9 ps | +1,715.4 ps | +30.2 ps | core 105.1 ps, lane 38.3 ps | 28 min | `NUM_CORES=4 bash syn/run.sh pnr DIR cll_async_fifo` |
 | Transmit adapter lane part (`cll_lane_tx_phy`) | default | this release, every port on the lane clock | 3,315 | 19.3% | 0.55 | 0 | 0 | +2,084.1 ps | +104.4 ps | +2,242.8 ps | +51.7 ps | lane 79.3 ps | 9 min | `NUM_CORES=3 bash syn/run.sh pnr DIR cll_lane_tx_phy` |
 | FEC decoder (`cll_fec_dec`, the decode section's split part) | TAG_W 67 | reference flop, 2,780 ps | 30,122 | 25% | 0.40 | 0 | 0 | +1,441.3 ps | +81.5 ps | +1,832.1 ps | +37.9 ps | 110.3 ps | 2 h 21 min | `NUM_CORES=6 bash syn/run.sh pnr DIR cll_fec_dec` |
-| CRC-64 checker (`cll_crc64_chk`, the decode section's split part) | default | reference flop, 2,780 ps | 15,992 | 25% | 0.40 | 0 | 0 | +1,089.5 ps | +102.3 ps | +1,677.0 ps | +47.8 ps | 43.4 ps | 1 h 15 min | `NUM_CORES=4 bash syn/run.sh pnr DIR cll_crc64_chk` |
+| CRC-64 checker (`cll_crc64_chk`, the decode section's split part) | default | this release | 15,992 | 25% | 0.40 | 0 | 0 | +1,103.5 ps | +103.8 ps | +1,681.2 ps | +47.8 ps | 43.8 ps | 19 min | `NUM_CORES=8 bash syn/run.sh pnr DIR cll_crc64_chk` |
 
 The rows marked "this release" ran on this release's RTL with its SDC: the
 core clock at 2,777.777 ps, every port on the clock of its logic with its

@@ -177,4 +177,9 @@ done < dv/formal_sva/runs.list
 
 echo "known failures, listed in formal/known_failures.list and not counted below: $known_failed"
 echo "$passed passed, $failed failed"
+# A run that proves nothing, for example a FORMAL_ONLY that names no folder, fails
+if [[ $((passed + failed + known_failed)) -eq 0 ]]; then
+  echo "no proof ran"
+  exit 1
+fi
 [[ $failed -eq 0 ]]

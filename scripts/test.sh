@@ -89,4 +89,8 @@ done < "$list"
 
 echo "known failures, listed in $known_list and not counted below: $known_failed"
 echo "$passed passed, $failed failed"
+if [[ $((passed + failed + known_failed)) -eq 0 ]]; then
+  echo "no test ran"
+  exit 1
+fi
 [[ $failed -eq 0 ]]

@@ -211,15 +211,23 @@ module cll_async_fifo #(
   // A reset raises our request at any phase of our clock, and a pointer
   // cleared in the same instant could reach the other half ahead of it. We
   // reset the pointers two of our edges later, once the request has been
-  // stable for at least a whole period.
+  // stable for at least a whole period. The delay samples a reset synchronizer
+  // rather than the reset itself, so the design's reset tree drives no data pin.
+  logic w_live_n;
   logic w_pointer_rst_n;
+
+  cll_rst_sync u_write_pointer_live (
+      .clk_i (wclk_i),
+      .rst_ni(w_rst_n),
+      .rst_no(w_live_n)
+  );
 
   cll_sync #(
       .WIDTH(1)
   ) u_write_pointer_rst (
       .clk_i (wclk_i),
       .rst_ni(1'b1),
-      .d_i   (w_rst_n),
+      .d_i   (w_live_n),
       .q_o   (w_pointer_rst_n)
   );
 
@@ -315,14 +323,21 @@ module cll_async_fifo #(
   end
 
   // Pointer reset two edges late, as on the write side
+  logic r_live_n;
   logic r_pointer_rst_n;
+
+  cll_rst_sync u_read_pointer_live (
+      .clk_i (rclk_i),
+      .rst_ni(r_rst_n),
+      .rst_no(r_live_n)
+  );
 
   cll_sync #(
       .WIDTH(1)
   ) u_read_pointer_rst (
       .clk_i (rclk_i),
       .rst_ni(1'b1),
-      .d_i   (r_rst_n),
+      .d_i   (r_live_n),
       .q_o   (r_pointer_rst_n)
   );
 
@@ -351,6 +366,10 @@ module cll_async_fifo #(
   `CLL_ASSERT(fill_in_range_a, w_hold || (wfill <= PTR_W'(DEPTH)), wclk_i, w_check_n)
   `CLL_ASSERT(ack_only_when_empty_w_a, !w_ack_q || (wgray_q == '0), wclk_i, w_check_n)
   `CLL_ASSERT(ack_only_when_empty_r_a, !r_ack_q || (rgray_q == '0), rclk_i, r_check_n)
+
+  // The pointer reset ends before the handshake lets data move
+  `CLL_ASSERT_NEVER(push_in_pointer_reset_a, wpush && !w_pointer_rst_n, wclk_i, w_check_n)
+  `CLL_ASSERT_NEVER(pop_in_pointer_reset_a, rpop && !r_pointer_rst_n, rclk_i, r_check_n)
 
   // Pointer moves: one Gray step, or a zeroing one edge into a hold
   `CLL_ASSERT(gray_step_w_a, w_zero_q || ($countones(wgray_d ^ wgray_q) <= 1), wclk_i, w_check_n)

@@ -498,7 +498,15 @@ module cll_lane_adapter_tx_m32_miter
               (u_gold.g_lane[p].u_fifo.u_read_pointer_rst.meta_q ==
                u_mutant.g_lane[p].u_fifo.u_read_pointer_rst.meta_q) &&
               (u_gold.g_lane[p].u_fifo.u_read_pointer_rst.sync_q ==
-               u_mutant.g_lane[p].u_fifo.u_read_pointer_rst.sync_q));
+               u_mutant.g_lane[p].u_fifo.u_read_pointer_rst.sync_q) &&
+              (u_gold.g_lane[p].u_fifo.u_write_pointer_live.u_sync.meta_q ==
+               u_mutant.g_lane[p].u_fifo.u_write_pointer_live.u_sync.meta_q) &&
+              (u_gold.g_lane[p].u_fifo.u_write_pointer_live.u_sync.sync_q ==
+               u_mutant.g_lane[p].u_fifo.u_write_pointer_live.u_sync.sync_q) &&
+              (u_gold.g_lane[p].u_fifo.u_read_pointer_live.u_sync.meta_q ==
+               u_mutant.g_lane[p].u_fifo.u_read_pointer_live.u_sync.meta_q) &&
+              (u_gold.g_lane[p].u_fifo.u_read_pointer_live.u_sync.sync_q ==
+               u_mutant.g_lane[p].u_fifo.u_read_pointer_live.u_sync.sync_q));
       for (int e = 0; e < 16; e++) begin
         assert (u_gold.g_lane[p].u_fifo.mem[e] == u_mutant.g_lane[p].u_fifo.mem[e]);
       end

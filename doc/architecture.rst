@@ -531,9 +531,12 @@ FIFO's fill, only ever sees the FIFO change at its own clock edges.
 A reset raises the half's clear request at once, at any phase of its clock,
 but its Gray pointer must not jump to zero in the same instant, or the other
 half's synchronizer could show the jump an edge before the request. The
-pointers therefore take the half's reset through a one-bit ``cll_sync`` on
-the half's own clock and are zeroed at the second or third clock edge after
-the reset asserts. A flush zeroes the pointer one edge after the half has
+pointers therefore take the half's reset through a reset synchronizer and
+then a one-bit ``cll_sync`` on the half's own clock, and are zeroed at the
+second or third clock edge after the reset asserts. The ``cll_sync`` samples
+the synchronizer's output rather than the reset, so the design's reset tree
+drives asynchronous pins only. The pointers leave that reset four edges after
+the half's reset ends, long before the handshake lets a word move. A flush zeroes the pointer one edge after the half has
 seen its own hold, which gives the same spacing. Because the request has by
 then been stable on the crossing wires for a full clock period, the other
 half's synchronizer shows it no later than any bit of the jump, even when

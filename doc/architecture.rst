@@ -185,24 +185,25 @@ received flits straight from the reorder engine's registered feedback
 output.
 
 The replay count takes a resend of the oldest flit only while a registered
-flag is open. The flag closes at each counted resend and opens again once an
-age counter, which stops at its maximum, is at least the re-NAK interval I
-(``renak_interval`` plus three flit times of the trained width), or at once
-when the ack moves or at resume. The counter must reach the largest I,
-65,570 cycles at x1, so it is 17 bits wide. With ``renak_interval`` at zero
-the flag never closes. A second flag marks the go-back-N that a resume
-started, until the pass ends or a go-back-N NAK starts a new one. While it
-is set no resend adds to the count, whatever its cause, although a resend of
-the oldest flit still restarts the counter and closes the first flag. The
-resend that reached the limit was dropped by the retrain's flush, and the
-partner NAKs every missing number again at its own resume, so nothing resent
-during the pass shows a failed copy. Outside the pass, timer replays count
-whatever the first flag. Because both flags are registers, the limit compare
-sees nothing new on the issue path. The rule matters at a
-REORDER_DEPTH 32 receiver facing a 128-flit window. There the oldest flit
-can be resent within one round trip for its first NAK, for the one renewal
-of that NAK by a resend, for a go-back-N NAK and by the go-back-N pass
-itself, and none of these shows that a copy of it failed.
+flag is open, or when it is a timer replay. Each resend taken restarts an age
+counter, which stops at its maximum, and closes the flag. The flag opens again
+once the age is at least the re-NAK interval I (``renak_interval`` plus three
+flit times of the trained width), or at once when the ack moves or at resume.
+The counter must reach the largest I, 65,570 cycles at x1, so it is 17 bits
+wide. With ``renak_interval`` at zero the flag never closes. A second flag
+marks the go-back-N that a resume started, until the pass ends or a go-back-N
+NAK starts a new one. While it is set a resend taken restarts the counter and
+closes the first flag as usual, but the count does not move. The partner NAKs
+every missing number again at its own resume, and after a limit retrain the
+resend that reached the limit never left, so nothing resent during the pass
+shows a failed copy. Because both flags are registers, the limit compare sees
+nothing new on the issue path.
+
+The interval rule matters at a REORDER_DEPTH 32 receiver facing a 128-flit
+window. There the oldest flit can be resent within one round trip for its
+first NAK, for the one renewal of that NAK by a resend, for a go-back-N NAK
+and by the go-back-N pass itself, and none of these shows that a copy of it
+failed.
 
 The CRC generator and the FEC encoder take each beat from stage B side by
 side, the encoder reading the still empty CRC bytes as zero. The control fill stage
@@ -273,6 +274,14 @@ framing. Link training treats a low ``deskewed`` in active as a retrain cause
 and raises the lock loss event with it. Only this overrun lowers ``deskewed``
 in active, because the flush and the aligner restart come from training and
 are raised only on the way out of active or before it is entered.
+
+Each flit column also carries two training marks from the aligner, one set
+when any lane of the width holds a training word and one when every lane
+does. The destriper and the decode section combine them over the flit, and
+link training counts bad flits with the first mark against
+``retrain_bad_flits`` and bad flits with the second on a separate counter
+that retrains at 16. That second count catches a partner that went back
+through training after its marker even when ``retrain_bad_flits`` is 0.
 
 In the decode section the CRC checker runs on the raw beats alongside the
 syndrome computation. When all 16 syndromes of a flit are zero the raw CRC
@@ -521,12 +530,15 @@ the lane FIFOs, and the APB port runs on it. The lane domain (``lane_clk_i``,
 ``cll_rst_sync`` and hands the released resets to the units. PHY lock, signal
 detect and reset acknowledge pass through ``cll_sync`` into the core, and the
 core sees a lane reset through a synchronizer as well, which the training
-state machine treats as a retrain cause. A lane FIFO is emptied on both
-sides when either side is reset, so no stale word crosses. Each half takes
-the other side's reset through a reset synchronizer followed by a two-flop
-synchronizer on its own clock, so the logic of one domain that its own reset
-does not reach, such as the sequencer's issue decision behind the transmit
-FIFO's fill, only ever sees the FIFO change at its own clock edges.
+state machine treats as a retrain cause. The acknowledge's synchronizer resets
+to high, so after a core reset detect raises no request until the PHY's own
+value has come through, and the acknowledge of a request that the reset
+withdrew is never taken for the answer to a new one. A lane FIFO is emptied on
+both sides when either side is reset, so no stale word crosses. Each half
+takes the other side's reset through a reset synchronizer followed by a
+two-flop synchronizer on its own clock, so the logic of one domain that its
+own reset does not reach, such as the sequencer's issue decision behind the
+transmit FIFO's fill, only ever sees the FIFO change at its own clock edges.
 
 A reset raises the half's clear request at once, at any phase of its clock,
 but its Gray pointer must not jump to zero in the same instant, or the other
@@ -986,7 +998,8 @@ too early costs one extra copy of the flit, which the receiver discards, and
 at most one counted replay per interval, while one that comes late stalls
 the sender. The replay timer is the backstop for a link on which nothing
 comes back, and it should stay clear of every recovery that the re-NAK
-handles, because a timer replay always counts toward the replay limit.
+handles, because a timer replay counts toward the replay limit whatever the
+interval.
 
 In the receiver the aged bit of each reorder entry is now an age of 3 bits,
 and the interval counter ticks every quarter interval, Q = ceil(I / 4)

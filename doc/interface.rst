@@ -356,10 +356,10 @@ On the slave ports:
   slot.
 - A message with no kept slot at all (a word with no kept slot and TLAST set
   while no message is open) is dropped, counted and logged as an empty
-  message. Its word also counts as no word for eligibility.
-- A word with no kept slot and TLAST clear is accepted and does nothing. It
-  counts as no word for eligibility (see `Packing and arbitration`_), so a
-  stream of such words does not hold back the channel's open flit.
+  message.
+- A word with no kept slot and TLAST clear is accepted and does nothing.
+  Neither it nor the word of an empty message holds back the channel's open
+  flit (see `Packing and arbitration`_).
 - TDATA of null slots is ignored.
 - TREADY of a channel is high when the channel's available credit covers the
   kept slots of the offered word (0 to 4) and its flit buffers have room for
@@ -1283,32 +1283,36 @@ when the re-NAKs of the flit are lost as well until the timer fires, so a
 test of recovery by the timer must set one of these conditions.
 
 The sender counts the resends of the oldest unacknowledged flit, whatever
-their cause, but at most one per re-NAK interval I. A resend counts when it
-is a timer replay, or when at least I + 2 core cycles have passed since the
-last resend that counted (the 2 cycles are the age counter and the flag that
-hold the interval). The age is compared as at least I and stops at a maximum
-above the largest I, so a lower renak_interval written mid-run takes effect
-at once. The count is cleared when the ack moves and at resume, and the
-first resend after an ack move counts. A core reset clears the count as well.
-With ``renak_interval`` at zero every resend of the oldest flit counts, apart
-from the exception that follows.
+their cause, but at most one per re-NAK interval I. A resend of the oldest
+flit qualifies when it is a timer replay, when it is the first such resend
+since the ack moved or since a resume, or when at least I + 2 core cycles have
+passed since the last qualifying resend (the 2 cycles are the age counter and
+the flag that hold the interval). A qualifying resend restarts the interval
+and counts, except during the go-back-N of a resume described next. The age is
+compared as at least I and stops at a maximum above the largest I, so a lower
+renak_interval written mid-run takes effect at once. The count is cleared when
+the ack moves, at resume and at a core reset. With ``renak_interval`` at zero
+every resend of the oldest flit qualifies.
 
 No resend counts while the go-back-N that a resume started is under way,
-whatever its cause (a selective NAK, a renewal or a timer replay), although a
-resend of the oldest flit still restarts the interval as a counted resend
-would. The partner makes every NAKed number due again at its own resume, and
-a resend for such a NAK shows no failed copy. The pass lasts until it has resent the last flit sent before the
-retrain. A go-back-N NAK that arrives during the pass starts a new pass, which
-is counted as usual, and counting also resumes once the pass ends.
+whatever its cause (a selective NAK, a renewal or a timer replay), but a
+qualifying resend still restarts the interval. The partner makes every
+NAKed number due again at its own resume, and a resend for such a NAK shows
+no failed copy. The pass ends once it has resent the last flit sent before
+the retrain, or when the ack covers every flit sent, and a resume that finds
+nothing to resend starts no pass. A go-back-N NAK that arrives during the
+pass starts a new go-back-N whose resends count as usual, and counting also
+resumes once the pass ends.
 
-A counted resend made while the count equals register ``replay_limit`` clears
-the count and starts a retrain. The retrain's flush drops that resend before
-it reaches the PHY port, so the wire carries replay_limit counted resends of
-the flit before the retrain (none at a limit of 0), besides any resends that
-the interval kept from counting. The go-back-N of the resume then sends the
-flit again. The replay buffer and sequence state are kept across the retrain.
-At the default limit of 8, the ninth counted resend of one flit starts the
-retrain, and eight counted resends have reached the wire by then.
+A counted resend made while the count is at least register ``replay_limit``
+clears the count and starts a retrain, so a limit lowered below the count
+takes effect at the next counted resend. The retrain's flush drops that resend
+before it reaches the PHY port, so the wire carries replay_limit counted
+resends of the flit before the retrain (none at a limit of 0), besides any
+resends that the interval kept from counting. The go-back-N of the resume then
+sends the flit again. The replay buffer and sequence state are kept across the
+retrain. At the default limit of 8, the ninth counted resend of one flit
+starts the retrain, and eight counted resends have reached the wire by then.
 
 A replay_limit of 0 retrains at the first counted resend of the oldest flit.
 For example, when new data flit 20 arrives uncorrectable and is the oldest
@@ -1318,7 +1322,7 @@ its resume. The go-back-N of our resume delivers flit 20, and a resend for
 that NAK made during the pass is not counted, so one retrain recovers the
 loss. When the pass is short, the NAK can arrive after it has ended and
 before the ack of 20, and its resend then costs one more retrain if it comes
-more than I + 2 cycles after the pass's resend of 20, which restarted the
+I + 2 cycles or more after the pass's resend of 20, which restarted the
 interval. That needs a renak_interval well below the round trip, as at 0. The
 pass sent 20 ahead of that resend, so the partner holds 20 by the second
 resume and names it in no further NAK, unless the second retrain's flush
@@ -1594,9 +1598,10 @@ A side of a lane FIFO sees a reset of the other domain through synchronizers
 on its own clock. It enters that reset two or three of its clock edges after
 the reset input falls and leaves it four or five edges after the other domain
 leaves its reset, so a reset never changes logic of the other domain between
-that domain's clock edges. A word written in the edges before the write side
-sees a read side reset is dropped, and the read side can still deliver words
-in the edges before it sees a write side reset.
+that domain's clock edges. A word written after a read side reset asserts
+but before the write side sees it is dropped with the rest, and the read
+side can still deliver words in the edges before it sees a write side
+reset.
 
 Before a lane FIFO moves words again, its two sides agree across the
 crossing that it is empty. After the last domain to be reset leaves its
@@ -2034,12 +2039,12 @@ a resend, the NAK copy, the resend filter, and the go-back-N record with its
 re-NAK expiry. The liveness property is that from every reachable state a
 state can be reached in which all items are delivered and acknowledged.
 
-The replay count follows `Re-NAK and replay timer`_. While the go-back-N that
-a resume started is under way no resend is counted, but each restarts the
-interval. Otherwise a timer replay of the oldest flit counts, and so does the
-first resend after the ack moves or a resume. Any other resend of the oldest
-flit counts only if the count interval has ended since the last counted
-resend. The interval is only read at a resend, so the model chooses at each
+The replay count follows `Re-NAK and replay timer`_. A timer replay of the
+oldest flit qualifies, and so does the first resend after the ack moves or a
+resume. Any other resend of the oldest flit qualifies only if the count
+interval has ended since the last qualifying resend. A qualifying resend
+restarts the interval, and it counts unless the go-back-N that a resume
+started is under way. The interval is only read at a resend, so the model chooses at each
 such resend whether it has ended.
 Choosing that it always has stands for RENAK_INTERVAL 0. While the lane fails
 every forward flit, no flit gets through and the lane fault is spent, so only
@@ -2085,8 +2090,8 @@ Because the model has no time, we check the bound on selective NAKs as a
 count. From its first NAK a number may be NAKed selectively three times (the
 first NAK, its copy and the one renewal), plus once for each re-NAK tick that
 makes it due again, until its flit arrives, its NAK state is cleared or a
-resume, and an assertion fails on any further selective NAK of it. Before the
-copy was added the count was two. Go-back-N NAKs are not counted. The re-NAK
+resume, and an assertion fails on any further selective NAK of it.
+Go-back-N NAKs are not counted. The re-NAK
 age is modeled as before. The first free re-NAK tick after a NAK marks the
 number and the second makes it due, so the ticks stand for the interval and
 not for the quarter ticks of the age count. Two invariants keep the mark on

@@ -74,13 +74,15 @@ every lane counts as up in the last detect. With no lane up, detect starts
 over with new reset requests on the lanes that have none pending, without
 counting a failure, because the partner may not be there yet.
 
-A core reset withdraws every request, but the PHY may still hold the
-acknowledge of a withdrawn request after the reset has ended. The
+The PHY answers each request with a four-phase handshake. It raises the
+acknowledge only while the request is high and drops it only after the request
+has fallen. A core reset withdraws every request, but the PHY may still hold
+the acknowledge of a withdrawn request after the reset has ended. The
 acknowledge therefore counts as high from the core reset until its
 synchronized value from the port is seen, so the first detect after a core
-reset waits for an old acknowledge to drop before it raises a new request,
-and never takes the old acknowledge for the answer to the new one. Lock and
-signal detect count as low over the same cycles.
+reset waits for an old acknowledge to drop before it raises a new request, and
+never takes the old acknowledge for the answer to the new one. Lock and signal
+detect count as low over the same cycles.
 
 A lane whose PHY has not acknowledged is left out like any lane that is not
 up, and its request stays high in lock, configure and active, and in reset

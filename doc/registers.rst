@@ -94,7 +94,9 @@ and W1P (write 1 for a one-cycle pulse, reads as zero).
      - RETRAIN_BAD_FLITS
      - RW
      - 4
-     - Bad flits in a row with training words that start a retrain, bits 3:0
+     - Bad flits in a row with training words that start a retrain, bits
+       3:0. Zero turns this cause off, but a run of flits made of training
+       words only still retrains (see `Retrain`_)
    * - 0x030
      - STATUS
      - RO

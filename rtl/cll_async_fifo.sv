@@ -4,8 +4,8 @@
 // requests. A request is acknowledged by the other side once it has zeroed its
 // pointer, and neither side moves data until the four-phase handshake has
 // finished, so both ends restart empty. A reset reaches the Gray pointers two
-// own clock edges late, and a flush zeroes them one edge into the hold, so the
-// other half always sees the request before the pointer jumps.
+// or three own clock edges late, and a flush zeroes them at the second edge of
+// the hold, so the other half always sees the request before the pointer jumps.
 
 `include "cll_assert.svh"
 

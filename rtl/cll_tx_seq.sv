@@ -219,11 +219,10 @@ module cll_tx_seq
   // interval (the register value plus three flit times), except timer replays.
   // While a go-back-N passes a receiver that misses the oldest flit, every copy
   // above it renews that NAK, and those repeats within one round trip say
-  // nothing about a failed copy.
-  // Nothing counts while the go-back-N that a resume started is under way. The
-  // partner NAKs every missing number again at its own resume, and a resend for
-  // such a NAK shows no failed copy, so counting it would retrain again at every
-  // resume when replay_limit is 0.
+  // nothing about a failed copy. Nothing counts during the go-back-N of a
+  // resume, though the interval still restarts, because the partner NAKs every
+  // missing number again at its own resume, and at a replay_limit of 0 each
+  // resume would otherwise retrain again.
   assign interval_resend = issue_oldest && (count_open_q || (!nak_head_live && timer_replay));
   assign count_resend = interval_resend && !resume_pass_q;
   assign count_interval = renak_cycles(cfg_i.renak_interval, link_ctrl_i.width_log2);

@@ -2044,8 +2044,8 @@ oldest flit qualifies, and so does the first resend after the ack moves or a
 resume. Any other resend of the oldest flit qualifies only if the count
 interval has ended since the last qualifying resend. A qualifying resend
 restarts the interval, and it counts unless the go-back-N that a resume
-started is under way. The interval is only read at a resend, so the model chooses at each
-such resend whether it has ended.
+started is under way. The interval is only read at a resend, so the model
+chooses at each such resend whether it has ended.
 Choosing that it always has stands for RENAK_INTERVAL 0. While the lane fails
 every forward flit, no flit gets through and the lane fault is spent, so only
 the replay limit can retrain. On that lane the timer expires only while the
@@ -2090,14 +2090,13 @@ Because the model has no time, we check the bound on selective NAKs as a
 count. From its first NAK a number may be NAKed selectively three times (the
 first NAK, its copy and the one renewal), plus once for each re-NAK tick that
 makes it due again, until its flit arrives, its NAK state is cleared or a
-resume, and an assertion fails on any further selective NAK of it.
-Go-back-N NAKs are not counted. The re-NAK
-age is modeled as before. The first free re-NAK tick after a NAK marks the
-number and the second makes it due, so the ticks stand for the interval and
-not for the quarter ticks of the age count. Two invariants keep the mark on
-numbers that are NAKed, still missing and below the sent bound. The second
-shows that the pull-back, which clears only numbers from S on, never meets a
-renewed number.
+resume, and an assertion fails on any further selective NAK of it. Go-back-N
+NAKs are not counted. The re-NAK age is modeled as before. The first free
+re-NAK tick after a NAK marks the number and the second makes it due, so the
+ticks stand for the interval and not for the quarter ticks of the age count.
+Two invariants keep the mark on numbers that are NAKed, still missing and
+below the sent bound. The second shows that the pull-back, which clears only
+numbers from S on, never meets a renewed number.
 
 A renewal in the model takes both general losses, one for the flit and one
 for the resend of it that would have arrived ahead of the resend above it. A

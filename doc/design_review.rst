@@ -1208,3 +1208,117 @@ same cycle, and reorder_probe_dead passes. The test reorder_probe_burst guards
 the common case and passes before and after the change. A renewal kills up to five copies at once ahead of a live one, at 25
 pacing phases and 15 kill times, and the live copy leaves on the first ripe
 flit that no other copy or hold takes.
+
+Review of the resume count and the reset changes
+================================================
+
+This release changed six parts of the plan: the replay count during the
+go-back-N of a resume, words with no kept slot and TLAST clear, the retrain
+cause for bad flits made of training words, the PHY reset handshake after a
+core reset, the lane FIFO under a reset of one domain alone, and the NAK
+withheld for an arriving flit. The requirements, the architecture, the
+interface specification and its training and register sections were given to
+a review that had no part in the changes. It read no RTL or test code,
+simulated nothing and worked the cases by hand. The verification plan was
+read afterwards only to fill in the last column.
+
+Besides the rows below it found these cases sound. With REPLAY_LIMIT 0 and
+RENAK_INTERVAL 0, flit 20 failing once costs one retrain, or two when the
+partner's resume NAK of 20 reaches us after a short pass, and the pass copy
+has left the lane FIFOs by then. After a retrain that we started, the partner
+finishes lock first and usually resumes first, and its resume NAK then
+arrives within W issue slots of the pass's resend and is filtered.
+A second loss of 20 in the pass or right after it costs one more retrain and
+is recovered by the renewal, the copy or the timer. A retrain in mid-pass, a
+go-back-N NAK during the pass and a timer expiry during a pass of 128 flits
+at x1 (about 1,475 cycles) also held. Null words between credit stalls, an
+empty TLAST word with and without a held slot, a null word while both flit
+buffers are full and null words before the first credit field after a core
+reset all leave the eligibility rule well defined. A partner retrain at
+RETRAIN_BAD_FLITS 0 retrains us with our traffic unacknowledged, with the
+partner's last flit cut, with its lane skew moved by its PHY reset, at x1 and
+x8, and ahead of RETRAIN_BAD_FLITS 15. A core reset with the request and
+acknowledge both high, with only the acknowledge high, with every lane up and
+in lock left detect consistent. So did a lane reset and a core reset
+overlapping in either order, lane resets closer together than the
+synchronizers and a reset of the minimum width. The withheld NAK holds at
+MAX_LANES 2, 4 and 8. A good flit of a NAKed number always fills its entry,
+because a NAKed number lies below R + REORDER_DEPTH and R only grows, and the
+compare on all 10 bits of seq lets no other number alias the entry. A
+go-back-N NAK that leaves in the cycle its E arrives names the old E, by the
+rule of NAK order and copy, and costs duplicates only. The review could not
+recompute the restart bound of 22 core and 15 lane edges, because the plan
+does not give the handshake edge by edge.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 33 10 30 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - RC-1
+     - The text ends the resume pass once it has resent the last flit sent
+       before the retrain. Some resumes never do that. At the first resume
+       after power-up, after a core reset of either end and after a retrain
+       with every flit acknowledged, the go-back-N of the resume has nothing
+       to resend. At x2, with flit 100 missing and 101 to 163 stored at B,
+       the pass resends one flit every 5.76 cycles and needs 369 cycles. B
+       releases the stored run at a flit every 2 cycles, so the ack passes
+       the pass at about flit 146 and covers 163 about 300 cycles after the
+       resume, and the go-back-N ends without resending it. Read as written,
+       none of these passes ends and no resend counts until a go-back-N NAK
+       arrives. A lane that then keeps its lock and corrupts every forward
+       flit never reaches the replay limit, because no timer replay counts
+     - documentation, hang if built as written
+     - Both documents should end the pass once the go-back-N has nothing left
+       to resend. That covers a pass that resent the last flit sent before
+       the retrain, one whose rest an ack covered and one that started at
+       the next number
+     - None yet. The passing limit_zero test counts a retrain after the
+       first resume from power-up, so the RTL ends an empty pass there. No
+       test lets an ack overtake the pass
+   * - RC-2
+     - MAX_LANES 4 in detect. Lanes 0 to 2 are up, and lane 3 has been
+       acknowledged and waits for its lock. lane_rst_ni is low for 8 ns, and
+       phy_lock_i[3] rises so that lane 3 is up two core cycles after the
+       core stops seeing the lane reset. Training then enters lock and
+       writes TS_LOCK columns. The Clocks and resets section lets the
+       transmit lane FIFOs take words as late as their 22nd core edge after
+       the lane domain left its reset, while the core stops seeing that
+       reset 4 or 5 edges after it, so up to about ten columns can be
+       refused. Neither document says what becomes of a refused training
+       column. The only rule for a column that a lane FIFO cannot take
+       (architecture, Special cases) drops the flits in flight and offers no
+       room until the flush of the retrain that follows, and no retrain
+       follows here. Read that way the side trains, writes its marker and
+       then issues no flit. The partner retrains after train_timeout with no
+       flit framed, or on its replay limit if it has traffic. The same can
+       follow a lane reset longer than the 24 cycles of retrain, or
+       LINK_ENABLE cleared and set again in back-to-back writes, with a PHY
+       that answers a reset request within about 10 ns
+     - documentation, one train_timeout lost and a hang at train_timeout 0
+       if built as written
+     - Open. The plan should either keep detect until every lane FIFO has
+       restarted, or say that a training column refused outside active is
+       dropped and leaves the flit issue as it was
+     - None yet
+   * - RC-3
+     - Lane 3's PHY has not acknowledged its reset request, so
+       phy_rst_req_o[3] stays high into active, as the Detect section
+       allows. The core is reset, which withdraws the request, and the PHY
+       acknowledges the withdrawn request 1 us later. The first detect after
+       the reset saw the acknowledge low a few cycles after the reset ended
+       and raised a new request, so it takes the late acknowledge as the
+       answer to that request. The Detect section says that detect never
+       takes an old acknowledge for the answer to a new one, and it does not
+       say what a PHY may do with a request withdrawn before its acknowledge
+     - documentation
+     - The Detect section should state what a PHY may do with a withdrawn
+       request. If a PHY may still acknowledge it, the sentence on the old
+       acknowledge should cover only an acknowledge that is high when the
+       core first sees the port after the reset. The lane is then taken up
+       after one PHY reset that ends after the core reset
+     - None yet

@@ -1273,10 +1273,11 @@ does not give the handshake edge by edge.
        arrives. A lane that then keeps its lock and corrupts every forward
        flit never reaches the replay limit, because no timer replay counts
      - documentation, hang if built as written
-     - Both documents should end the pass once the go-back-N has nothing left
-       to resend. That covers a pass that resent the last flit sent before
-       the retrain, one whose rest an ack covered and one that started at
-       the next number
+     - Re-NAK and replay timer now ends the pass once it has resent the last
+       flit sent before the retrain or when the ack covers every flit sent,
+       and a resume that finds nothing to resend starts no pass. The
+       architecture describes the pass flag as the RTL has it, cleared with
+       the go-back-N
      - None yet. The passing limit_zero test counts a retrain after the
        first resume from power-up, so the RTL ends an empty pass there. No
        test lets an ack overtake the pass
@@ -1316,9 +1317,8 @@ does not give the handshake edge by edge.
        takes an old acknowledge for the answer to a new one, and it does not
        say what a PHY may do with a request withdrawn before its acknowledge
      - documentation
-     - The Detect section should state what a PHY may do with a withdrawn
-       request. If a PHY may still acknowledge it, the sentence on the old
-       acknowledge should cover only an acknowledge that is high when the
-       core first sees the port after the reset. The lane is then taken up
-       after one PHY reset that ends after the core reset
+     - Detect now states the PHY's side of the handshake. The PHY raises the
+       acknowledge only while the request is high and drops it only after
+       the request has fallen, so a withdrawn request is never acknowledged
+       late
      - None yet

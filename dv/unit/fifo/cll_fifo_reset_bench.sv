@@ -23,6 +23,7 @@ module cll_fifo_reset_bench #(
   localparam int unsigned PTR_W = $clog2(DEPTH) + 1;
   localparam int unsigned TAG_W = 32;
   localparam int unsigned BINS = 10;
+  localparam int unsigned STEER_ATTEMPTS = 100;
   localparam realtime NEVER = 1.0e12;
 
   typedef enum int {
@@ -284,6 +285,20 @@ module cll_fifo_reset_bench #(
     end
   end
 
+  // After each reset a word written after it must be offered before the next
+  // reset that is not a close one
+  int resume_index = -1;
+  logic [TAG_W-1:0] resume_tag = '0;
+  bit resume_due = 1'b0;
+  int unsigned resumed = 0;
+
+  // The writer pushes on every edge once the restart bound has passed with
+  // the resume still due, so a low drawn rate cannot leave it unmet
+  function automatic bit resume_overdue();
+    if (!resume_due || clears[resume_index].finish == NEVER) return 1'b0;
+    return nth_edge(1'b0, clears[resume_index].finish, RESTART_EDGES, 1'b0) < $realtime;
+  endfunction
+
   // Write side: tagged words, offered at a rate drawn for each reset
   realtime accepted_at[$];
   logic [TAG_W-1:0] next_tag = '0;
@@ -321,10 +336,11 @@ module cll_fifo_reset_bench #(
     end
   endfunction
 
+  // Write side restart, by the side that was reset
   int restart_index = -1;
   int unsigned restart_edges;
-  int unsigned restart_fastest = 1000;
-  int unsigned restart_slowest = 0;
+  int unsigned restart_fastest[2] = '{1000, 1000};
+  int unsigned restart_slowest[2] = '{0, 0};
   int unsigned late_restarts = 0;
 
   always @(posedge wclk) begin
@@ -336,20 +352,25 @@ module cll_fifo_reset_bench #(
       if (restart_index != clears.size() - 1) begin
         restart_index = -1;
       end else if (wready) begin
+        bit read_reset;
+        read_reset = clears[restart_index].kind == READ_RESET;
         restart_edges = 1;
         while (nth_edge(
             1'b0, clears[restart_index].finish, restart_edges, 1'b0
         ) < $realtime) begin
           restart_edges++;
         end
-        if (restart_edges < restart_fastest) restart_fastest = restart_edges;
-        if (restart_edges > restart_slowest) restart_slowest = restart_edges;
+        if (restart_edges < restart_fastest[read_reset])
+          restart_fastest[read_reset] = restart_edges;
+        if (restart_edges > restart_slowest[read_reset])
+          restart_slowest[read_reset] = restart_edges;
         if (restart_edges > RESTART_EDGES) begin
           late_restarts++;
           if (late_restarts <= 5) begin
             $display(
-                "%s: write side first ready at %0.3f ns, edge %0d after the read reset input rose at %0.3f ns",
-                NAME, $realtime, restart_edges, clears[restart_index].finish);
+                "%s: write side first ready at %0.3f ns, edge %0d after the %s ended at %0.3f ns",
+                NAME, $realtime, restart_edges, kind_name(clears[restart_index].kind),
+                clears[restart_index].finish);
           end
         end
         if (wvalid) first_cycle_accepts++;
@@ -369,7 +390,7 @@ module cll_fifo_reset_bench #(
         end
       end
     end
-    wvalid_raw <= !quiet_end && (($urandom % 4) < write_rate);
+    wvalid_raw <= !quiet_end && ((($urandom % 4) < write_rate) || resume_overdue());
     if (wflush) note_flush(1'b0);
     wflush <= 1'b0;
   end
@@ -392,9 +413,6 @@ module cll_fifo_reset_bench #(
   int unsigned repeated = 0;
   int unsigned stale = 0;
   int unsigned lost = 0;
-  int unsigned resumed = 0;
-  logic [TAG_W-1:0] resume_tag = '0;
-  bit resume_due = 1'b0;
 
   function automatic string last_clear_text(realtime moment);
     for (int index = clears.size() - 1; index >= 0; index--) begin
@@ -510,15 +528,15 @@ module cll_fifo_reset_bench #(
         end
       end
       if (started) check_offer(rdata);
+      if (resume_due && rdata >= resume_tag && rdata < next_tag) begin
+        resumed++;
+        resume_due = 1'b0;
+      end
     end
     if (rready && rrst_n) begin
       pops++;
       if (rdata < next_tag && (!popped || rdata > last_tag)) begin
         check_skipped(popped ? last_tag + 1'b1 : '0, rdata);
-        if (resume_due && rdata >= resume_tag) begin
-          resumed++;
-          resume_due = 1'b0;
-        end
         last_tag = rdata;
         popped   = 1'b1;
       end
@@ -543,6 +561,9 @@ module cll_fifo_reset_bench #(
   int unsigned requested[2];
   int unsigned fill_at_reset[2][3];
   int unsigned close_resets = 0;
+  int unsigned steered[2];
+  int unsigned drawn_write_rate;
+  int unsigned drawn_read_rate;
   real slower;
 
   initial begin
@@ -558,6 +579,7 @@ module cll_fifo_reset_bench #(
     for (int n = 0; n < 2 * RESETS + FLUSHES; n++) begin
       int  side;
       int  index;
+      bit  behind;
       bit  close;
       bit  near;
       real ahead;
@@ -574,8 +596,13 @@ module cll_fifo_reset_bench #(
         continue;
       end
 
-      side  = $urandom % 2;
-      close = ($urandom % 4) == 0;
+      // At least half the resets of each side must find the FIFO partly full.
+      // A close reset mostly finds it empty, so one is drawn only while the
+      // count is ahead of that, and a reset that would fall behind it is
+      // steered into a partly full FIFO.
+      side   = $urandom % 2;
+      behind = fill_at_reset[side][1] * 2 <= requested[side];
+      close  = (($urandom % 4) == 0) && !behind;
       if (close) begin
         #(($urandom % 60) * 1.0);
         close_resets++;
@@ -584,32 +611,52 @@ module cll_fifo_reset_bench #(
         write_rate = 1 + $urandom % 4;
         read_rate  = 1 + $urandom % 4;
       end
+      drawn_write_rate = write_rate;
+      drawn_read_rate = read_rate;
 
       // Side 0 is the write reset, placed against the read clock
       period = (side == 0) ? READ_PERIOD : WRITE_PERIOD;
-      near   = ($urandom % 2) == 0;
-      if (near) begin
-        if (side == 0) @(negedge rclk);
-        else @(negedge wclk);
-        #0.001;
-        ahead = (1 + $urandom % (2 * WINDOW_PS)) / 1000.0;
-        #((side == 0 ? read_rise_due : write_rise_due) - $realtime - ahead);
-      end else begin
-        if (side == 0) @(posedge rclk);
-        else @(posedge wclk);
-        ahead = (1 + $urandom % 998) / 1000.0 * period;
-        #(period - ahead);
+      near = ($urandom % 2) == 0;
+      if (near) ahead = (1 + $urandom % (2 * WINDOW_PS)) / 1000.0;
+      else ahead = (1 + $urandom % 998) / 1000.0 * period;
+      for (int attempt = 0;; attempt++) begin
+        if (near) begin
+          if (side == 0) @(negedge rclk);
+          else @(negedge wclk);
+          #0.001;
+          #((side == 0 ? read_rise_due : write_rise_due) - $realtime - ahead);
+        end else begin
+          if (side == 0) @(posedge rclk);
+          else @(posedge wclk);
+          #(period - ahead);
+        end
+        if (!behind || (wfill != 0 && wfill < PTR_W'(DEPTH))) break;
+
+        // Fill or drain at full rate and try the same phase again
+        if (attempt == STEER_ATTEMPTS) begin
+          errors++;
+          $display("%s: FIFO not partly full after %0d placements of a %s reset", NAME,
+                   attempt + 1, side == 0 ? "write" : "read");
+          break;
+        end
+        if (attempt == 0) steered[side]++;
+        write_rate = (wfill == 0) ? 4 : 0;
+        read_rate  = (wfill == 0) ? 0 : 4;
       end
+      write_rate = drawn_write_rate;
+      read_rate  = drawn_read_rate;
       if (wfill == 0) fill_at_reset[side][0]++;
       else if (wfill < PTR_W'(DEPTH)) fill_at_reset[side][1]++;
       else fill_at_reset[side][2]++;
 
       if (resume_due && !close) begin
-        $display("%s: no word written after the clear at %0.3f ns was popped before the next reset",
-                 NAME, last_clear);
+        $display(
+            "%s: no word written after the reset at %0.3f ns was offered before the next reset",
+            NAME, clears[resume_index].start);
         errors++;
       end
       index = open_clear(side == 0 ? WRITE_RESET : READ_RESET);
+      resume_index = index;
       resume_tag = next_tag;
       resume_due = 1'b1;
       requested[side]++;
@@ -633,7 +680,7 @@ module cll_fifo_reset_bench #(
       ahead = nth_edge(side == 0, clears[index].start, 1, 1'b0) - clears[index].start;
       phase_hits[side][$rtoi(ahead/period*BINS)%BINS]++;
       if (ahead <= WINDOW_PS / 1000.0) near_window[side]++;
-      if (side == 1) restart_index = index;
+      restart_index = index;
     end
 
     // Quiet end: every word accepted from here on is popped
@@ -679,17 +726,18 @@ module cll_fifo_reset_bench #(
     errors += write_glitches + read_glitches + accepted_in_reset + offers_in_reset + unwritten +
         repeated + stale + lost + late_restarts;
     $display(
-        "%s: %0d write and %0d read resets (%0d and %0d within %0d ps before the other clock edge, %0d within 60 ns of the last), fill empty/partial/full %0d/%0d/%0d and %0d/%0d/%0d",
+        "%s: %0d write and %0d read resets (%0d and %0d within %0d ps before the other clock edge, %0d within 60 ns of the last), fill empty/partial/full %0d/%0d/%0d and %0d/%0d/%0d, %0d and %0d steered",
         NAME, requested[0], requested[1], near_window[0], near_window[1], WINDOW_PS, close_resets,
         fill_at_reset[0][0], fill_at_reset[0][1], fill_at_reset[0][2], fill_at_reset[1][0],
-        fill_at_reset[1][1], fill_at_reset[1][2]);
+        fill_at_reset[1][1], fill_at_reset[1][2], steered[0], steered[1]);
     $display(
         "%s: %0d %s flushes (%0d within %0d ps), %0d accepted, %0d popped, %0d resumed, %0d first-cycle accepts",
         NAME, flushes, flush_side, flushes_near, WINDOW_PS, next_tag, pops, resumed,
         first_cycle_accepts);
     $display(
-        "%s: write side first ready %0d to %0d edges after a read reset input rose, %0d later than edge %0d",
-        NAME, restart_fastest, restart_slowest, late_restarts, RESTART_EDGES);
+        "%s: write side first ready %0d to %0d edges after a write reset and %0d to %0d after a read reset ended, %0d later than edge %0d",
+        NAME, restart_fastest[0], restart_slowest[0], restart_fastest[1], restart_slowest[1],
+        late_restarts, RESTART_EDGES);
     $display(
         "%s: glitches %0d write %0d read, in reset %0d accepted %0d offered, unwritten %0d, repeated %0d, stale %0d, lost %0d",
         NAME, write_glitches, read_glitches, accepted_in_reset, offers_in_reset, unwritten,

@@ -514,7 +514,11 @@ module cll_fifo_reset_bench #(
 
   always @(posedge rclk) begin
     read_edges.push_back($realtime);
-    if (rvalid && !rrst_n) begin
+
+    // A flop whose reset net is low from time zero sees no reset edge in
+    // simulation, so it keeps its random state until its first clock edge.
+    // The offer check in reset therefore starts after the first read edge.
+    if (rvalid && !rrst_n && read_edges.size() > 1) begin
       offers_in_reset++;
       if (offers_in_reset <= 5) begin
         $display("%s: word offered at %0.3f ns in read side reset", NAME, $realtime);

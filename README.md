@@ -153,7 +153,7 @@ counted in core cycles, with a part cycle counted as a whole one.
 | Goodput with 1% of flits uncorrectable in bursts of 1 to 8, 400 ns round trip, against error-free | at least 97% | 98.90%, 98.91%, 98.81%, 98.79% and 99.00% at seeds 1 to 5, every errored run's least round trip 401.2 to 403.3 ns | `make test` (link_goodput and link_goodput_s2 to s5, goodput) |
 | Corrupted payloads accepted over 200,000 flits with random and burst symbol errors | zero | 0 | `make test` (fec_soak) |
 | Last lane word of a clean flit to its first message word | at most 12 core cycles | at most 12, mean 9.01, over 2,545 flits | `make test` (link, latency) |
-| Setup slack at 360 MHz core and 250 MHz lane clock, ASAP7 slow corner, before placement, every port constrained | no negative slack | core -6.5 ps (missed), lane +2,329.1 ps (628,780 cells, 151 macros, 125,466 um^2) | `make synth` |
+| Setup slack at 360 MHz core and 250 MHz lane clock, ASAP7 slow corner, before placement, every port constrained | no negative slack | core +265.0 ps, lane +2,329.4 ps (619,177 cells, 151 macros, 125,071 um^2) | `make synth` |
 
 | Other figure | Result | Make target (entry) |
 |---|---|---|
@@ -227,14 +227,6 @@ Not run, or run only in part:
 
 ## Known issues
 
-- The core clock misses by 6.5 ps in `make synth` before placement, at
-  2,777.8 ps with every port constrained (+14.1 ps at 2,780 ps on the
-  previous release). The path runs from the reorder engine's release
-  register through the NAK output and the late link control fill back into
-  the copy queue's shift, and one net of it drives 45 loads through a single
-  buffer for 630.5 ps before placement. The arrival match should come from a
-  register (`syn/README.md`, Timing after synthesis). This is the first
-  attempt at the 360 MHz period.
 - At NUM_VC 2, tx_channel_block sees short flits at seeds 4 and 7 (220 of
   3,473 new data flits at seed 4) while both channels offer whole words in
   every cycle, against the specification's rule that every flit taken under
@@ -261,8 +253,7 @@ Not run, or run only in part:
   window, so the filter drops it, which Resend filter allows. Later
   re-NAKs recover the flit within the test's bound. The sentence of Re-NAK
   and replay timer that puts the renewal after the window at x2 to x8
-  does not hold when a re-NAK precedes the renewal. The same run fails on
-  the previous release's RTL.
+  does not hold when a re-NAK precedes the renewal.
 - A lane FIFO half whose own reset asserts inside the setup window of a clock
   edge at which it pushes or pops can take that step into its Gray pointer
   and not into its RAM write, or the reverse. The step changes one pointer
@@ -277,15 +268,6 @@ Not run, or run only in part:
   async_fifo.meta proof, whose synchronizer model lets the bits of one word
   resolve an edge apart, finds no torn or backward pointer used outside a
   hold to depth 52 (`make formal`, run alone with sby).
-- The lane FIFO reset bench passes its entries at seed 1, but two runs of
-  its seed sweep fail a check on the stimulus rather than on the FIFO
-  (`bash dv/unit/fifo/run.sh --bench reset 2` and `--meta --bench reset 9`).
-  At seed 2 a word written after a reset of the transmit FIFO is offered
-  for 21 read edges and the reader, popping in one edge of four, has not
-  taken it when the next reset comes. At seed 9 with the synchronizer model,
-  199 of 405 read resets find the transmit FIFO partly full, one short of
-  the half the bench asks for. Neither run gives a bad word or a late
-  restart. The resume check could ask for an offer rather than a pop.
 - At REPLAY_LIMIT 0 with RENAK_INTERVAL 0 the NAK that the partner sends
   again at its own resume can still start a second retrain for one loss
   when it arrives after a short go-back-N pass has ended and before the ack

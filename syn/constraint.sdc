@@ -17,7 +17,7 @@ set lane_period 4000
 # the two is the core clock, and the ports of the lane clock's side go with it.
 set core_clock_name clk_i
 set lane_clock_name lane_clk_i
-set lane_port_patterns {phy_tx_* phy_rx_* phy_rst_req_o lane_rst_ni}
+set lane_port_patterns {phy_tx_* phy_rx_* phy_rst_req_o* lane_rst_ni}
 set reset_names {rst_ni lane_rst_ni}
 if {[llength [get_ports -quiet wclk_i]] > 0} {
   set write_clock {}

@@ -82,98 +82,89 @@ counts, the area from the LEF outlines, the worst setup slack at WC of each
 capturing clock, and for the whole design the worst endpoint in each kept unit.
 Clocks are ideal and the reset pins are not timed (see Constraints). These
 figures come from `make synth` on this release's RTL at the default build,
-at 2,777.777 ps with every port constrained. Synthesis took 27 min on an
-eight-core machine shared with test runs and a layout, and the flow's peak
-was 2.4 GB. Its first timing report found one unconstrained endpoint, the
-lane reset's core synchronizer, whose data input the reset ports' false path
-had cut. The SDC now cuts a reset port only to reset pins, and the timing
-step was run again on the same netlist with that SDC (synthesis does not
-read the SDC, because the flow runs without ABC).
-`make netlist` then simulated that netlist, two instances facing each
-other: every control output was known in reset and in the 200 cycles after
-it, and all 96 messages arrived intact in 317 core cycles. Icarus compiled it
-in 133 s at 12.4 GB and simulated it in 364 s at 4.8 GB.
+at 2,777.777 ps with every port constrained. The run took about 21 minutes on
+an eight-core machine shared with test runs.
+
+`make netlist` then simulated that netlist, two instances facing each other.
+All 32 control output samples taken in reset were known, and so was every
+sample in the 200 cycles after it. All 96 messages (12 per channel on each
+side) arrived intact in 317 core cycles, with no error. Icarus compiled the
+netlist in 122 s at 12.3 GB and simulated it in 303 s at 4.8 GB.
 
 | Figure | Whole design |
 |---|---|
-| Cells | 628,780 |
-| Area | 125,466.2 um^2 (84,400.1 standard cells, 41,066.1 macros) |
+| Cells | 619,177 |
+| Area | 125,070.9 um^2 (84,004.7 standard cells, 41,066.1 macros) |
 | Macros | 151 (4 `fakeram7_256x256`, 36 `fakeregfile_128x64`, 64 `fakeregfile_64x64`, 47 `fakeregfile_32x46`) |
 | Ports without delay, unconstrained endpoints | 0 |
-| Worst setup slack, `core_clk` | -6.5 ps, `u_rx_reorder` `release_q[2]` to the copy queue's `slot_q[58]` |
-| Worst setup slack, `lane_clk` | +2,329.1 ps, a lane FIFO word of `u_lane_adapter_tx` to `phy_tx_data_o` in its lane part, under the one-period crossing bound |
+| Worst setup slack, `core_clk` | +265.0 ps, `u_rx_decode` `out_o[1102]` to `slot_q[7]` of the NAK copy queue in `u_rx_reorder` |
+| Worst setup slack, `lane_clk` | +2,329.4 ps, a lane FIFO word of `u_lane_adapter_tx` (lane 0) to `phy_tx_data_o[215]` in its lane part, under the one-period crossing bound |
 
-The core clock misses by 6.5 ps on the chain that the previous release's NAK
-tracker and copy queue fixes made, which met by +14.1 ps at 2,780 ps. The
-NAK output withholds a number whose flit the write stage takes in the same
-cycle, and drops a copy that a renewal replaces, so the reorder engine's
-release register reaches the NAK output through the entry match. From there
-the chain runs through the late link control fill, whose pop comes back into
-the copy queue's shift and whose beat goes on into the transmit lane FIFOs
-(+170.4 ps at `u_lane_adapter_tx`, lane FIFO 0). Before placement one net of
-that chain, `release_q[2]` after its first buffers, drives 45 loads through a
-single BUFx2 and takes 630.5 ps, which placement would buffer. The arrival
-match should still come from a register (for example a match on the incoming
-last beat a cycle ahead, which at worst delays that NAK by a cycle), and the
-README lists the miss as a known issue. The sequencer is next at +1,073.9
-ps. The first whole-design run, before the recovery loop was shortened,
-missed the core clock by 63.4 ps in the reorder engine's update of the NAK
-range.
+The core clock meets. Its worst path starts at the decode section's output
+register, at bit 1102, the `first` flag of the beat, which selects the seq
+of the arriving flit in the reorder engine. The NAK tracker compares that
+seq with its head and copy registers to withhold a NAK whose flit arrives in
+the same cycle, so the flag reaches the NAK output. The control fill puts
+the NAK into the outgoing flit, and its pop comes back into the shift of the
+copy queue, where the path ends at 2,473.1 ps. The previous run missed by
+6.5 ps through the same NAK output, control fill and copy queue, starting at
+the reorder engine's release register. The NAK output then matched the write
+stage's fill of the entry, and the fill waits for the class of the flit,
+which depends on that register. Matching the arriving flit on its seq took
+the fill out of the chain. The same start point also reaches the transmit
+lane FIFO words through the control fill (+404.9 ps) and the transmit
+adapter's beat buffer (+603.6 ps). The sequencer is next at +844.4 ps, from
+`acked_o[4]` to `resume_pass_q`.
 
 ### Units
 
 Each unit was also synthesized alone, flat, with the same configuration and
-constraints (`bash syn/run.sh synth DIR UNIT`), so its ports
-carry the 20% external delays. The last column is the unit's worst endpoint
-in the whole-design run above, on this release's RTL. The sequencer and the link
-training were synthesized alone again on the release RTL (+591.9 ps and
-+1,204.6 ps). The transmit lane adapter and control fill were timed alone on
-the new transmit path (+1,378.0 ps with 120,532 cells, and +1,218.6 ps). The
-other figures alone come from earlier RTL, and the de-striper's from before
-its lane index fix. The netlist names the reorder engine's
-nak_hi_q register after the mark_first signal that copies it, and the tables
-give the register's own name. The packer (+929 ps, 137,637 cells) and the
-unpacker were timed alone before, and their RTL has not changed since. The
-decode section was timed alone at +529 ps before its read port change (see
-the MAX_LANES 8 table below), and at +1,348.2 ps after it (86,226 cells, 23
-macros, a run of 25 minutes). Its worst path now runs from a syndrome register
-of the FEC decoder through the clean check and the 23-load read enable net to
-the macros' `ren_in`. The reorder engine's figure alone is from this
-release's RTL.
+constraints (`bash syn/run.sh synth DIR UNIT`), so its ports carry the 20%
+external delays. The last column is the unit's worst endpoint in the
+whole-design run above. Most units have changed since their run alone, and
+the RTL column says what each run had. The training-only mark is the flag
+that the aligner, the de-striper and the decode section carry for a flit
+made of training words only, which the link training counts as a retrain
+cause. The control fill has no flops, so the whole-design run gives it no
+endpoint of its own. Its logic lies on the worst path above.
 
-| Unit | Cells | Macros | Worst setup slack alone | Worst path alone | In the whole design |
-|---|---|---|---|---|---|
-| Sequencer with replay RAM and control fill (`cll_tx_seq`) | 16,605 (current RTL) | 4 | +592.5 ps (current RTL with the resend filter; +591.9 ps on the release RTL) | the ack feedback to `gbn_q` | +1,060.6 ps |
-| Reorder engine (`cll_rx_reorder`) | 48,666 (current RTL) | 36 | +410.9 ps (current RTL, whose NAK output withholds a number whose flit arrives in the same cycle; +744.0 ps with 45,168 cells before that, +677.7 ps without the pass skid, 27,520 cells) | `in_i[1102]` to `nak_o[10]`, through the arrival check into the NAK output | +14.1 ps |
-| Aligner (`cll_rx_aligner`) | 20,561 | 24 | +922.8 ps (deskew buffers in RAM) | `word_i[6]` to `g_buf[2].u_deskew.ram_count_q[1]` | +1,396.6 ps |
-| De-striper (`cll_lane_destripe`) | 10,565 | 0 | +1,420.9 ps | `col_first_i` to `beat_o[1025]` | +2,218.9 ps |
-| Decode section (`cll_rx_decode`) | 86,226 | 23 | +1,348.2 ps (read port without `flush_i`) | a syndrome register through the clean check and the 23-load read enable to a macro's `ren_in` | +1,188.2 ps |
-| Transmit lane adapter (`cll_lane_adapter_tx`) | not run alone | | | +139.0 ps (lane FIFO 0), +335.5 ps (core part) |
-| Receive lane adapter (`cll_lane_adapter_rx`) | 46,570 | 0 | +2,035.7 ps | `flush_i` to `g_lane[1].u_fifo.r_pending_q` | +2,229.0 ps |
-| Link training (`cll_ltssm`) | 2,858 | 0 | +1,226.7 ps | `rx_expected_i[3]` to `train_word_o[1016]` | +1,678.4 ps |
-| Registers (`cll_regs`) | 12,289 | 0 | +1,541.6 ps | `paddr_i[2]` to `counter_q[503]` | +1,466.6 ps |
-| Credit manager (`cll_credit_mgr`) | 991 | 0 | +1,831.2 ps | `sent_q[21]` to `credit_avail_o[28]` | +1,245.0 ps |
+| Unit | RTL alone | Cells | Macros | Worst setup slack alone | Worst path alone | In the whole design |
+|---|---|---|---|---|---|---|
+| Sequencer with replay RAM (`cll_tx_seq`) | with the resend filter, before the go-back-N of a resume was left out of the replay count | 16,605 | 4 | +592.5 ps | the ack feedback to `gbn_q` | +844.4 ps |
+| Reorder engine (`cll_rx_reorder`) | before the NAK output matched an arriving flit on its seq | 48,666 | 36 | +410.9 ps | `in_i[1102]` to `nak_o[10]`, through the arrival check into the NAK output | +265.0 ps |
+| Aligner (`cll_rx_aligner`) | deskew buffers in RAM, before the training-only mark | 20,561 | 24 | +922.8 ps | `word_i[6]` to `g_buf[2].u_deskew.ram_count_q[1]` | +1,301.1 ps |
+| De-striper (`cll_lane_destripe`) | before its lane index fix and the training-only mark | 10,565 | 0 | +1,420.9 ps | `col_first_i` to `beat_o[1025]` | +2,246.5 ps |
+| Decode section (`cll_rx_decode`) | read port without `flush_i`, before the training-only mark | 86,226 | 23 | +1,348.2 ps | a syndrome register through the clean check and the 23-load read enable to a macro's `ren_in` | +1,269.3 ps |
+| Packer (`cll_tx_packer`) | before the fix for words with no kept slot | 137,637 | 0 | +929 ps | not recorded | +1,242.3 ps |
+| Unpacker (`cll_rx_unpacker`) | this release | 62,610 | 64 | +1,601.5 ps | not recorded | +1,688.5 ps |
+| CRC-64 generator (`cll_crc64_gen`) | not run alone at the default build | | | | | +1,728.2 ps |
+| FEC encoder (`cll_fec_enc`) | not run alone at the default build | | | | | +1,834.0 ps |
+| Transmit lane adapter (`cll_lane_adapter_tx`) | before the lane FIFO reset changes | 120,532 | 0 | +1,378.0 ps | not recorded | +404.9 ps (lane FIFOs), +603.6 ps (core part), +2,329.4 ps (lane part) |
+| Receive lane adapter (`cll_lane_adapter_rx`) | before the lane FIFO reset changes | 46,570 | 0 | +2,035.7 ps | `flush_i` to `g_lane[1].u_fifo.r_pending_q` | +2,292.3 ps |
+| Link training (`cll_ltssm`) | earlier | 2,858 | 0 | +1,226.7 ps | `rx_expected_i[3]` to `train_word_o[1016]` | +1,713.4 ps |
+| Registers (`cll_regs`) | earlier | 12,289 | 0 | +1,541.6 ps | `paddr_i[2]` to `counter_q[503]` | +1,367.4 ps |
+| Credit manager (`cll_credit_mgr`) | this release | 991 | 0 | +1,831.2 ps | `sent_q[21]` to `credit_avail_o[28]` | +1,169.8 ps |
 
 The units whose width grows with MAX_LANES were synthesized alone at
 MAX_LANES 8, where a whole flit is one beat
 (`CLL_DEFINES="-D CLL_MAX_LANES=8" bash syn/run.sh synth DIR UNIT`), each
 run limited to 60 minutes. The RTL column says which RTL each row ran on.
-Current means the RTL as it stands, and for the decode section the read port
-versions are described below. Only the receive lane adapter has flops on the
-lane clock.
+Current means that the unit has not changed since, and for the decode section
+the read port versions are described below. Only the two lane adapters have
+flops on the lane clock.
 
 | Unit | RTL | Cells | Macros | Worst setup slack, `core_clk` | Worst setup slack, `lane_clk` | Worst path |
 |---|---|---|---|---|---|---|
-| De-striper (`cll_lane_destripe`) | current | 39,261 | 0 | +1,351.3 ps | | `col_first_i` to `beat_o[2049]` |
+| De-striper (`cll_lane_destripe`) | before the training-only mark | 39,261 | 0 | +1,351.3 ps | | `col_first_i` to `beat_o[2049]` |
 | Decode section with the FEC decoder (`cll_rx_decode`) | before the read port change | 152,722 | 45 | -59.4 ps | | `flush_i` to `read_valid_q`, through two unbuffered nets of 47 and 46 loads |
 | Decode section with the FEC decoder (`cll_rx_decode`) | read port without `flush_i`, enable from `buf_wr_q` | stopped after 60 minutes in ABC | | | | |
-| Decode section with the FEC decoder (`cll_rx_decode`) | current: read port without `flush_i`, enable from the beat count | 153,522 | 45 | +380.3 ps | | `u_fec_dec.u_syndrome.syndrome_o[97]` to `read_valid_q` |
+| Decode section with the FEC decoder (`cll_rx_decode`) | read port without `flush_i`, enable from the beat count, before the training-only mark | 153,522 | 45 | +380.3 ps | | `u_fec_dec.u_syndrome.syndrome_o[97]` to `read_valid_q` |
 | Reorder engine (`cll_rx_reorder`) | earlier | 26,008 | 34 | -141.3 ps | | the NAK front update from `release_q` (-814.9 ps before the restructure) |
 | Reorder engine (`cll_rx_reorder`) | once-only renewal, before the mark decode change | 26,624 | 34 | +36.6 ps | | `release_q[6]` to `u_nak.again_q[76]` |
 | Reorder engine (`cll_rx_reorder`) | mark ranges decoded side by side | 27,794 | 34 | +778.9 ps | | `in_i[2126]` to `u_nak.aged_q[0]` |
 | Reorder engine (`cll_rx_reorder`) | NAK copy queue and age counts | 30,742 | 34 | +194.2 ps | | `release_q[4]` (an unbuffered net of 43 loads) to `u_nak.head_seq_q[9]` |
 | Reorder engine (`cll_rx_reorder`) | also the pass skid | 54,501 | 34 | +202.6 ps | | not recorded |
-| Reorder engine (`cll_rx_reorder`) | current: NAK output withholds an arriving number, copy queue drops dead entries at once | 57,879 | 34 | +298.9 ps | | `in_i[2126]` to `nak_o[9]` |
+| Reorder engine (`cll_rx_reorder`) | NAK output withholds a number whose entry the write stage fills, copy queue drops dead entries at once | 57,879 | 34 | +298.9 ps | | `in_i[2126]` to `nak_o[9]` |
 | Unpacker (`cll_rx_unpacker`) | earlier, banks in flops | stopped after 70 minutes in ABC | | | | |
 | Unpacker (`cll_rx_unpacker`) | banks of 4,096 bits in macros | 113,697 | 192 | +1,561.5 ps | | `read_ptr_q` of a channel to a bank macro's `ren_in` |
 | Aligner (`cll_rx_aligner`) | deskew buffers in RAM | 41,579 | 48 | +922.0 ps | | `word_i[1296]` to `g_buf[5].u_deskew.read_ptr_q[1]` |
@@ -181,11 +172,11 @@ lane clock.
 | CRC-64 checker (`cll_crc64_chk`) | current | 31,954 | 0 | +1,546.7 ps | | `beat_i[870]` to `residue_o[30]` |
 | FEC encoder (`cll_fec_enc`) | current | 26,312 | 0 | +1,640.4 ps | | `beat_i[1606]` to `beat_o[1987]` |
 | Control fill (`cll_tx_ctrl_fill`) | current | 4,377 | 0 | +1,218.6 ps | | `rx_ack_i[1]` to `beat_o[1885]` |
-| Sequencer with replay RAM and control fill (`cll_tx_seq`) | before the resend filter | 18,754 | 32 | +452.5 ps | | `fb_i[24]` to `gbn_q` |
-| Sequencer with replay RAM and control fill (`cll_tx_seq`) | current: resend filter and the count interval by width | 19,909 | 32 | +678.8 ps | | the ack feedback to `gbn_q` |
-| Receive lane adapter (`cll_lane_adapter_rx`) | current | 94,492 | 0 | +1,953.0 ps | +2,567.5 ps | `flush_i` to `g_lane[0].u_fifo.r_pending_q` (core), `r_state_q[0]` to `u_to_write_sync.meta_q[5]` of lane 0 (lane) |
-| Transmit lane adapter (`cll_lane_adapter_tx`), modules kept | current | 236,277 | 0 | +1,373.6 ps | +2,326.6 ps | `train_mode_i` to `room_o` (core), a lane FIFO word to `phy_tx_data_o[1000]` (lane) |
-| Packer (`cll_tx_packer`) | current | 137,637 | 0 | +928.6 ps | | `s_axis_tkeep_i[41]` to `events_o[6]` |
+| Sequencer with replay RAM (`cll_tx_seq`) | before the resend filter | 18,754 | 32 | +452.5 ps | | `fb_i[24]` to `gbn_q` |
+| Sequencer with replay RAM (`cll_tx_seq`) | resend filter and the count interval by width, before the go-back-N of a resume was left out of the count | 19,909 | 32 | +678.8 ps | | the ack feedback to `gbn_q` |
+| Receive lane adapter (`cll_lane_adapter_rx`) | before the lane FIFO reset changes | 94,492 | 0 | +1,953.0 ps | +2,567.5 ps | `flush_i` to `g_lane[0].u_fifo.r_pending_q` (core), `r_state_q[0]` to `u_to_write_sync.meta_q[5]` of lane 0 (lane) |
+| Transmit lane adapter (`cll_lane_adapter_tx`), modules kept | before the lane FIFO reset changes | 236,277 | 0 | +1,373.6 ps | +2,326.6 ps | `train_mode_i` to `room_o` (core), a lane FIFO word to `phy_tx_data_o[1000]` (lane) |
+| Packer (`cll_tx_packer`) | before the fix for words with no kept slot | 137,637 | 0 | +928.6 ps | | `s_axis_tkeep_i[41]` to `events_o[6]` |
 
 Before the change the decode section missed by 59.4 ps on the path from `flush_i` to
 `read_valid_q`. Before placement the two nets on it are unbuffered, with 47
@@ -224,9 +215,7 @@ an unbuffered 42-load net on `release_q[6]`. Each kind of marked range (front
 to a flit's seq, front to the window end, the front alone) now has its own
 decode from the registered front, and the late classification of the flit
 only picks one vector, which gives +778.9 ps. We did not separate that gain
-from a different mapping of the `release_q` net. At the default build the
-engine now meets by +677.9 ps alone (23,277 cells, 36 macros, `in_i[1102]`
-to `u_nak.again_q[44]`).
+from a different mapping of the `release_q` net.
 
 The unpacker was stopped twice in ABC while its channel banks, 4,096 bits
 each at MAX_LANES 8, were in flops. The RAM wrappers now take macros from
@@ -350,9 +339,15 @@ The two clocks are asynchronous. Every crossing ends in a `cll_sync` first stage
 or is an async FIFO word guarded by Gray pointers, so we bound all crossing
 paths to one core period without clock latency and drop hold checks between
 the clocks. We do not use `set_clock_groups`, because it would override the
-bound and leave the Gray pointer skew unconstrained. Paths from the reset ports
-are false paths, because resets assert asynchronously and release through
-`cll_rst_sync`.
+bound and leave the Gray pointer skew unconstrained.
+
+Paths from the reset ports (`rst_ni` and `lane_rst_ni`, or `wrst_ni` and
+`rrst_ni` of the lane FIFO laid out alone) to asynchronous reset pins are
+false paths, because resets assert asynchronously and release through
+`cll_rst_sync`. Any other path from a reset port is timed. The lane reset
+also enters a core synchronizer as data (`u_lane_rst_core_sync`), and that
+path is timed as a crossing under the one-period bound, from the lane clock's
+input delay. In the whole-design run above it has +1,947.8 ps.
 
 The reset nets are unbuffered until placement. The timing report after
 synthesis therefore sets `CLL_PRE_PLACEMENT`, which removes the checks on

@@ -159,7 +159,7 @@ counted in core cycles, with a part cycle counted as a whole one.
 |---|---|---|
 | New data flits per flit time under backlog, all channels, A to B and B to A, over the harness's default channel (least round trip 451.5 to 455.5 ns) | x2 100.01% and 99.98%, x4 100.00% and 100.00%, x8 92.93% and 93.46% where the 128-flit window binds, with every flit time in which the window had room carrying a new data flit (12,908 and 12,982 flit times) | `make test` (link_lanes2_rate, link_cases, link_lanes8_rate, rate) |
 | The same at the 400 ns round trip | x2 99.98% and 100.01%, x4 100.00% and 100.01%, x8 100.00% and 100.00% | `make test` (link_lanes2_rate_rt400, link_rate_rt400, link_lanes8_rate_rt400, rate_rt400) |
-| Setup slack at MAX_LANES 8 of every unit whose width grows with MAX_LANES, synthesized alone, before placement | every one meets the core and lane clocks, the least margins +298.9 ps (reorder engine, on this release's RTL) and +380.3 ps (decode section) | `bash syn/run.sh synth DIR UNIT` with `CLL_DEFINES="-D CLL_MAX_LANES=8"`, the flow of `make synth` (`syn/README.md`, Units) |
+| Setup slack at MAX_LANES 8 of every unit whose width grows with MAX_LANES, synthesized alone, before placement | every one met the core and lane clocks, the least margins +298.9 ps (reorder engine) and +380.3 ps (decode section), on earlier RTL of the reorder engine, sequencer, decode section, de-striper, lane adapters and packer than this release's, and not run again | `bash syn/run.sh synth DIR UNIT` with `CLL_DEFINES="-D CLL_MAX_LANES=8"`, the flow of `make synth` (`syn/README.md`, Units) |
 | Receive latency at MAX_LANES 8 (the target is stated at x4) | at most 13 core cycles, mean 9.02, over 2,571 flits | `make test` (link_lanes8_rate, latency) |
 | Both directions loaded at once: goodput with 1% of flits uncorrectable in bursts (A to B / B to A, the shorter of the two round trips at 400 to 408 ns), slot fill, receive latency | goodput 98.70%/98.91%, 98.89%/98.89% and 98.08%/98.46% at seeds 1 to 3, fill 100.00% both ways, latency at most 12 cycles at A under light traffic and at most 9 at A and B under backlog (release RTL) | `make test` (link_duplex and link_duplex_s2 to s3, the link_soak_duplex entries, duplex_goodput, duplex_latency) |
 | Seed soak: every sweep of `dv/soak.list` (goodput, duplex_goodput, errors, latency, duplex_latency, reorder overflow, lane loss, lane loss sweep, resets, degrade, replay) at seeds 2 to 40 | 397 of 397 entries pass; goodput 97.89% to 99.23% with every errored run's least round trip at 401.2 to 405.8 ns, duplex_goodput 97.77% to 99.19% each way, latency at most 12 cycles (12 at 12 of 29 seeds). Run three at a time in 2,450 s on the RTL before this release's last two reorder engine changes (a dead copy-queue entry dropped at once, a pending go-back-N NAK dropped at resume) | `make soak` |

@@ -12,9 +12,11 @@ model disagree, the specification decides which one is fixed.
 
 ``make test`` runs every test listed in ``dv/tests.list``, one command per
 test, and fails when any test fails that is not named in
-``dv/known_failures.list``. The status columns below give each test's result
-in the last full ``make test`` run, together with the ``make test`` entry that
-ran it. A test marked planned has not been written.
+``dv/known_failures.list``. The status columns below name the ``make test``
+entry that runs each test. A test whose entry is in
+``dv/known_failures.list`` is marked as a known failure there and in `Known
+issues and weaknesses`_, and every other test must pass for ``make test`` to
+pass. A figure in a status column names the run it comes from.
 
 Reference model
 ===============
@@ -108,8 +110,9 @@ and a withheld acknowledge are off unless a test turns them on.
 
 Every top-level test prints the round trip from a new flit leaving A's PHY
 port to the ack that covers it arriving back at A. The default delay is 40
-lane cycles each way. At full width it gave least round trips of 447.5 to
-455.5 ns in the last full ``make test`` run.
+lane cycles each way, which puts the least round trip at full width about
+50 ns above the specification's 400 ns (451.5 to 455.5 ns in the rate
+tests, see `Flit rate`_).
 
 The goodput test sets the delay so that the round trip is the
 specification's 400 ns, because the design's own share of the round trip
@@ -540,6 +543,44 @@ reorder_d32_l8 and 1 for the others), and tx_seq runs at seed 1.
        limit_zero_resume
      - tx_seq (REPLAY_DEPTH 32, MAX_LANES 4), tx_seq_l8 (REPLAY_DEPTH 32,
        MAX_LANES 8)
+   * - ``dv/unit/reorder`` (review)
+     - cll_rx_reorder
+     - Directed same-cycle cases of the NAK tracker and copy queue against
+       the Contention table, most with a control case one cycle apart. In
+       the head group a resend commits in the cycle an outgoing flit takes
+       its waiting NAK, once with flits three cycles apart and once paced at
+       the line rate of the full width at every phase of the pacing, and the
+       NAK must be withheld and the flit used. A missing flit that ends in
+       the cycle of a resume must be used and not NAKed again. In the
+       arrival group a flit arrives in the cycle its ripe copy would leave,
+       and the copy must be dropped. In the renewal group the resend of 2
+       arrives in the cycle of the ripe copy of 1 and renews it, and 1 must
+       be NAKed twice in all, the copy replaced by a re-NAK. The degrade
+       group (MAX_LANES 8, REORDER_DEPTH 32) retrains to x4 while a copy
+       waits for its last ripe flit at x8, and no flit may leave with a head
+       past its last flit. Every case also checks that each flit is delivered
+       whole, once and in order
+     - reorder_review_head, reorder_review_arrival, reorder_review_renewal
+       (REORDER_DEPTH 128, MAX_LANES 4), reorder_review_degrade and the
+       _l8 entries (32, 8), the _l2 entries (256, 2)
+   * - ``dv/unit/reorder`` (probe)
+     - cll_rx_reorder
+     - In the resume group a reorder overflow's go-back-N NAK is still
+       pending when the link retrains, with the overflowing flit decoded
+       after the flush or the retrain starting in the cycle after it, and no
+       go-back-N NAK may leave after the resume, whose go-back-N answers the
+       overflow. The control has an outgoing flit take the NAK before the
+       retrain. The dead group (MAX_LANES 8, REORDER_DEPTH 32) has flit 1
+       arrive while its copy waits at the head of the copy queue behind a
+       hold and a go-back-N NAK, and the copy of 2 must then leave on its
+       own flit 10, ahead of the due numbers. In the burst group the copies
+       of 1 to 5 die together ahead of a live copy of 7, 0 to 14 cycles
+       after the first NAK of 7 and at 25 pacing phases, and the copy of 7
+       must leave on the first flit from its ninth that no other NAK or hold
+       takes, by its eleventh
+     - reorder_probe_resume (REORDER_DEPTH 32, MAX_LANES 4),
+       reorder_probe_resume_l8, reorder_probe_dead, reorder_probe_burst (32,
+       8), reorder_probe_resume_l2 (256, 2)
    * - ``dv/unit/ref``
      - reference model
      - RS against reedsolo, CRC-64 check value, CRC-32 against zlib, the
@@ -561,11 +602,8 @@ reorder_d32_l8 and 1 for the others), and tx_seq runs at seed 1.
        corrupted payloads accepted
      - fec_soak
 
-Every bench entry above passed in the last full ``make test`` run, except
-tx_seq_l8 and the loss recovery cases, which have so far passed only when run
-alone with their bench scripts. copy_of_cleared_nak passed in all four reorder
-entries, and count_after_clear and limit_zero_resume in tx_seq and tx_seq_l8,
-each run alone with its bench script.
+``make test`` runs every entry of the table, and ``dv/known_failures.list``
+names none of them, so each must pass.
 
 In the reorder bench the NAK consumer stands for the control fill of the
 reverse direction. Each outgoing flit strobes flit_sent_i and takes the NAK on
@@ -656,79 +694,36 @@ Protocol model
 ==============
 
 ``make model`` (outside CI) checks ``dv/model/cll_protocol.m`` with rumur. It
-compiles the generated C with ``-O2 -mcx16`` and stops the run after five
-minutes, which counts as a failure. The sizes, the properties, what the model
-leaves out and the rules its counterexamples led to are in the Protocol model
-section of the interface specification, together with the directed test for
-each counterexample.
+compiles the generated C with ``-O2 -mcx16``, runs on every core unless
+``MODEL_THREADS`` says otherwise, and stops the run after five minutes, which
+counts as a failure. The run also fails if any cover point of the model is
+not reached. Note that rumur then reports only the missed cover point and no
+liveness result. The sizes, the properties, what the model leaves out and the
+rules its counterexamples led to are in the Protocol model section of the
+interface specification, together with the directed test for each
+counterexample.
 
-The model sends three data items. With four, once the NAK of a failed flit
-was added, a run passed the five-minute limit on two threads, so the model
-was cut to three. The replay count interval was first modeled as a flag with
-a free rule that ends the interval. That run passed the five-minute limit on
-two threads after 8.9 million states, and with a failing lane allowed at any
-time it was stopped after 224 s and 11.6 million states, with states still
-queued. The model now chooses at each resend whether the interval has
-ended, which needs no state, and allows the failing lane only before any
-other loss. A failing lane after a loss, or during the go-back-N after a
-retrain, is therefore not checked.
+The model follows the replay count of this release, in which no resend
+counts while the go-back-N of a resume is under way. With
+``MODEL_THREADS=6`` it explored 6,293,938 states and fired 34,247,860 rules
+with no invariant, assertion, cover or liveness failure, in 101 s (106 s with
+the C compile) at a load average of about 6 to 9 on eight cores.
 
-The renewal of a NAK by a resend, once per number, added a renewed mark per
-reorder entry and one more loss kept for a renewed number. With the two-entry
-sender NAK FIFO that run explored 7,228,668 states in 401 s on two threads,
-so the FIFO was cut to one entry and the checker is now generated with
-unpacked states. The run fails if any of its cover points is not reached.
-Note that rumur then reports only the missed cover point and no liveness
-result, so a break that misses a cover point says nothing about liveness.
-Breaks of the renewal rule were applied to copies of the model, and their
-results are in the Protocol model section of the interface specification.
+The model is as small as it is because larger ones ran past the five-minute
+limit. It sends three data items and has a one-entry sender NAK FIFO, a
+one-entry copy queue and a feedback channel of one flit (a model with two
+feedback flits in flight ran 487 s on eight threads). A failing lane comes
+only before any other loss, so a lane that fails after a loss, or during the
+go-back-N after a retrain, is not checked. The model has no timing, so it
+cannot show that the resend filter drops an answered copy or lets a renewal
+through, and whether a count interval has ended is chosen at each resend.
+The README lists these limits under Known issues.
 
-The NAK copy and the resend filter added a copy queue of one entry, a
-first-NAK note per reorder entry, the sender's note of which unacknowledged
-flits were resent since their first NAK, and free choices for when a copy
-leaves and whether the filter ignores a NAK. The first such model, with two
-flits in the feedback channel and a copy flag in every feedback flit for the
-cover points, explored 18,311,208 states in 487 s on eight threads and found
-no error, past the five-minute limit. With the flag replaced by the loss of a
-copy as it leaves, a search on three threads without the liveness property
-passed 13.8 million states in 889 s and was stopped. Taking out the extra
-loss of a renewed number as well still left 13,344,361 states for that
-search. The feedback channel was therefore cut to one flit, and the extra
-loss was kept. That model, with a copy dropped at once whenever its number
-stopped waiting on its NAK, explored 4,778,225 states in 182 s and 183 s on
-eight threads with no error. With the copy dropped only as it comes up, as
-in the receiver, ``make model`` explored 7,854,163 states and found no error
-in 172 s under a lighter load, which we judged too close to the limit. The
-model now drops the copy of a stored, passed or cleared number at once and
-checks as the copy comes up only whether its number is due again.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
-   * - Run
-     - Result
-   * - make model, all eight threads
-     - 5,458,451 states and 30,049,065 rules fired, with no invariant,
-       assertion, cover or liveness failure, in 110 s (118 s with the C
-       compile) and 370 MB, at a load average of 16 to 25 on eight cores.
-       Two runs before a rewrite of the copy removal, which left the state
-       count unchanged, took 99 s and 119 s
-   * - make model, MODEL_THREADS=2, before the NAK copy and the filter
-     - 5,083,020 states and 29,382,150 rules fired, with no failure. Three
-       runs on a machine loaded well past its core count took 207 s to 255 s
-   * - make model, MODEL_THREADS=6, with no resend counted while the
-       go-back-N of a resume is under way
-     - 6,293,938 states and 34,247,860 rules fired, with no invariant,
-       assertion, cover or liveness failure, in 101 s (106 s with the C
-       compile) at a load average of about 6 to 9 on eight cores. With only
-       the pass's own resends left uncounted, the model explored 6,490,660
-       states in 130 s, and a run with MODEL_THREADS=4 at a load average of
-       about 26 went past the five-minute limit and so failed
-
-The faults below are deliberate test faults. Each was applied to a copy of
-the committed model, never to the model itself, and the copy was checked
-with the rumur and compiler options of ``make model`` on three threads.
+The faults below are deliberate test faults of the NAK copy and the resend
+filter. Each was applied to a copy of the model, never to the model itself,
+and the copy was checked with the rumur and compiler options of ``make
+model`` on three threads. The copies were taken before this release's change
+to the replay count, which left the copy and the filter rules alone.
 Because the search runs on several threads, the number of states before a
 failure differs from run to run.
 
@@ -753,7 +748,7 @@ failure differs from run to run.
    * - A copy stays at the head of its queue after it is sent
      - Bound assertion after 3,431 states. The copy of one number comes up
        three times
-   * - The bound starts at two, as before the copy
+   * - The bound of selective NAKs per number starts at two, not three
      - Bound assertion after 102,897 states. The first NAK of a number, one
        renewal and its copy make three
    * - The filter may ignore any selective NAK in the window, resent or not
@@ -799,20 +794,10 @@ other builds run a subset in entries of their own (the README lists the builds).
 regs_top_meet also runs in the MAX_LANES 2 and 8 and NUM_VC 8 builds, in
 link_lanes2_regs_meet, link_lanes8_regs_meet and link_vc8_regs_meet.
 
-Each status is the result at seed 1 in the last full ``make test`` run, with
-the entry that ran it. lost_flit_run, credit_start, empty_tlast,
-nak_train_lost, nak_train_copies_lost, configure_race, stale_replay_wrap,
-ack_behind_resume, lane_loss_sweep, lane_loss_remask and the three gbn tests
-are newer than that run, and their status is from their entries' commands
-run alone at seed 1,
-as is the status of regs_top_meet, regs_top_merge and regs_top_control. The
-status of disable_in_lock, disable_in_configure, disable_in_configure_ready
-and reset_ack_withheld is from runs of the harness binary at seeds 1 and 2
-and of their three entries alone, and that of the three tests of
-link_lane_training_steps from that entry run alone and from runs of the
-harness binary at seeds 2 and 3. Some tests were also run at seeds 2 and 3 outside
-``make test`` on earlier versions of the design. Those runs have not been
-repeated on this version and are not given here.
+Each status names the ``make test`` entries that run the test, and the test
+must pass there unless its row calls it a known failure. Results at other
+seeds come from runs outside ``make test``, which CI does not repeat, and
+some of them were made on the RTL before this release.
 
 .. list-table::
    :header-rows: 1
@@ -2140,16 +2125,25 @@ Partner retrain, PHY reset and lane FIFO reset tests
 -----------------------------------------------------
 
 These tests come from the retrain causes and Detect sections of the training
-specification and from Clocks and resets. The link tests run in
-``dv/tb/tests_mend_train.cpp`` at x4, and on the lanes2 and lanes8 builds,
-and the lane FIFO bench in ``dv/unit/fifo``. Every link test also checks the
-PHY reset handshake at the ports: a request rises only while its
-acknowledge is low and stays up until the acknowledge, except when a core
-reset, a lane reset or LANE_DISABLE withdraws it, and every lane in a
-TS_CONFIG rx_lane_mask has completed a handshake of its own since the side
-went quiet. That last rule accepts a handshake that ends inside the 24
-cycles of retrain, which the specification does not allow, so it is a little
-looser than the specification.
+specification and from Clocks and resets. The link tests are in
+``dv/tb/tests_mend_train.cpp`` and the lane FIFO benches in ``dv/unit/fifo``.
+Every link test also checks the PHY reset handshake at the ports. A request
+rises only while its acknowledge is low and stays up until the acknowledge,
+except when a core reset, a lane reset or LANE_DISABLE withdraws it, and
+every lane in a TS_CONFIG rx_lane_mask has completed a handshake of its own
+since the side went quiet. That last rule accepts a handshake that ends
+inside the 24 cycles of retrain, which the specification does not allow, so
+it is a little looser than the specification.
+
+The link tests run at seed 1 in the default build (link_partner_retrain_idle,
+link_partner_retrain_controls, link_phy_reset_timing and
+link_phy_reset_core_reset), at MAX_LANES 2 (link_lanes2_partner_retrain_idle,
+link_lanes2_mend_train and link_lanes2_phy_reset_core_reset) and at
+MAX_LANES 8 (link_lanes8_partner_retrain_idle, link_lanes8_mend_train and
+link_lanes8_phy_reset_core_reset). The mend_train entries run
+partner_retrain_unacked, partner_retrain_bad_flits and phy_reset_timing.
+phy_reset_core_reset also runs at seeds 2 and 3 in the default build
+(link_phy_reset_core_reset_s2 and link_phy_reset_core_reset_s3).
 
 .. list-table::
    :header-rows: 1
@@ -2165,11 +2159,14 @@ looser than the specification.
        cycles (11,149 for T = 5,000), with no training failure, link down or
        degrade, and every message delivered once and in order
      - passes, back in 618 cycles at x4, 641 at x2 and 606 at x8
-       (link_partner_retrain_idle and its lanes2 and lanes8 entries)
+       (link_partner_retrain_idle, link_lanes2_partner_retrain_idle,
+       link_lanes8_partner_retrain_idle)
    * - partner_retrain_unacked, partner_retrain_bad_flits
-     - The same with a flit of A unacknowledged (REPLAY_LIMIT 2 at A), and
-       with RETRAIN_BAD_FLITS 1 and 15 at A
-     - pass (link_partner_retrain_controls and the mend_train entries)
+     - The same with a flit of A unacknowledged when the write lands
+       (REPLAY_LIMIT 2 at A, so that A's own timer cannot retrain it before
+       B's lock step times out), and with RETRAIN_BAD_FLITS 1 and 15 at A
+     - pass (link_partner_retrain_controls, link_lanes2_mend_train,
+       link_lanes8_mend_train)
    * - phy_reset_core_reset
      - The PHY answers a request 3 to 40 lane cycles later and drops its
        acknowledge 2 to 11 lane cycles after the request falls, or after
@@ -2178,11 +2175,16 @@ looser than the specification.
        cycles, eight draws a seed. Detect must wait for the old acknowledge
        to drop, raise one request a lane and hold it until its own
        acknowledge, and the link must train at full width and carry traffic
-     - passes at seeds 1 to 3, and at seed 1 on lanes2 and lanes8
-       (link_phy_reset_core_reset and its entries)
+     - passes at seeds 1 to 3 (link_phy_reset_core_reset,
+       link_phy_reset_core_reset_s2, link_phy_reset_core_reset_s3), and at
+       seed 1 at MAX_LANES 2 and 8 (link_lanes2_phy_reset_core_reset,
+       link_lanes8_phy_reset_core_reset)
    * - phy_reset_timing
-     - The PHY timing above with no core reset
-     - passes
+     - The PHY timing above in eight rounds with no core reset. Every lane
+       must complete its handshake and the link must train at full width and
+       carry traffic
+     - passes (link_phy_reset_timing, link_lanes2_mend_train,
+       link_lanes8_mend_train)
    * - lane_fifo_cdc
      - A transmit FIFO (write 2.778 ns, read 4 ns) and a receive FIFO
        (write 4 ns, read 2.778 ns) with drifting phase and traffic, about
@@ -2190,52 +2192,67 @@ looser than the specification.
        quarter within 60 ns of the last. Outputs read by one side may change
        only at that side's clock edges or in its own reset, and the words
        after each reset must be exactly those written after it
-     - passes, 0 changes between edges and 0 lost, stale or reordered words
-       (lane_fifo_cdc). It also passes at seeds 1 to 4 with the
-       synchronizer model of lane_fifo_reset_meta (``run.sh --meta``),
-       because few of its resets fall in the model's 20 ps window
+     - passes (lane_fifo_cdc)
    * - lane_fifo_reset, lane_fifo_reset_meta
-     - The same two FIFOs with about 400 resets of each side, half of them
-       placed 1 to 40 ps before a rising edge of the other clock and the
-       rest anywhere in its period, a quarter within 60 ns of the last. About
-       100 flushes come from the core side as the adapters use them (write
-       side of the transmit FIFO, read side of the receive FIFO), half of
-       them taken 1 to 40 ps before the other clock's edge. The offer rates
-       are drawn again at each reset, so most resets find the FIFO partly
-       full. A word offered by the read side must have been written, must
-       not have been popped before and must not be older than a clear the
-       read side has taken part in. An accepted word may go missing only if
-       a clear that the write side takes part in follows it. The other side
-       is given three of its edges to take part in a clear, and the
-       specification gives no timing for a flush, so a flush is given the
-       same. Neither side may accept or offer a word in its own reset, or in
-       the other side's reset from its fourth edge after the reset input
-       falls to its fourth edge after it rises. After a read side reset the
-       write side must be ready by the bound of Clocks and resets, its 22nd
-       core clock edge (transmit) or 15th lane clock edge (receive) after
-       the read side leaves its reset. A word written after a reset must be
-       popped before the next reset unless that one comes within 60 ns, and
-       at least half the resets of each side must find the FIFO partly
-       full. Outputs change only at their own side's edges.
+     - The same two FIFOs (16 entries transmit, 8 receive) with about 400
+       resets of each side drawn at random and about 100 flushes from the core
+       side as the adapters use them (write side of the transmit FIFO, read
+       side of the receive FIFO). Reset requests assert at once and release
+       through ``cll_rst_sync`` as in the link, and each is held for two to
+       seven periods of the slower clock. Half the resets and flushes are
+       placed 1 to 40 ps before a rising edge of the other clock and the rest
+       anywhere in its period, every tenth of the period must be hit, and
+       some resets come within 60 ns of the last.
+
+       A word offered by the read side must have been written, must not
+       have been popped before and must not be older than a clear the read
+       side has taken part in. An accepted word may go missing only if a
+       clear that the write side takes part in follows it. The other side
+       is given three of its edges to take part in a clear, and since the
+       specification gives no timing for a flush, a flush gets the same.
+
+       Neither side may accept or offer a word in its own reset. Clocks and
+       resets lets a side enter the other domain's reset two or three of its
+       edges after the reset input falls and leave it four or five edges
+       after that domain leaves its reset. The bench therefore also forbids
+       a word at the edges that lie in that reset under either timing, from
+       the side's fourth edge after the input falls through its fourth edge
+       after the other domain leaves reset. The check of an offer in the read
+       side's own reset starts after the first read edge, because a flop
+       whose reset net is low from time zero gets no reset edge in
+       simulation and keeps its random state until its first clock edge.
+
+       After every reset of either side the write side must be ready by the
+       bound of Clocks and resets, its 22nd core clock edge (transmit) or
+       15th lane clock edge (receive) after the reset side leaves reset. A
+       word written after each reset must then be offered at the read side
+       before the next reset, unless that one comes within 60 ns. Once the
+       write side's bound has passed with no such offer, the writer pushes
+       on every edge until one comes, so a low drawn rate cannot miss it.
+       The read side's own restart is not timed.
+
+       At least half the resets of each side must find the FIFO partly full.
+       The bench meets this by construction. A reset drawn while no more than
+       half of that side's earlier resets found the FIFO partly full is
+       placed again at the same phase, with the writer or reader at full
+       rate, until the FIFO is partly full, and more than 100 placements is
+       an error. A reset within 60 ns of the last is drawn only while more
+       than half did. Outputs may change only at their own side's edges or
+       in its own reset, at least one flush must land near
+       the other clock's edge, and at least one word must be accepted in the
+       first cycle of a restart. The FIFO's own assertions are on.
+
        lane_fifo_reset_meta builds the bench with a model of ``cll_sync``
        (``dv/unit/fifo/cll_sync_meta.sv``) in which a bit that moved within
        20 ps before an edge settles at random to its old or new value, so a
        Gray pointer can arrive torn and a bit one edge late
-     - pass at seed 1, the seed of both entries. At seeds 1 to 8
-       (lane_fifo_reset) the write side is first ready 17 to 20 core edges
-       (transmit) and 13 to 14 lane edges (receive) after a read side
-       reset, and with the model at seeds 1 to 16 (lane_fifo_reset_meta)
-       15 to 20 and 11 to 15. The model lets a first flop take an input
-       that moves in the same time step as its edge, so a synchronizer fed
-       from its own clock domain can pass a change an edge early, and its
-       restart times start lower for that reason. No run gave a bad word, a word moved in reset,
-       an output change between edges or a late restart. Two runs fail a
-       check on the stimulus (README, Known issues). At seed 2 without the
-       model, a word written after a write reset of the transmit FIFO was
-       offered for 21 read edges, and the reader, which pops in one edge of
-       four there, had not popped it when the next reset came. At seed 9
-       with the model, 199 of the transmit FIFO's 405 read resets found it
-       partly full, one short of half
+     - pass at seed 1, the seed of both entries (lane_fifo_reset,
+       lane_fifo_reset_meta). Seeds 1 to 30 pass plain and with the
+       synchronizer model (``bash dv/unit/fifo/run.sh [--meta] --bench reset
+       SEED``, outside ``make test``). In that sweep the write side was first
+       ready 15 to 22 core edges (transmit) and 11 to 15 lane edges
+       (receive) after a reset ended, so the slowest restart meets the bound
+       with no edge to spare
 
 Replay limit and null word tests
 --------------------------------
@@ -4661,14 +4678,16 @@ Formal
 same properties as concurrent SVA in Verilator (``dv/formal_sva``). A proof
 that ends with a counterexample and is listed in
 ``formal/known_failures.list`` is reported without failing the run. A proof
-error, an undecided result or a time-out always fails it. The results below
-are those of the last ``make formal`` run on this version, with the NAK copy
-queue, the quarter-interval re-NAK count and the resend filter in the RTL.
-Every proof passed. Of the nine Verilator runs six passed and the three
-reorder engine runs failed on the engine's own assertions, as listed known
-failures (see `Verilator runs`_). The run was made while the machine was
-shared with other jobs (load average 17 to 23 on 8 cores) and took 1,061 s.
-The times in parentheses are from that run.
+error, an undecided result or a time-out always fails it.
+``formal/known_failures.list`` is empty, so every proof and every Verilator
+run must pass.
+
+The times in parentheses are wall times of single runs. Most come from a
+``make formal`` run on a machine shared with other jobs (load average 17 to
+23 on 8 cores), made before this release's changes to the lane FIFO and to
+the reorder engine's NAK output. The times of async_fifo.reset_deep and
+async_fifo.meta come from runs alone with sby on this release's RTL, and
+those of the arrival tasks from the run described below the table.
 
 .. list-table::
    :header-rows: 1
@@ -4694,13 +4713,11 @@ The times in parentheses are from that run.
        two edges of either clock as the interface specification requires.
        A write reset counts as a clear from its start
      - bmc, 44
-     - pass (13 s). The first run found a reset-during-clear bug in
-       the lane FIFO, fixed by resetting both halves of the clear handshake
-       when either side is reset
+     - pass (13 s)
    * - async_fifo.reset_deep
      - As reset
      - bmc, 52
-     - pass (67 s). At 64 steps it did not finish in 900 s. Without the
+     - pass (37 s). At 64 steps it did not finish in 900 s. Without the
        reset width rule it fails at step 52 (read_clear_drops_a), with
        resets that the specification does not allow
    * - async_fifo.meta
@@ -4710,11 +4727,10 @@ The times in parentheses are from that run.
        hold, neither half sees the other pointer torn (a mix of its values
        before and after one change) or moving back
      - bmc, 52
-     - pass (75 s), run alone with sby and not yet in a ``make
-       formal`` run. The same lane FIFO with its Gray pointers reset
+     - pass (55 s). A copy of the lane FIFO whose Gray pointers are reset
        together with the clear request fails it at step 44
        (pointer_forward_r_a, the read side sees the write pointer drop to
-       zero before the request), which sets the depth
+       zero before the request), so the depth of 52 covers that case
    * - credit_mgr.main
      - Two credit managers facing each other at NUM_VC 2 and RX_VC_SLOTS 32,
        with lost and delayed credit fields and a core reset of either side.
@@ -4832,37 +4848,24 @@ The times in parentheses are from that run.
      - cover, 12
      - reached (26 s)
 
-credit_mgr.fresh_field is close to the 420 s limit on a loaded machine. In
-an earlier ``make formal`` run, with a load average of about 16, the limit
-stopped it at step 15 of 16 and that run failed. Run alone afterwards, next
-to one other proof, it passed in 293 s, and an earlier run recorded 173 s.
-Its solver time grows by about a minute with each step from step 12 on. Run
-alone at a load average of about 17 it needed 206 s of CPU time but 542 s of
-wall time, so the other stages of ``make ci`` run at a lower priority than
-the proofs. The reorder engine's order and NAK proofs then took 430 s and
-370 s of wall time under load, so the limit is now 900 s a proof. In the
-last ``make ci`` run, with two syntheses and a layout on the same machine,
-fresh_field took 354 s and the reorder proofs 217 s, 177 s and 133 s.
+Proof times depend heavily on the load of the machine. credit_mgr.fresh_field
+needs about 206 s of CPU time, and its solver time grows by about a minute
+with each step from step 12 on. Under load the reorder engine's order and NAK
+proofs have taken up to 430 s and 370 s of wall time, so every proof has a
+limit of 900 s, and the other stages of ``make ci`` run at a lower priority
+than the proofs. The engine's assertion-only counters (the cycles since each
+entry's last NAK in ``cll_rx_reorder_nak.sv`` and the flits since each first
+NAK in ``cll_rx_reorder_copy.sv``) are in the cone of the unit task only,
+because the other tasks remove the engine's assertions and with them the
+counters.
 
-The NAK copy queue and the age count made the reorder engine's proofs
-slower. In the run above, at a load average of 17 to 23, order took 286 s
-against 203 s before, nak 281 s against 174 s and unit 182 s against 130 s,
-and the slowest proof, fresh_field, took 403 s, less than half the limit. The
-engine's new assertion-only counters (the cycles since each entry's last
-NAK in ``cll_rx_reorder_nak.sv`` and the flits since each first NAK in
-``cll_rx_reorder_copy.sv``) are in the cone of the unit task only, because
-the other tasks remove the engine's assertions and with them the counters.
-The sequencer proof took 261 s against 145 s, with its larger filter record
-and the free renak_interval and width.
-
-The three arrival tasks were added after that run. Their times come from a
-run of the reorder proofs alone (``FORMAL_ONLY=rx_reorder make formal``) at
-a load average of about 16, in which order, nak, renak and unit took 104 s,
-98 s, 44 s and 68 s. They add 129 s of proof time, about a minute of
-``make formal`` at two proofs at a time. In an earlier run at a load average
-of about 22, arrive took 190 s. The two agreement checks and the covers sit
-in ``cll_rx_reorder_nak_agree.sv``, which is bound into the NAK tracker for
-these tasks and for the Verilator reorder runs. A copy is ripe only on the
+The times of the three arrival tasks come from a run of the reorder proofs
+alone (``FORMAL_ONLY=rx_reorder make formal``) on this release's RTL at a
+load average of about 16, in which order, nak, renak and unit took 104 s,
+98 s, 44 s and 68 s. The arrival tasks add 129 s of proof time, about a
+minute of ``make formal`` at two proofs at a time. The two agreement checks
+and the covers sit in ``cll_rx_reorder_nak_agree.sv``, which is bound into
+the NAK tracker for these tasks and for the Verilator reorder runs. A copy is ripe only on the
 ninth outgoing flit after its first NAK, so its own flit can arrive at step
 12 at x8 and at step 13 at x4 at the earliest. The arrive task reaches that
 case in its last step only, and arrive_x4 checks the head case alone. On
@@ -4934,21 +4937,13 @@ In the sequencer run freed_by_covering_ack_a counted 450 numbers leaving
 the window and nak_replay_bound_a 34 replays that left after at least one
 flit slot of waiting.
 
-The three reorder runs first failed on the engine's own assertions. In
-each of them ``renak_early_a`` fired (101, 151 and 132 times). We traced one
-failure at x8: a number that the re-NAK counter had made due was taken by an
-outgoing flit in the cycle of a resume, the resume made it due again at
-once, and it was NAKed again two cycles later. The specification (Re-NAK and
-replay timer, NAK order and copy) makes that second NAK a first NAK, with a
-copy and without a count in RX_RENAKS, but the engine counted it as a re-NAK
-because the re-NAK mark of the entry survived the resume. In
-rx_reorder_widths ``renak_late_a`` (1,172 times) and ``gbn_lapse_late_a``
-(414 times) fired as well, because they compared the cycles since the last
-NAK with the interval of the new width from the cycle the width changed,
-while their exemption for a change was registered a cycle later. The engine
-now clears the re-NAK marks at a resume, and the four timing checks exempt
-the cycle of the change itself. All three runs then pass (17 wrapper checks
-each, no assertion fired), and ``formal/known_failures.list`` is empty.
+The engine's own assertions are on in these runs. Its four timing checks
+(``renak_early_a``, ``renak_late_a``, ``gbn_lapse_early_a`` and
+``gbn_lapse_late_a``) hold a re-NAK from the counter and the lapse of a
+go-back-N record to the interval of the trained width. A number made due by
+a resume is a first NAK again, not a counter re-NAK, and the checks leave
+out each number until its next NAK after a change of renak_interval or
+width, the cycle of the change included.
 
 Sign-off properties
 -------------------
@@ -5573,8 +5568,9 @@ testbenches`_). m48 sends the copy of a first NAK whose NAK state was
 cleared once the same number has a new first NAK, where section NAK order
 and copy drops that copy. m50 keeps the count flag closed for the cycle after
 the ack moves or a resume, so a resend of the oldest flit in that cycle does
-not count, where section Re-NAK and replay timer counts the first resend
-after either. A second run of all five rows with
+not count. Section Re-NAK and replay timer counts the first resend after the
+ack moves, and after a resume that starts no go-back-N pass (no resend counts
+during the pass of a resume). A second run of all five rows with
 the new cases killed every one. The times below are from that run and
 include the build of the mutated copy.
 

@@ -856,8 +856,9 @@ some of them were made on the RTL before this release.
        No retrain in either run. The recovery loop is measured at the PHY
        ports (see `Recovery loop`_)
      - Re-NAK. Window full
-     - passes at seeds 1 to 5 (link_goodput, link_goodput_s2 to s5) and at
-       seeds 22 and 24 (link_soak_goodput_s22, link_soak_goodput_s24), and
+     - passes at seeds 1 to 5 (link_goodput, link_goodput_s2,
+       link_goodput_s3, link_goodput_s4, link_goodput_s5) and at seeds 22
+       and 24 (link_soak_goodput_s22, link_soak_goodput_s24), and
        at seeds 2 to 40 of ``make soak`` (see `Seed soak`_)
    * - duplex_goodput
      - The goodput stimulus and error model, judged in both directions. The
@@ -873,8 +874,9 @@ some of them were made on the RTL before this release.
      - None
      - passes at seeds 1 to 3 (link_duplex, link_duplex_s2,
        link_duplex_s3, run apart from the rest of make test) and at seeds 6,
-       22 and 24 (link_soak_duplex_goodput entries). Fails its round trip
-       check at seeds 4 and 34 of ``make soak`` (see `Seed soak`_)
+       22 and 24 (link_soak_duplex_goodput_s6, link_soak_duplex_goodput_s22,
+       link_soak_duplex_goodput_s24), and at seeds 2 to 40 of ``make soak``
+       (see `Seed soak`_)
    * - duplex_latency
      - Latency as in latency, measured at A with light traffic both ways,
        and then at A and at B with every channel backlogged both ways. Each
@@ -882,8 +884,7 @@ some of them were made on the RTL before this release.
      - None
      - passes at seeds 1 to 3 (link_duplex, link_duplex_s2,
        link_duplex_s3, run apart from the rest of make test) and at seed 4
-       (link_soak_duplex_latency_s4), which failed in the seed soak (see
-       `Seed soak`_)
+       (link_soak_duplex_latency_s4, see `Seed soak`_)
    * - lost_tail
      - Light traffic with gaps of up to 400 cycles, and one in ten new data
        flits from A lost, so that many losses are followed only by idle
@@ -1005,13 +1006,9 @@ some of them were made on the RTL before this release.
        wait for a timeout. Both sides must then be active at x4 with every
        lane locked, and the scoreboard passes after more traffic and a drain
      -
-     - passes (link_stall), run alone at seeds 1 to 3. B's last flit leaves
-       17 to 28 lane words into the gap, and the messages from before the gap
-       arrive 637 to 658 cycles after it. Before the retrain on lost deskew
-       both failed at every seed: B never retrained in stall_lane_idle, A
-       retrained on its replay limit and waited in lock, and in
-       stall_lane_both B retrained only on its own replay limit about 9,450
-       cycles after the gap, with no lock loss
+     - passes (link_stall). Run alone at seeds 1 to 3, B's last flit left
+       17 to 28 lane words into the gap, and the messages from before the
+       gap arrived 637 to 658 cycles after it
    * - stall_lane_short
      - As stall_lane_both with a gap of 2 lane words and no modeled skew,
        which the deskew buffers absorb. The lane must still run 2 words late
@@ -1147,9 +1144,7 @@ some of them were made on the RTL before this release.
        return, at x2 both ways, with one training failure at A, none at B and
        no link down
      - Partner back from a failed configure step with a lower cap
-     - passes (link_plan). Before the configure rule that follows the
-       partner's latest width byte, A and B timed out again and the link
-       came up at x1
+     - passes (link_plan)
    * - lane_loss_sweep
      - Traffic on every channel both ways, TRAIN_TIMEOUT (T below) 2000 at
        both ends and a retrain requested at B. A first retrain without a
@@ -1181,15 +1176,10 @@ some of them were made on the RTL before this release.
      - Lane lost while each side sends nothing, TS_LOCK, TS_CONFIG before
        and after its choice, TS_START and flits (each run prints both
        sides' phase at the loss)
-     - passes (link_plan), 72 runs at seed 1. Before the configure restart
-       and the retrain causes before the partner's marker (design review
-       LR2-2, LR3-2 and LR3-5), 8 of the 24 runs with 0 at A ended with A
-       active for ever and B down, which the specification then gave, and a
-       lane lost in configure cost a training failure and a step timeout.
-       Run alone, the test takes 109 s (83 s of CPU time). On the earlier
-       RTL it took 142 s in a line coverage build, where its 73 pairs leave
-       146 coverage files (23 MB). Run outside ``make test`` at seeds 2 and
-       3, all 69 runs of each passed
+     - passes (link_plan), 72 runs at seed 1. Run alone, the test takes
+       109 s (83 s of CPU time), and in a line coverage build its 73 pairs
+       leave 146 coverage files (23 MB). Run outside ``make test`` at seeds
+       2 and 3, all 69 runs of each passed
    * - lane_loss_remask
      - TRAIN_TIMEOUT 2000 at both ends and traffic on every channel. A clean
        retrain gives R. B's receive lane 3 is lost while active, and the
@@ -1209,11 +1199,11 @@ some of them were made on the RTL before this release.
        side than the two at B and one at A. A second run does the same with
        TRAIN_TIMEOUT and REPLAY_TIMEOUT 0 at A (design review LR2-2)
      - Partner back through lock with the same width byte and another mask
-     - passes (link_plan). The same test on a copy of the RTL from before
-       the configure restart fails: the link came up 3,527 cycles after the
-       loss against a bound of 2,317, only after A's no-flit-framed timeout,
-       and with A's timeouts at 0 the watchdog ended the run with A active
-       and B down. Seeds 2 and 3, run outside ``make test``, pass
+     - passes (link_plan). On a copy of the RTL without the configure
+       restart (design review LR3-3) it fails, with the link up 3,527
+       cycles after the loss against a bound of 2,317, and with A's
+       timeouts at 0 the watchdog ends the run with A active and B down.
+       Seeds 2 and 3, run outside ``make test``, pass
    * - disable_in_lock
      - TRAIN_TIMEOUT 8000 at both ends, traffic on every channel both ways,
        and a retrain requested at A. Once A's lanes carry TS_LOCK and STATUS
@@ -1252,10 +1242,7 @@ some of them were made on the RTL before this release.
      - As disable_in_lock, with the write once A's lanes carry TS_CONFIG with
        rx_ready, that is after A has chosen x4, and STATUS reads configure
      - Lane disabled in configure after the choice
-     - passes at seed 1 (link_lane_training_ready). Before the configure
-       restart on a partner marker at another width it failed at seeds 1
-       and 2, because A's configure step timed out with a training failure
-       and its cap fell to x2
+     - passes at seed 1 (link_lane_training_ready)
    * - reset_ack_withheld
      - TRAIN_TIMEOUT 8000 at both ends, traffic on every channel both ways.
        A's PHY withholds the acknowledge of lane 3 and a retrain is
@@ -1424,9 +1411,7 @@ some of them were made on the RTL before this release.
      - passes at seed 1 (link_regs_meet, run alone, 187 checks), and at
        seed 1 in the MAX_LANES 2 and 8 and NUM_VC 8 builds
        (link_lanes2_regs_meet, link_lanes8_regs_meet, link_vc8_regs_meet,
-       187 checks each). The earlier version, with lags taken from reads,
-       also passed at seeds 2 to 4 outside ``make test``, which have not
-       been run on this version
+       187 checks each)
    * - regs_top_merge
      - Two empty messages taken 1 and 2 cycles apart at A, with the log
        empty. They must be counted twice and logged once, with the TIME of
@@ -2445,12 +2430,12 @@ for 2,000 core cycles, because no field can then still be on its way.
        channel (see `Flit rate`_), so the rate check fails there and the test
        has no entry in that build
      - passes in the default build and at NUM_VC 8 (link_tx_audit,
-       link_tx_audit_vc8), also at seeds 2 to 6 of the default build, and at
-       NUM_VC 2 and seed 1 (link_tx_audit_vc2_block) since a word with no
-       kept slot stopped holding back a flit. Fails at NUM_VC 2 and seeds 4
-       and 7 (link_tx_audit_vc2_block_s4 and _s7, known failures): 220 of
-       3,473 flits are short at seed 4 with both channels open, while both
-       wait for credit (see credit_loop). Seed 6 passes
+       link_tx_audit_vc8), also at seeds 2 to 6 of the default build outside
+       ``make test``, and at NUM_VC 2 and seed 1 (link_tx_audit_vc2_block).
+       Fails at NUM_VC 2 and seeds 4 and 7 (link_tx_audit_vc2_block_s4 and
+       link_tx_audit_vc2_block_s7, known failures). At seed 4, 220 of 3,473
+       flits are short with both channels open, while both wait for credit
+       (see credit_loop). Seed 6 passes
    * - credit_loop
      - Every channel of A offers whole words in every cycle. Each slot is
        timed at A's slave port, A's PHY transmit port, B's PHY receive port,
@@ -2590,8 +2575,8 @@ Contention table that stay inside the receiver are left out here.
    * - SM-8
      - Core and lane reset of one side together
      - Clocks and resets
-     - not tested (the training bench's reset sweep overlaps both resets
-       but accepts a retrain as well as a restart)
+     - regs_audit_resets (core and lane reset of A together, judged as a
+       core reset)
    * - SM-9
      - Lane reset or lane loss in the cycle the first start column is
        written
@@ -2604,17 +2589,19 @@ Contention table that stay inside the receiver are left out here.
    * - SM-11
      - phy_rst_req_o during a core or lane reset
      - Clocks and resets
-     - not tested
+     - regs_audit_reset_request, with a request pending when each reset
+       asserts. phy_reset_core_reset checks the handshake after a core reset
+       in detect
    * - SM-12
      - lane_disable written in detect, lock or configure, alone or with a
        lane reset
      - Lane loss during training
      - Training bench disable_in_training (training, training_lanes2,
        training_lanes8) writes it alone in lock and in configure. At the top,
-       disable_in_lock and disable_in_configure (before the choice) pass,
-       and disable_in_configure_ready (after the choice) fails, a known
-       failure. A write in detect and a write that meets a lane reset are not
-       tested
+       disable_in_lock, disable_in_configure and disable_in_configure_ready
+       write it in lock and in configure before and after the choice, and
+       disable_each_step in detect as well. A write that meets a lane reset
+       is not tested
    * - SM-13
      - retrain_req and a retrain cause of the link itself, or several
        causes, in one cycle
@@ -2840,67 +2827,48 @@ as for reorder_overflow) and link_lanes2_recovery (MAX_LANES 2, all but
 lost_nak_x2, because x2 is the full width there, so lost_nak_x1 loses one
 lane).
 
-The table gives seed 1 in both entries, each run alone, first on the RTL
-before the loss recovery change (RENAK_INTERVAL 512, no copy and no filter)
-and then on the RTL with it (RENAK_INTERVAL 200). Figures are at x4 and, after
-the slash, at x2 in link_lanes2_recovery. The reference loop was 972 ns at x4
-and 964 ns at x2, and the least round trip 402 ns in both.
+The table gives seed 1 in both entries, each run alone with RENAK_INTERVAL at
+its reset value of 200, on the RTL of the release that added the NAK copy and
+the resend filter. Figures are at x4 and, after the slash, at x2 in
+link_lanes2_recovery. The reference loop was 972 ns at x4 and 964 ns at x2,
+and the least round trip 402 ns in both. On that RTL without the copy and the
+filter every case fails, most with no copy sent and a loss to freeing ack of
+up to 3,580 ns.
 
 .. list-table::
    :header-rows: 1
-   :widths: 20 36 44
+   :widths: 24 76
 
    * - Case
-     - Before the change
-     - With the change
+     - Result
    * - copy_filtered
-     - Fails, no copy
      - Passes. Copy 9 flits after the first, 2 copies of X, 980 ns. The copy
        reached A 7.2 cycles after the resend left A's port
    * - lost_first_nak
-     - Fails. No copy (the next NAK came 326 / 158 flits later), re-NAK 939
-       / 910 cycles after the first NAK, loss to freeing ack 3,580 / 3,492 ns
-       against 1,090 / 1,178 ns
      - Passes. Copy 9 flits after the first, 1,052 / 1,108 ns
    * - lost_copy
-     - Fails, no copy
      - Passes, 980 / 964 ns
    * - lost_both
-     - Fails. No copy, re-NAK 939 / 910 cycles, 3,580 / 3,492 ns against
-       2,948 / 3,072 ns
      - Passes. Re-NAK 233.3 / 224.6 cycles after the copy (allowed 207 to
        279 / 215 to 292), 1,700 / 1,732 ns
    * - resend_lost_again
-     - Fails, no copy. The renewal came first, through a resend of the NAK
-       front
      - Passes. Re-NAK 233.3 / 224.6 cycles after the copy, then a renewal,
        4 copies of X as the NAKs ask, 1,700 / 1,732 ns
    * - burst_naks_lost
-     - Fails (24 checks). No copies, re-NAKs 939 / 910 cycles, 3,580 /
-       3,492 ns
      - Passes. Every copy 9 flits after its first NAK, 1,060 to 1,068 /
        1,124 ns against 1,090 / 1,178 ns
    * - burst_naks_lost_overflow
-     - Fails (16 checks). No copies, recovered by the go-back-N of the
-       overflow in 1,212 / 1,460 ns
      - Passes. Copies 9 flits after their first NAKs, 3 copies of each flit
        (the go-back-N adds one), 1,060 to 1,068 / 1,124 ns
    * - lost_nak_x2
-     - Fails. Next NAK 148 flits later, re-NAK 852 cycles, 3,360 ns against
-       1,206 ns
      - Passes, 1,136 ns (reference 992 ns)
    * - lost_nak_x1
-     - Fails. Next NAK 49 / 58 flits later, 2,684 / 2,924 ns against 1,522 /
-       1,474 ns
      - Passes, 1,404 / 1,356 ns (reference 1,116 / 1,068 ns)
    * - renewal_not_filtered
-     - Fails, no copies
      - Passes. Renewal 24.5 / 30.2 cycles after the resend of X+1 reached B,
        answered by a third copy of X, 1,516 / 1,508 ns against 1,538 / 1,546
        ns
    * - renak_not_filtered
-     - Fails. No copy, a re-NAK 1,025 cycles after the NAK before it, and a
-       replay timeout
      - Passes. Re-NAKs 233.3 and 262.1 / 224.6 and 247.7 cycles after the
        NAK before them and a renewal, each answered by a resend, 2,724 /
        2,660 ns
@@ -2918,9 +2886,8 @@ errors, and reset_lane_a, which retrains the link under traffic. Each of them
 ends with the scoreboard drain and the wire and reset checks. The unequal pair
 also runs reorder_overflow. A is the sender and B the receiver there, so A's
 128-flit window meets B's 32-flit reorder buffer. link_depth32 also runs
-credit_start at RX_VC_SLOTS 32, which is newer than the figures below (all 32
-of its checks pass, and the entry took 173 s with a rebuild of its harness
-on the loaded machine).
+credit_start at RX_VC_SLOTS 32. The table gives each entry's result and wall
+time at seed 1 in a ``make test`` run of the release that added it.
 
 .. list-table::
    :header-rows: 1
@@ -2928,7 +2895,7 @@ on the loaded machine).
 
    * - make test entry
      - Build
-     - Last run (seed 1)
+     - Result (seed 1)
      - Wall time
    * - link_lanes2
      - MAX_LANES 2, trained at x2
@@ -3026,80 +2993,48 @@ on the loaded machine).
      - 26 s of CPU time
    * - link_vc2_regs, link_vc8_regs, link_depth256_regs
      - NUM_VC 2, NUM_VC 8, REPLAY_DEPTH and REORDER_DEPTH 256
-     - passes (regs_top), after the harness fixes below
+     - passes (regs_top)
      - 35 s, 96 s and 56 s of CPU time
 
-The wall times are those of the last full ``make test`` run, which runs
-several entries at once. Each includes building the entry's harness or
-waiting for another entry to finish it, so it is an upper figure for the
-tests alone. Runs of these builds at seeds 2 and 3 were made outside ``make
-test`` on an earlier version of the design and have not been repeated.
+``make test`` runs several entries at once, so each wall time includes
+building the entry's harness or waiting for another entry to finish it, and
+is an upper figure for the tests alone. Where the table gives CPU time, the
+entry's tests were run one at a time with ``dv/tb/run.sh`` on a loaded
+machine, where wall times meant little. The entries from link_lanes8_replay
+on reuse the harness builds of the entries above them, except the two gbn
+entries, which add a build with REORDER_DEPTH 32 at both ends. The gbn
+tests also pass in the unequal pair of link_gbn (B alone at REPLAY_DEPTH and
+REORDER_DEPTH 32), but that pair needs two model builds and took 851 s at
+MAX_LANES 8, so the entries use one build.
 
-The six entries from link_lanes8_replay on are newer than that run. Their
-times come from ``make test`` runs with only new entries in the list, two at
-a time, from an empty build folder, on a machine loaded 11 to 15 on 8 cores.
-In a full run four of them share their harness builds with link_lanes8 and
-link_lanes2, and only the two gbn entries add a build. Each of their tests
-was also run alone at seed 2 with the same result. The gbn tests and
-reorder_overflow passed at seeds 1 and 2 in the pair of link_gbn as well (B
-alone at REPLAY_DEPTH 32 and REORDER_DEPTH 32). That pair needs two model
-builds, and its entry took 851 s at MAX_LANES 8, so the entries use one
-build with REORDER_DEPTH 32 at both ends instead.
+Outside ``make test``, at seed 1, reorder_overflow, gbn_resend_lost,
+gbn_nak_lost, gbn_nak_lost_timer, errors and regs_top_reorder also passed at
+NUM_VC 2 and 8 with REORDER_DEPTH 32 at both ends, and at REPLAY_DEPTH 256
+against REORDER_DEPTH 32. lost_tail, reset_core_b, reset_lane_b,
+lane_corrupt, lane_corrupt_stall, first_cycle_core_a, first_cycle_lane_b,
+reversal, training_payload, latency and rate passed in the NUM_VC 2 and 8 and
+REPLAY_DEPTH 256 builds, and fill and goodput at NUM_VC 8 and REPLAY_DEPTH
+256 (98.93% and 99.02% of error-free). These take a harness build each and
+were run on the RTL of an earlier release.
 
-The nine entries from link_vc2_replay on are newer again. They reuse the
-harness builds of link_vc2, link_vc8, link_depth32, link_depth256,
-link_lanes2 and link_lanes8, so they add no build. Their tests were run one
-at a time with ``dv/tb/run.sh`` at seed 1 on a machine loaded 15 to 19 on 8
-cores, where wall times meant little, so the table gives the CPU time of
-each entry's tests instead (the most of any seed where a test ran at more
-than one). In the four replay entries of the NUM_VC and depth builds every
-test also passed at seeds 2, 3 and 4, and every test but window_wrap at
-seed 5. The regs entries ran at seed 1 only. regs_top also passed at seed 1
-at REPLAY_DEPTH 32 and at MAX_LANES 2 and 8, outside ``make test``, and after
-the last fix below in the default build, with fill, regs_top_reorder and
-regs_top_down. At seed 1
-reorder_overflow, gbn_resend_lost, gbn_nak_lost, gbn_nak_lost_timer, errors
-and regs_top_reorder also passed at NUM_VC 2 and 8 with REORDER_DEPTH 32 at
-both ends, and at REPLAY_DEPTH 256 against REORDER_DEPTH 32 (regs_top_reorder
-there after the fix below). Those take a harness build each and are not in
-``make test``. lost_tail, reset_core_b, reset_lane_b, lane_corrupt,
-lane_corrupt_stall, first_cycle_core_a, first_cycle_lane_b, reversal,
-training_payload, latency and rate passed at seed 1 in the NUM_VC 2 and 8
-and REPLAY_DEPTH 256 builds too, and fill and goodput at NUM_VC 8 and
-REPLAY_DEPTH 256 (98.93% and 99.02% of error-free).
+Several expectations of the harness depend on the build, and each is taken
+from the build or the trained width:
 
-Running the tests in these builds showed seven faults of the harness, now
-fixed. In each the design did what the specification asks:
-
-- fill judged the flit rate against 8 ns flit times at every width, so at x2
-  it read 50% where every flit time carried a new data flit. It now takes the
-  flit time of the trained width.
-- The register tests expected the reset value of DEPTH with REPLAY_DEPTH 128
-  and RX_VC_SLOTS 512, so at REPLAY_DEPTH 256 they expected 0x20008080 where
-  the register read 0x20008100. The value now comes from the build.
-- regs_top sent its three 320-byte messages on channel 2, which does not
-  exist at NUM_VC 2, so the harness wrote past its channel arrays and B's
-  channel 0 carried them. They now go on the last channel there.
-- regs_top expected B's error log to hold every truncation of a partner
-  restart. At NUM_VC 8 eight messages were cut, so the log filled and
-  flagged its overflow, as the register map specifies. The check now allows
-  that when the entries can pass eight.
-- The errors that the register tests write into flits in flight were not
-  counted as failed flits by the wire monitor's NAK check. At REPLAY_DEPTH
-  256, in the replay limit phase, B NAKed A's next number after the harness
-  had damaged copies of A's oldest flit, and the check flagged it as a NAK
-  with no failed flit behind it. They now count like the channel model's
+- fill takes the flit time of the trained width.
+- The reset value of DEPTH comes from REPLAY_DEPTH and RX_VC_SLOTS.
+- regs_top sends its three 320-byte messages on the last channel where
+  channel 2 does not exist (NUM_VC 2).
+- regs_top allows B's error log to overflow when the truncations of a
+  partner restart can pass eight entries (NUM_VC 8).
+- The errors that the register tests write into flits in flight count as
+  failed flits for the wire monitor's NAK check, like the channel model's
   errors.
-- regs_top bounded B's transmit fresh discards by A's last ack on the wire
-  when A's core reset began. A flit already in A's lane FIFOs can still
-  leave in the first lane cycles of the reset, and at NUM_VC 2 one did, 2 ns
-  in, with an ack one higher, so B discarded 36 flits against a bound of 37.
-  The bound now takes the ack of such a flit.
-- The replay timer phase of regs_top counted every data flit with the lost
-  flit's number as a copy of it. At x8 the numbers wrap within the phase,
-  so a new flit 31 counted as a third copy, and the phase expected two
-  replay timeouts where A had resent the flit once and counted one. New
-  flits of the number no longer count.
+- regs_top bounds B's transmit fresh discards by the ack of the last flit
+  that leaves A's lane FIFOs, which can be one sent in the first lane cycles
+  of A's core reset.
+- The replay timer phase of regs_top counts only resends of the lost flit
+  as its copies, not new flits that reuse its number after a wrap (MAX_LANES
+  8).
 
 Some tests need more than a build can give, and fail there for that reason
 alone. They stay out of the entries:
@@ -3170,8 +3105,7 @@ of the same time holds half or twice as many flits. window_wrap, lost_flit_run
 and retrain_stored therefore take their flit counts from the trained width
 and from the least round trip that the harness measures at A in the same run,
 as their rows give, and each check prints its bound with the figures it came
-from. Their earlier fixed counts (16 idle flits, a run from 101 to 140 and 20
-flits held) were set for x4 and failed at x2 with 9, 35 and 17. The three
+from. The three
 tests were run alone with ``dv/tb/run.sh`` in the lanes2, default and lanes8
 builds, at seeds 1 and 2, and all passed.
 
@@ -3179,8 +3113,7 @@ At x8 the replay of flit 100 leaves after A's window has filled, so
 lost_flit_run stores REPLAY_DEPTH - 1 flits there. The sources of
 retrain_stored do not keep the packer busy at x8, and A sends idle flits
 between the new ones. Its bound therefore leaves out the idle flits of the
-span, and at x4 seed 2 one idle flit after the lock loss puts the bound at 19,
-one below the earlier fixed 20.
+span, and at x4 seed 2 one idle flit after the lock loss puts the bound at 19.
 
 .. list-table::
    :header-rows: 1
@@ -3235,26 +3168,11 @@ In the unequal pair nothing is lost or repeated. In reorder_overflow B sent 2
 flits with nak_gbn set after the one lost flit, and A counted 2 go-back-N
 NAKs, never reached its replay limit and did not retrain.
 link_reorder_overflow, with both ends at REORDER_DEPTH 32, gave the same
-counts. The errors figures that follow are from the entry's command run alone
-at seed 1, after the test gained its NAK bound. In the correctable-error
-phase A replayed 1,061 of 20,834 flits. B's 32-flit reorder buffer is shorter
-than the 57 flits in flight over the least round trip (451.5 ns), so that
-direction is held to the go-back-N cost, and the phase passes with a bound of
-2,417 (31 selective NAKs, at most 30 timer expiries, and 18 go-back-N NAKs at
-128 flits each). The check that fails is the NAK bound at B. Six numbers were
-NAKed more often than the re-NAK rules allow, one of them selectively 27
-times in 432 ns against a bound of 2, because B renews the NAK of a missing
-number on nearly every copy of a go-back-N pass. A stayed within the bound
-(35 numbers, each NAKed once). The errors test alone at seeds 2 and 3 fails
-the same check, with 2 and 6 numbers over the bound, and passes its
-correctable-error phase (377 of 20,834 flits replayed against 877, and 463 of
-20,835 against 1,112). Neither side reached its replay limit and the
-link did not retrain. Before the replay count took at most one resend per re-NAK
-interval, A reached its limit twice and B once, because B NAKed its missing
-flit on nearly every outgoing flit while A's go-back-N passed (see `Known
-issues and weaknesses`_). The uncorrectable phase passed (B counted 35
-uncorrectable flits against 17 damaged on purpose). The errors test logs each side's replay limit
-and retrain counters. The case is listed in ``dv/known_failures.list``.
+counts. In the errors test of the unequal pair, B's 32-flit reorder buffer is
+shorter than the 57 flits in flight over the least round trip (451.5 ns), so
+that direction is held to the go-back-N cost, and the NAKs of every number at
+both ends are held to the re-NAK bounds. The errors test logs each side's
+replay limit and retrain counters.
 
 Tests at x2 and x1
 ------------------
@@ -3327,14 +3245,10 @@ with Q = 59 at the reset value of RENAK_INTERVAL.
        of X, may come between) and at least 32 of them, X acked, no retrain,
        the NAK bound of every number and the scoreboard
 
-The x1 case of burst_naks_lost_overflow was tried first as the reorder
-overflow case and dropped, because at x1 it does not overflow a 32-flit
-reorder buffer. At seed 1 its reorder overflow check failed with no overflow
-counted, while its other 57 checks passed. A loss took 608 ns to its first
-resend in the reference losses, and the copy of the first NAK adds nine flit
-times of 32 ns, so A sends only about 28 flits after the first lost flit
-before its resend. width_gbn_x1 loses the resends too, which holds the gap
-open until B overflows.
+width_gbn_x1 loses the resends of X as well, because at x1 a single lost
+flit does not overflow a 32-flit reorder buffer. A loss takes about 608 ns to
+its first resend there, and the copy of the first NAK adds nine flit times of
+32 ns, so A sends only about 28 flits after the lost flit before its resend.
 
 At x1 a renewal may reach the sender inside the resend filter window of a
 resend of its number that left after the resend that caused the renewal, and
@@ -3349,45 +3263,20 @@ resend (measured on the first NAK of the flit in the same case) as possibly
 after its issue. A NAK followed by an excused renewal may be answered after
 the renewal has arrived.
 
-Two runs met the case before the checks allowed it, and failed them.
-width_renak_x1 at MAX_LANES 2 and seed 1 failed the answered check. The
-first NAK of the flit left B 100.6 core cycles after the loss, its resend
-(lost) left A at 207.3, that failed flit made B NAK its front, and the resend
-of that number (334) reached B at 488.0. The re-NAK after the copy brought a
-second resend from A at 587.5, and the renewal caused by 334 reached A 4.3
-cycles after it and was dropped. width_resend_lost_again_x1 and
-width_renak_x1 in the default build at seed 3 failed the copy count, and the
-latter also the answered check. The re-NAK left B at 466.7 and reached A at
-552.9, the resend of 316 reached B at 476.8, and the renewal left B on the
-next outgoing flit (478.3) and reached A at 564.4, 11.6 cycles before the
-resend for the re-NAK appeared at A's port (576.0, 23.1 cycles after the
-re-NAK arrived, as the first NAK's resend did). One resend answered both.
-In every case the next re-NAK followed inside the bounds of the interval and
-the flit was recovered with no timer replay and no retrain.
+A renewal can also leave B on the outgoing flit right after a re-NAK of the
+same number. It then reaches the sender a flit time after the re-NAK, when
+the resend for the re-NAK has been issued, and the filter drops it at any
+width. The interface specification (Resend filter) does not describe this
+case and says that at x2 to x8 a renewal arrives after the window and costs
+one more resend. Nothing is lost, because one resend answers both NAKs. The
+x1 checks excuse it, and at x2 to x8 the recovery checks still expect the
+renewal to be answered, which fails link_lanes2_recovery_renak_s2 (see
+`Known issues and weaknesses`_).
 
-The second run shows a case that the interface specification does not
-describe. A renewal can leave B on the outgoing flit right after a re-NAK of
-the same number, and it then reaches the sender a flit time after the
-re-NAK, when the resend for the re-NAK has been issued. The filter drops it
-at any width, while the specification (Resend filter) says that at x2 to x8
-a renewal arrives after the window and costs one more resend. Nothing is
-lost, because one resend answers both NAKs. The case was seen only at x1,
-and at x2 to x8 the recovery checks still expect the renewal to be answered.
-
-The entries run at seed 1 in ``make test``. The figures below are from each
-entry's command run alone on this version, and are not yet from a full
-``make test`` run. Each entry took 5 to 51 s of wall time with its harness
-up to date. The excuse applies at x1 only. Of the cases that share the
-recovery code, renak_not_filtered, renewal_not_filtered and lost_nak_x1
-passed at seed 1 on the final version, lost_nak_x1 at MAX_LANES 2 on the
-version before its last change, and the whole of link_recovery and
-link_lanes2_recovery on the version before the turnaround allowance. Outside ``make test``, every width
-case also passed at seeds 2 and 3. width_resend_lost_again_x1 and
-width_renak_x1 ran on the final version, the other recovery cases on the
-version before its last change (the wait of a NAK behind an excused
-renewal, which only those two use), and width_traffic and width_gbn_x1 on
-the version before the recovery checks changed, which left their code as it
-is.
+The entries run at seed 1 in ``make test``. The figures below come from each
+entry's command run alone at seed 1 on the RTL of the previous release, and
+each entry took 5 to 51 s of wall time with its harness up to date. Outside
+``make test``, every width case also passed at seeds 2 and 3 on that RTL.
 
 .. list-table::
    :header-rows: 1
@@ -3395,7 +3284,7 @@ is.
 
    * - make test entry
      - Build
-     - Last run (seed 1)
+     - Result (seed 1)
    * - link_width_traffic
      - default
      - Both cases pass (45 checks each). Channel delays 135.2 ns and 138.5
@@ -3435,10 +3324,8 @@ is.
 
 To show that each check can fail, copies of the test files were given wrong
 expectations or wrong stimulus, built in a folder of their own and run at
-seed 1, in two rounds. These are deliberate test bugs, and none of them is in
-the repository. The first round ran on the version of ``tests_width.cpp``
-before the error-free run checked for no NAK, when it held that run to the
-NAK bound instead.
+seed 1. These are deliberate test bugs, and none of them is in the
+repository.
 
 .. list-table::
    :header-rows: 1
@@ -3483,11 +3370,10 @@ NAK bound instead.
    * - The harness NAK bound starts from 1 selective NAK instead of 3
      - NAK bound fails at both ends of both errored runs (every number gets
        its first NAK and the copy)
-   * - The first version of width_traffic ran its errored phase on the link
-       of the error-free one, where the channel model's share counts from
-       the start of the run
+   * - width_traffic runs its errored phase on the link of the error-free
+       one, where the channel model's share counts from the start of the run
      - uncorrectable share fails at x1 (2.09% and 2.15% of the window's
-       flits). The errored run now has a link of its own
+       flits)
 
 The width cap and width kept checks were not given a wrong run. The drain,
 the scoreboard and the wire monitor are the harness's own checks, shared with
@@ -3812,7 +3698,10 @@ Measurements
 ============
 
 Each target is measured at x4 by the test named. The required figures are
-those of the specification.
+those of the specification. The results of the table come from the ``make
+ci`` run during this release that `CI and sign-off targets`_ describes, which
+came before its last RTL changes, and the other figures of this section from
+the runs they name.
 
 .. list-table::
    :header-rows: 1
@@ -3832,8 +3721,8 @@ those of the specification.
      - at least 97%
      - goodput (make test, link_goodput and link_goodput_s2 to
        link_goodput_s5)
-     - 98.97%, 98.98%, 98.59%, 98.94% and 99.00% at seeds 1 to 5, all
-       passing
+     - 98.90%, 98.91%, 98.81%, 98.79% and 99.00% at seeds 1 to 5, every
+       errored run's least round trip 401.2 to 403.3 ns
    * - Corrupted messages over 200,000 flits with random and burst symbol
        errors at the FEC testbench
      - zero
@@ -3845,7 +3734,7 @@ those of the specification.
        message word
      - at most 12
      - latency (make test, link)
-     - 12 at most, mean 9.02, over 2,512 flits across clock phases
+     - 12 at most, mean 9.01, over 2,545 flits across clock phases
 
 The latency test also runs at MAX_LANES 8 in link_lanes8_rate, where the
 figure is printed as a MEASURED line and not judged, because the target is
@@ -3863,8 +3752,9 @@ the partner flit that acks it. At one channel delay the two least round trips
 differ by up to about 15 ns, because each holds the lane skew of its own outward
 direction and the partner's ack turnaround. The shorter one is therefore set
 to 400 to 408 ns, and the other direction is judged over a longer loop. Both
-runs of each seed settled on the same delays. Each entry took 42 to 50 s of
-wall time with the harness already built.
+runs of each seed settled on the same delays. The table gives the three
+entries run alone on the RTL of an earlier release, where each took 42 to
+50 s of wall time with the harness already built.
 
 .. list-table::
    :header-rows: 1
@@ -3933,11 +3823,6 @@ replace the top-level ones.
 fill_half offers about 6.8 slots a cycle against 7 of capacity, so it has
 little margin above the target.
 
-Before the shortened recovery loop (see Review of the shortened recovery loop
-in the design review), the goodput test gave 98.17%, 96.74%, 94.59%, 96.29%
-and 98.84% at seeds 1 to 5 in ``make test`` (link_goodput and
-link_goodput_s2 to link_goodput_s5), below the target at seeds 2 to 4.
-
 Flit rate
 ---------
 
@@ -3966,9 +3851,6 @@ x4) and 12 core cycles each for the receive path to the sequencer and the
 transmit path up to the flit mux, which the specification does not bound. The
 bound is 114.7 ns at x2 (MAX_LANES 2), 98.7 ns at x4 and 94.7 ns at x8.
 
-The bound was 142.7 ns, 118.7 ns and 114.7 ns while the test still counted
-the queue as 7 lane words and 3 flits (5 at MAX_LANES 8), the queue before
-the recovery loop was shortened, which the specification no longer allows.
 At x2 and x4 the window is never full, so the bound does not matter, and at
 x8 the measured delay (54.8 ns over the default channel) stays under it.
 
@@ -4118,9 +4000,9 @@ each ack and NAK.
 The combined turnaround line of each end (ack or NAK) merges the first two.
 An end NAKs on the failed flit itself (see NAK of a failed flit in the
 interface specification), so its first-NAK turnaround does not include the
-rest of the error burst. The last full ``make test`` run (link_goodput and
-link_goodput_s2 to link_goodput_s5) gave these means, with the range in
-parentheses:
+rest of the error burst. A full ``make test`` run of an earlier release
+(link_goodput and link_goodput_s2 to link_goodput_s5) gave these means, with
+the range in parentheses:
 
 .. list-table::
    :header-rows: 1
@@ -4181,26 +4063,15 @@ The random top-level tests of the default build were also run at seeds that
 the channel, error and skew models of the test unchanged. ``make soak`` runs
 these sweeps, with goodput and duplex_goodput at seeds 2 to 40, outside CI
 from ``dv/soak.list``, and its expected failures are listed in
-``dv/soak_known_failures.list``. On the design with the NAK copy and the
-resend filter, goodput and duplex_goodput at seeds 1 to 40 gave 97.90% to
-99.22% and 97.77% to 99.18%, and seven runs failed only their round trip
-check, because the receiver stayed on its store path after the first
-recovery (see Traced goodput misses in the architecture document). With the
-pass skid of the reorder engine the 78 goodput and duplex_goodput entries of
-``dv/soak.list`` (seeds 2 to 40) all pass, run as a list through
-``scripts/test.sh`` three at a time: goodput 97.89% to 99.23% with every
-errored run's least round trip at 401.2 to 405.8 ns, and duplex_goodput
-97.77% to 99.19% in each direction.
+``dv/soak_known_failures.list``, which is empty.
 
-The whole list then ran on the RTL with the fixes of the loss recovery RTL
-review (RR-1 to RR-4 in the design review), but before the copy queue came
-to drop every dead entry ahead of its first live one and a pending go-back-N
-NAK came to be dropped at resume. It ran through ``scripts/test.sh`` with
-the settings of ``make soak``, three entries at a time, the sweeps not run
-before first, and took 2,450 s. Every one of the 397 entries passed, with
-every scoreboard, wire, reset and assertion check, and
-``dv/soak_known_failures.list`` stays empty. The same list on the RTL
-before the review fixes also passed 397 of 397 in 3,201 s.
+The whole list last ran on the RTL of the previous release, before its last
+two reorder engine changes (a dead copy-queue entry dropped at once, a
+pending go-back-N NAK dropped at resume), so none of this release's RTL
+changes has been through the soak. It ran through ``scripts/test.sh`` with
+the settings of ``make soak``, three entries at a time, and took 2,450 s.
+Every one of the 397 entries passed, with every scoreboard, wire, reset and
+assertion check.
 
 .. list-table::
    :header-rows: 1
@@ -4238,107 +4109,12 @@ before the review fixes also passed 397 of 397 in 3,201 s.
 
 The latency targets have no margin at these seeds, since about four in ten
 reach exactly 12 cycles, and each seed ran once per RTL, which shows no
-flaky run but cannot rule one out. The table below and the rest of this
-section are from the soak of an earlier design. Two runs went at a
-time, and the wall times below are those of one run with the harness already
-built, except the first reorder_overflow run, which took 145 s because it
-built the REORDER_DEPTH 32 harness.
+flaky run but cannot rule one out.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 26 18 26 30
-
-   * - Test
-     - Seeds
-     - Failing seeds
-     - Wall time of one run (s)
-   * - errors
-     - 2 to 40
-     - none
-     - 15 to 40
-   * - goodput
-     - 6 to 40
-     - 22, 24
-     - 23 to 97
-   * - duplex_goodput
-     - 4 to 34
-     - 6, 16, 20, 22, 24, 28
-     - 42 to 81
-   * - duplex_latency
-     - 4 to 34
-     - 4
-     - 14 to 40
-   * - latency
-     - 2 to 30
-     - none
-     - 8 to 15
-   * - reorder_overflow
-     - 2 to 40
-     - none
-     - 1 to 4
-   * - lane_loss, lane_fail_replay
-     - 2 to 40
-     - none
-     - 6 to 17
-   * - reset_core_a, reset_lane_a, reset_core_a_blocked
-     - 2 to 40
-     - none
-     - 4 to 16
-   * - lane_loss_sweep
-     - 2 to 26
-     - none
-     - 77 to 167
-   * - degrade, retrain_stored
-     - 2 to 40
-     - none
-     - 5 to 38
-   * - credit_corrupt, wrap_replay, replay_timer
-     - 2 to 40
-     - none
-     - 2 to 26
-
-Every failing seed was run again and failed with the same figures. The six
-that pass on the release RTL keep an entry of their own in ``make test``
-(link_soak_goodput_s22 and so on), and duplex_goodput at seeds 16, 20 and 28
-run in ``make soak`` alone. No run lost, repeated or corrupted a
-message, and every scoreboard, wire, reset and assertion check passed in all
-of them. The failures are the goodput and latency targets.
-
-Goodput over the soak ranged from 96.44% to 99.19% in goodput and from 95.29%
-to 99.22% in duplex_goodput. The eight misses have one cause, which we traced
-on the wire in goodput at seeds 22 and 24 and duplex_goodput at seeds 6, 16,
-20 and 28. Take goodput at seed 22. A's flits 627 to 633 are lost in one burst,
-and B NAKs them on seven flits in a row, but the last three of those fall in
-an eight-flit burst of corrupted B flits. The resends of 627 to 630 each
-arrive as B's E, so they renew no NAK, and 631 to 633 wait for the re-NAK
-counter. It NAKs them again 2.55 us after their first NAK, within the one to
-two intervals of 512 cycles that the interface specification allowed before
-the loss recovery change (Protocol, Re-NAK and replay timer). A's 128-flit
-window is full about 1 us after the loss, so A sends idle flits for the rest of the wait, and one such
-wait in the 60,000-cycle window costs about 1.5% of goodput. At seed 24 the
-first NAK of 74 is lost alone, and its renewal at the resend of 75 is lost in
-a burst, so 74 waits for the counter as well. In the duplex runs at seeds 6,
-16, 20 and 28 the waits were 2.46 us, 2.73 us, 2.68 us and 2.42 us. At seeds
-16, 20 and 28 the direction that missed (A to B, A to B and B to A) has the
-longer loop of its run, with a least round trip of 437.7 ns, 420.8 ns and
-422.4 ns. duplex_goodput at seeds 22 and 24
-settled on the same channel delays as goodput at those seeds and repeats the
-same runs from A to B. Every re-NAK we traced came within two intervals of
-the last NAK sent, so the design follows the specification in these runs,
-and the misses come from the re-NAK wait at the default RENAK_INTERVAL of
-512 of that RTL against a window that covers about 1 us.
-
-duplex_latency at seed 4 measured 13 core cycles at A under light traffic on
-one flit of 2,511 (2,492 took 9 and 18 took 11). That flit, B's 831, was the
-third flit of channel 3 within 24 ns, after 828 and 830, and the first word
-of its message waited behind seven words of two earlier messages of that
-channel at the master port. Every flit above 9 cycles in that run showed its
-first word one cycle after the previous message of its channel left the
-port, so the extra cycles are queuing at the port, which takes at most four
-slots a cycle. The wait is two cycles longer than the seven port cycles
-alone would give, which fits the unpacker's RAM path of 4 cycles against 2
-for pass-through (unpacker bench), but we have not traced it. The latency
-test itself gave at most 12 cycles at seeds 2 to 30.
+The six link_soak entries of ``make test`` (goodput at seeds 22 and 24,
+duplex_goodput at seeds 6, 22 and 24, and duplex_latency at seed 4) are
+seeds at which earlier designs missed the goodput or latency target in the
+soak, so that CI runs them as well.
 
 Coverage
 ========
@@ -6042,16 +5818,11 @@ Known issues and weaknesses
 ===========================
 
 ``dv/mutants/survivors.list`` and ``dv/soak_known_failures.list`` are
-empty, and ``dv/known_failures.list`` holds link_tx_audit_vc2_block_s4
-(short flits under backlog at NUM_VC 2, below) and
+empty, and ``dv/known_failures.list`` holds link_tx_audit_vc2_block_s4 and
+link_tx_audit_vc2_block_s7 (short flits under backlog at NUM_VC 2, below) and
 link_lanes2_recovery_renak_s2 (a renewal filtered behind a re-NAK at x2,
-below). link_mix_s7 left it when the
-harness credit rule came to take a step of 128 units as a step forward. link_goodput_s4 and the seven
-soak entries that failed their round trip check left them with the pass
-skid of the reorder engine, and link_lane_training_ready with the configure
-restart on a partner marker at another width. The six link_soak entries
-that stay in ``make test`` failed in the soak and pass on the release RTL
-and on that design. The rows below are known from the runs above or from
+below). The six link_soak entries of ``make test`` are seeds that once failed
+in the seed soak. The rows below are known from the runs above or from
 reading the code.
 
 .. list-table::
@@ -6060,25 +5831,6 @@ reading the code.
 
    * - Issue
      - Reason and status
-   * - Acks left a flit time later after the first recovery
-     - In the errored goodput and duplex_goodput runs of seeds 1 to 40 the
-       acks left one flit time later than in the error-free run from the
-       first recovery on, because every flit E found the release of E-1
-       under way and was stored rather than passed. Goodput at seeds 4, 8,
-       18, 21 and 31 and duplex_goodput at seeds 4 and 34 failed their round
-       trip check. The reorder engine now passes flit E behind the release
-       of E-1 through a skid, and all of those runs pass. Closed
-   * - The goodput target was missed at some seeds before the NAK copy
-     - goodput missed 97% at seeds 1, 22 and 24 and duplex_goodput at seeds
-       6, 16, 20, 22, 24 and 28, because first NAKs lost in a burst of
-       corrupted flits waited 2 to 2.7 us for the re-NAK while the window
-       stood full (see `Seed soak`_). On the design with the NAK copy and the
-       resend filter every one of them reaches 97%
-   * - The receive latency reaches 13 cycles at x4 behind port queuing
-     - duplex_latency at seed 4 measured 13 core cycles on one flit whose
-       message waited behind seven words of two earlier messages of its
-       channel at the master port (see `Seed soak`_). It passes on the
-       release RTL and on the design with the NAK copy
    * - The go-back-N cost bound of the errors test is loose
      - Where a receiver is shorter than the flits in flight over one round
        trip, each go-back-N NAK that it sends allows the sender's whole
@@ -6108,8 +5860,9 @@ reading the code.
        renewal arrives after the window, which leaves out a re-NAK from the
        counter just ahead of the renewal. Either the case and that sentence
        allow this or the receiver should not renew a number that it NAKed
-       within the window. The RTL before the NAK output matched arriving
-       flits on their seq gives the same result. Listed in
+       within the window. Nothing is lost, because one resend answers both
+       NAKs. At x1 the same case was seen in width_resend_lost_again_x1 and
+       width_renak_x1 at seed 3, where the checks excuse it. Listed in
        ``dv/known_failures.list`` (link_lanes2_recovery_renak_s2). Open
    * - null_word_wait leaves a cycle without a word
      - The harness source offers its next word in the step that takes the
@@ -6132,7 +5885,8 @@ reading the code.
        round trip no port waits and every flit is full at seeds 1 to 7. The
        rule needs the qualifier "while no port of its channel waits for
        credit", and the test should judge fill only there. Listed in
-       ``dv/known_failures.list`` (link_tx_audit_vc2_block_s4 and _s7). Open
+       ``dv/known_failures.list`` (link_tx_audit_vc2_block_s4 and
+       link_tx_audit_vc2_block_s7). Open
    * - The lane audit leaves some lane rules unjudged
      - The PHY model drops its reset acknowledge with the request, so the
        rule that a new request waits for the last acknowledge to fall is not
@@ -6167,14 +5921,6 @@ reading the code.
        port times, so a renewal that the design dropped for another reason
        at that moment would pass too. The re-NAK interval and loss-to-ack
        checks of the same case still apply. Open
-   * - A renewal right after a re-NAK of its number is filtered at any width
-     - A renewal can leave the receiver on the flit after a re-NAK of the
-       same number, and the resend filter then drops it because the re-NAK's
-       resend has just been issued. The interface specification (Resend
-       filter) says that at x2 to x8 a renewal arrives after the window and
-       costs one more resend, which does not hold here. Nothing is lost. Seen
-       at x1 only (width_resend_lost_again_x1 and width_renak_x1 at seed 3),
-       and the x2 to x8 recovery checks would fail on it. Open
    * - lane_loss_sweep covers one retrain at one seed
      - The moments are those of one retrain requested at B, at seed 1 with
        its lane skew and clock phases, 12 lane cycles apart away from the
@@ -6185,13 +5931,6 @@ reading the code.
        set at A only, never at a side that loses a lane, and lane_disable is
        not used. The phase of each side at a loss is read from what it
        sends, which lags its state by a few cycles
-   * - NAK renewal during a go-back-N (link_gbn, link_unequal)
-     - Closed. Before the renewal was taken once per number, gbn_resend_lost
-       counted 35 selective NAKs of X on B's wire in 1,344 ns against a
-       bound of 2, and the errors test in link_unequal found six numbers over
-       the bound at seed 1. With it, X gets 2 selective NAKs and every case
-       passes at seeds 1 to 3 (runs of the three cases and errors outside
-       ``make test`` for seeds 2 and 3)
    * - The one renewal can be spent early in a pass (design review NS-3)
      - In a go-back-N pass the copy after the one that shows a number
        missing renews its NAK a few cycles after the first NAK, before any
@@ -6243,16 +5982,19 @@ reading the code.
        properties hold for the first 12 cycles from reset, the NAK properties
        for 10 and the engine's own assertions for 8 (see `Formal`_)
    * - The protocol model is cut down
-     - It sends three data items, and its lane that fails every forward
-       flit comes only before any other loss, to finish within five minutes
-       (see `Protocol model`_). It has no training, no lane widths and no
-       timer values, so the configure re-choice is not model-checked, and it
-       cannot show that the replay count interval keeps a go-back-N from
-       using up the replay limit
+     - It sends three data items, has a one-entry sender NAK FIFO and copy
+       queue and one feedback flit in flight, and its lane that fails every
+       forward flit comes only before any other loss, to finish within five
+       minutes (see `Protocol model`_). It has no training, no lane widths
+       and no timer values, so the configure re-choice is not model-checked,
+       it cannot show that the replay count interval keeps a go-back-N from
+       using up the replay limit, and a resend filter that drops every
+       selective NAK still passes it
    * - The longest proofs depend on the machine's load
-     - credit_mgr.fresh_field took 354 s in the last ``make ci`` run, and an
-       earlier 420 s limit stopped it at step 15 of 16 on a more loaded
-       machine. The limit is now 900 s a proof (see `Formal`_). Open
+     - Under load credit_mgr.fresh_field has taken up to 403 s and the
+       reorder engine's order proof up to 430 s, against a limit of 900 s a
+       proof (see `Formal`_). A more loaded machine could still reach the
+       limit, which fails the run. Open
    * - Ack behind the window after a retrain reached only at MAX_LANES 2
        with REORDER_DEPTH 256
      - B's ack after resume lags its advertised E only while B is still
@@ -6269,12 +6011,12 @@ reading the code.
        while the re-NAK can follow the copy of the first NAK after I + 1
        cycles (I is 218 cycles at x2 at the default RENAK_INTERVAL of 200),
        about 750 ns after the first NAK. With only the first copy and the
-       first replay lost, the replay for that re-NAK arrived at B before the
-       window was full, and at seed 1 A reached 117 outstanding flits and
-       the case failed. Every replay of the target sent before the window is
-       full is therefore lost at every width. At x4 and x8 the window fills
-       before the first re-NAK's replay leaves, so the loss pattern there is
-       the one the case had before
+       first replay lost, the replay for that re-NAK would reach B before
+       the window is full (A reaches only 117 outstanding flits at seed 1).
+       Every replay of the target sent before the window is full is
+       therefore lost at every width. At x4 and x8 the window fills before
+       the first re-NAK's replay leaves, so there the extra losses change
+       nothing
    * - window_wrap runs at REPLAY_DEPTH 128 only
      - It runs at MAX_LANES 2, 4 and 8 with 128-flit buffers. It fills the
        window with full flits under backlog. At REPLAY_DEPTH 256
@@ -6332,11 +6074,11 @@ reading the code.
        12 (see `Measurements`_)
    * - Timing and layout are not closed everywhere
      - Every unit synthesized alone at MAX_LANES 8 meets both clocks before
-       placement. ``make pnr`` has laid out eight units and two parts of
-       the transmit lane adapter. The
-       Synthesis and layout README gives the figures and the units not yet
-       run. Open
-   * - Mutation rows are 24 control and 22 data
+       placement. ``make pnr`` has not passed on every unit, and the full
+       default build misses setup at 360 MHz before placement. The
+       synthesis and layout README gives the figures, the misses and the
+       units not yet run. Open
+   * - Mutation rows are 29 control and 23 data
      - The requirement is half in control logic. The per-unit draw rounds an
        odd share toward control, and the draw script sorts lines by keyword,
        so m41, a line of the control fill's CRC, counts as control because
@@ -6363,7 +6105,7 @@ reading the code.
        edges is missed. The lane FIFOs are still emptied, so end A stopped
        sending (its transmit lane adapter waits for a flush) and its receiver
        lost flit framing, and nothing retrained in that bench, whose decode
-       stand-in has no CRC. The interface specification now requires every
+       stand-in has no CRC. The interface specification requires every
        reset to be held for two cycles of the slower clock (8 ns), so such a
        pulse is outside the specification, and a reset synchronizer with
        asynchronous assertion on the core side would remove the hazard. The
@@ -6407,21 +6149,6 @@ reading the code.
        errors, credit_corrupt, rate, degrade, credit_start, lane_loss_sweep,
        reset_core_a_blocked and regs_top at seed 1, so the bound is reached
        in those tests
-   * - The credit rule took a step of exactly 128 units as a step back
-     - The harness credit rule treated a credit field that moved by 128 units
-       (512 slots) since the last field of its channel as having moved back,
-       and its limit ignores such a step. The specification allows the step,
-       because the available credit may be anywhere from 0 to 512 slots. mix
-       at seed 7 reaches it (entry link_mix_s7, listed in
-       ``dv/known_failures.list``). B's channel 1 port was stalled when a
-       lane loss started a retrain and resumed during the 12,600 cycles of
-       training. B's first channel 1 field after the retrain was 128 units on
-       (165 to 37 modulo 256), which fits a full buffer drained during the
-       retrain, and the run stopped on the port rule. On a copy of the harness whose rule and limit take a step
-       of 128 as a step forward, seed 7 passes every check, with no receive
-       buffer overflow and no word accepted beyond credit. The rule and the
-       limit now take a step of up to 128 units as a step forward, and
-       link_mix_s7 passes through ``scripts/test.sh``. Fixed
    * - The mixed stress test keeps its link events apart
      - mix runs its lane losses, RETRAIN episodes and the core reset one
        after another, and overlaps only a second RETRAIN write within 300
@@ -6445,26 +6172,11 @@ and the longest proofs start first. ``make test`` starts its entries in the
 order of ``dv/tests.order``, and the Verilator builds go through ccache, with
 the cache in ``build/ccache``.
 
-Its last run, on a clean clone of this release with an empty HOME on an
-eight-core machine that ran two unit layouts beside it, passed in 2,019 s
-(33 min 39 s). ``make lint`` found every shipped build clean under Verilator
-and slang, ``make elab`` found no latch, loop, undriven or multiply driven
-net, ``make formal`` passed its 20 proof tasks and 9 Verilator runs, ``make
-test`` passed 144 of its 145 entries with link_tx_audit_vc2_block_s4 failing
-as listed (link_recovery 853 s, the longest entry), ``make coverage`` gave
-98.72% of lines and branches and 43 of 43 cover points, and ``make mutants``
-killed 47 rows and counted m10, m16 and m32 as proved equivalent. The
-previous release's last run, with 124 entries, passed in 1,669 s (27 min
-49 s). The one before it, with 92 entries and nothing else running,
-passed in 1,576 s (26 min 16 s), and the one before it, beside a layout and a
-seed soak, took 3,075 s (51 min 15 s), because the baseline of
-link_regs_renak passed the mutant limit of 900 s, which is now 1,800 s. Earlier runs: 3,212 s and 2,857 s beside a layout,
-3,237 s beside a layout and two syntheses, 1,900 s on a machine laying out
-three units, and 2,558 s beside a synthesis, two layouts and a netlist
-simulation. The run
-before the stages were put side by side took 2,181 s with lint and elab about
-1.5 minutes, ``make test COVERAGE=1`` about 15 minutes, ``make formal`` about
-6.5 minutes and ``make mutants`` about 13.5 minutes.
+``make ci`` aims at half an hour. A run on a clean clone during this
+release, before its last RTL changes and test entries, took 2,019 s (33 min 39 s)
+with 145 test entries on an eight-core machine that ran two unit layouts
+beside it, past that aim. link_recovery (853 s) is its longest entry. The
+tree as delivered has more entries, and its own CI run gives the time.
 
 Harness builds are most of the cost of ``make test``. It builds the harness
 ten times: the default build, shared by every default-build link entry, the
@@ -6472,9 +6184,9 @@ REORDER_DEPTH 32 build of link_reorder_overflow, the six other shipped builds
 (each shared by the entries of that build), the unequal pair, which builds
 two models, and the MAX_LANES 2 build with REPLAY_DEPTH and REORDER_DEPTH 256
 of link_lanes2_d256. That last build took 4 to 5 minutes at ``-j 2`` on the
-loaded machine and is not part of the 1,377 s below. In the last full
-``make test`` run the seven build entries took 1,377 s of wall time between
-them, with several entries running at once (the README lists the builds). In ``make ci``
+loaded machine and is not part of the 1,377 s below. In a full ``make
+test`` run of an earlier release the seven build entries took 1,377 s of
+wall time between them, with several entries running at once (the README lists the builds). In ``make ci``
 the default build and its REORDER_DEPTH 32 variant are line coverage builds
 and the others carry the cover points (see `Coverage`_).
 
@@ -6509,7 +6221,7 @@ and the others carry the cover points (see `Coverage`_).
        Verilator. A bounded proof states its depth
      - CI
    * - make mutants
-     - 46 one-line RTL faults drawn across the units, about half in
+     - 52 one-line RTL faults drawn across the units, about half in
        control logic, each applied to a copy and run against the test named
        in its row.
        These are deliberate test bugs and not part of the product

@@ -4167,9 +4167,10 @@ point fails the report.
 Results
 -------
 
-The figures below come from ``make coverage`` in one run of ``bash
-.ci/run`` on a clean clone of the release, after ``make test COVERAGE=1`` in
-the same run. Every link entry of ``dv/tests.list`` counts. Lines and
+The figures below come from ``make coverage`` in the run of ``bash .ci/run``
+during this release that `CI and sign-off targets`_ describes, after ``make
+test COVERAGE=1`` in the same run. That run came before this release's last
+RTL changes and test entries. Every link entry of ``dv/tests.list`` counts. Lines and
 branches come from the default build and its REORDER_DEPTH 32 variant, and
 cover points from every build. The report counts 417 passing test runs of the
 link entries, with the failing runs of the listed known failure left out.
@@ -4210,9 +4211,8 @@ The files with the lowest figures were:
 The table gives every cover point with its hits summed over both instances
 and all counted tests, and the tests that hit it. A test named without an
 entry ran in the default build. The hits come from a coverage run of the 25
-link entries on the release RTL before link_plan and link_lanes2_d256 were
-added, except the ack behind the window after resume, whose hits come from
-the CI run above. ``make coverage`` prints the counts of its own run.
+link entries of an earlier release, except the ack behind the window after
+resume, whose hits come from the CI run above. ``make coverage`` prints the counts of its own run.
 
 .. list-table::
    :header-rows: 1
@@ -4399,7 +4399,7 @@ the CI run above. ``make coverage`` prints the counts of its own run.
      - 14
      - the lane reset and first_cycle_lane tests in every build
 
-The properties added with this version cover these points as follows. A stale
+Some points need a word on what they count. A stale
 replay is a good data flit whose number is 1 to 512 behind the receiver's E,
 which the reorder engine must drop as old. Many tests make one (see the
 table), but window_wrap does not. The ack behind the window is an ack 1 to
@@ -4426,11 +4426,11 @@ is empty.
 Cost
 ----
 
-The run above took 1,569 s of wall time for the 25 link entries, two entries
-at a time, on a machine shared with other jobs (load average 7 to 13 on 8
-cores). Its two line coverage builds took 433 s and 442 s. The cost of line
-coverage was measured on the version before the release RTL, in a run of the
-same 25 entries that took 3,110 s at a load average of 14 to 17. That run
+The coverage run of the 25 link entries of an earlier release took 1,569 s of
+wall time, two entries at a time, on a machine shared with other jobs (load
+average 7 to 13 on 8 cores). Its two line coverage builds took 433 s and
+442 s. The cost of line coverage was measured on an earlier RTL, in a run of
+the same 25 entries that took 3,110 s at a load average of 14 to 17. That run
 made two line coverage builds, the default top in 582 s and its
 REORDER_DEPTH 32 variant in 620 s, and seven builds with cover points only,
 which took 202 s to 409 s each. To compare, the entries link,
@@ -4936,12 +4936,12 @@ wraps with slots outstanding, a field is dropped and each side restarts at
 least once. Two deliberately broken copies of the credit manager, one adding a
 credit unit to each received limit and one keeping the old limit across a
 partner restart, each failed ``credit_within_space_a`` in the Verilator run.
-The first run of main_512 found that ``field_monotonic_a`` was too strict at
-RX_VC_SLOTS 512. A field can lead the previous one by exactly 512 slots once
-the sender has used all its credit and the receiver has then freed its whole
-buffer, so the bound is now RX_VC_SLOTS.
+``field_monotonic_a`` lets a field lead the previous one by up to
+RX_VC_SLOTS, because at RX_VC_SLOTS 512 a field can lead by exactly 512 slots
+once the sender has used all its credit and the receiver has then freed its
+whole buffer.
 
-The reorder engine no longer reacts to a flush, because the decode section
+The reorder engine does not react to a flush, because the decode section
 finishes any flit it has started to emit. Its assertion
 ``passed_flit_whole_a`` checks that every beat of a passed flit reaches the
 unpacker and that no other flit starts before its last beat. The sequencer
@@ -5195,14 +5195,20 @@ that backs it.
 Results
 -------
 
-We judged the ten new rows first, with
-``MUTANT_JOBS=2 VERILATOR_JOBS=1 JOBS=1 bash scripts/mutants.sh run
-build/mutants m31 m32 m33 m34 m35 m36 m37 m38 m39 m40`` (19 minutes). Rows
-m35 to m40 were killed and m31, m32 and m34 survived. That run also reported
-m33 killed, but it read the training bench while the new training word check
-below was already in the working tree. Judged alone against the bench as
-committed, m33 survived, so the run left four survivors. Three of them got new
-bench checks, written from the specification.
+``make mutants`` judges every row of the table against its test. In the
+``make ci`` run during this release (see `CI and sign-off targets`_) it
+killed 47 of the 50 rows the table then held and counted m10, m16 and m32 as
+proved equivalent (see `Proofs of the unkilled rows`_). No row is waived and
+``dv/mutants/survivors.list`` is empty. That run came before this release's
+last RTL changes (the sequencer's count during a resume pass, the lane
+FIFO's pointer reset delay and the reorder engine's NAK output match) and
+before rows m53 and m54 were drawn, so ``make mutants`` on the delivered tree
+is the result that counts.
+
+Survivors of earlier draws got new checks written from the specification.
+The packer bench case arbitration_order was added for m01, startup_fresh for
+m03, the training configure timeout for m11, tx_seq flit_events for m15 and
+reorder nak_order_top_entry for m17, and these:
 
 .. list-table::
    :header-rows: 1
@@ -5216,13 +5222,13 @@ bench checks, written from the specification.
        forward
      - With the default two flit buffers a channel the one-bit pointer
        reaches the same buffer either way, so the fault is equivalent there.
-       The architecture allows two or more buffers, so the packer bench now
+       The architecture allows two or more buffers, so the packer bench
        also runs at BUFFERS 4, where the ring order breaks and 37 of its
        checks fail on the mutant
    * - m33
      - The training word check is built with OR where XOR belongs
      - Both ends share the wrong code, so training still succeeds. The
-       training bench now checks every training word on the wire against its
+       training bench checks every training word on the wire against its
        own CRC-32 of bytes 0 to 27, as the interface specification defines
        the check (`Training word`), and every word fails it on the mutant
    * - m34
@@ -5234,120 +5240,13 @@ bench checks, written from the specification.
        an end sends 12 lane words in the 32 lane cycles after each retrain
        and after down, and 20 after down on the mutant
 
-m32 still survives. It keeps the transmit lane adapter from marking a flit
-torn when a column finds a lane FIFO in reset or in a clear, so the rest of
-the flit would be written once the FIFO takes words again, where it should be
-dropped until the flush. Apart from the clear that a flush starts, only a
-reset of either side holds a lane FIFO, and a core reset clears the torn flag
-as well. The core sees a lane reset through a
-two-flop synchronizer as a retrain cause, so the flush comes about three core
-cycles after a lane reset begins, while the FIFO stays held for the reset, its
-release and the clear handshake. The flush therefore always drops the rest of
-the flit first, and the fault shows only for a lane reset shorter than one
-core clock period, which the synchronizer can miss. A probe in the training
-bench (not in the suite) reset the lane domain of end A from the edge after a
-core rising edge to the next edge of A's clocks, under traffic at x4. Neither
-version retrained. The unchanged RTL stopped sending from A, because the torn
-flag waits for a flush that never comes, while the mutant went on sending and
-B received every flit after a one-flit gap. eqy compares the module alone,
-where the flush is a free input and the two versions differ. At that point
-m10 and m16 held both waivers, so m32 was listed with its reason in
-``dv/mutants/survivors.list``, which ``make mutants`` reads as it reads
-``dv/known_failures.list`` for tests: a listed survivor is reported on every
-run without failing it, an unlisted survivor fails the run, and a listed row
-that is killed is reported so that the list can be cut. m32 has since been
-proved equivalent under the specification's rules and m10 as well, and m16
-took its place in the list (see `Proofs of the unkilled rows`_).
-
-The whole table was then judged with ``MUTANT_JOBS=2 VERILATOR_JOBS=1 JOBS=1
-make mutants``. 37 rows were killed, m10 and m16 were waived and m32
-survived, so the target failed (before m32 was listed as a known survivor).
-
-.. list-table::
-   :header-rows: 1
-   :widths: 50 50
-
-   * - Result (make mutants)
-     - Rows
-   * - killed
-     - 37 (m01 to m09, m11 to m15, m17 to m31, m33 to m40)
-   * - waived
-     - 2 (m10, m16)
-   * - survived
-     - 1 (m32)
-   * - does not build or line gone
-     - 0
-
-The release RTL was merged after that run. It changes cll_ltssm (the
-configure rule), cll_tx_seq (resend counting), cll_lane_destripe (an
-unsigned lane index) and cll_pkg, and brings the configure race cases into
-the training bench. We judged the 15 rows of the training, aligner and tx_seq
-tests again with ``MUTANT_JOBS=2 VERILATOR_JOBS=1 JOBS=1 bash
-scripts/mutants.sh run build/mutants_merged m06 m07 m08 m09 m10 m11 m12 m13
-m14 m15 m16 m32 m33 m34 m35``. Every row kept its verdict except m34, but
-that run showed the nearest-line rule picking the wrong one of several equal
-lines. For m34 it took the flush of the retrain branch six lines above the
-drawn line, and that fault survived, so dropping the flush when lock fails
-above x1 is not caught by the training bench. For m10 it took the reset
-branch instead of the flush branch. The script now ranks equal lines as they
-were at the draw, and with it ``bash scripts/mutants.sh run
-build/mutants_merged2 m10 m34`` killed m34 at its drawn line and waived m10.
-
-The whole table was then judged once more on the merged tree with
-``MUTANT_JOBS=2 VERILATOR_JOBS=1 JOBS=1 make mutants``, with the same result:
-37 rows killed, m10 and m16 waived and m32 survived. That run took 2,088 s,
-409 s of it for the baselines, and the times of its rows add up to 3,175 s.
-
-m10 and m16 change a reset value that is rewritten before it is read under
-every input the design produces. Each rule they rely on is checked by a bench
-assertion (stream_opens_with_first_a and resume_after_idle_a), which was shown
-to fire on a deliberately broken copy. Earlier survivors got the bench cases packer arbitration_order (m01),
-packer startup_fresh (m03), training configure timeout (m11), tx_seq
-flit_events (m15) and reorder nak_order_top_entry (m17).
-
-The loss recovery change (the NAK copy queue, the age count and the resend
-filter) and the link training split changed the reorder engine, the
-sequencer, link training and the registers. Their 14 rows were judged again
-with ``MUTANT_JOBS=1 VERILATOR_JOBS=2 nice -n 10 bash scripts/mutants.sh run
-build-formal/mutants m11 m12 m13 m14 m15 m16 m17 m18 m23 m24 m33 m34 m35
-m36`` (about 29 minutes next to the proofs). The regs, reorder and training
-baselines passed. The tx_seq baseline failed, in its case
-replay_limit_spacing alone, whose expected values predate the replay count
-interval that the specification now gives, so the four tx_seq rows were not
-judged and the script counted them as survivors.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
-   * - Result
-     - Rows
-   * - killed
-     - 10 (m11, m12 and m34 by training checks, m13 by the link training
-       assertion ``resume_enters_active_a``, m33 by the training word CRC
-       check, m17 by reorder renak_order_wrap, m18 by ``due_and_naked_a``,
-       m36 by ``released_in_order_a``, m23 and m24 by register checks)
-   * - not judged, tx_seq baseline fails
-     - 4 (m14, m15, m16, m35)
-
-The other 31 rows were not run again on this version.
-
-The five rows of the fourth draw were judged with ``MUTANT_JOBS=1 nice -n
-10 bash scripts/mutants.sh run DIR m47 m48 m49 m50 m51``. The first run
-killed m47, m49 and m51, and m48 and m50 survived. Neither survivor was
-killed by the stronger entries that run the same bench (reorder_d32_l4,
-reorder_d32_l8, reorder_d256_l2, reorder_review_renewal and
-reorder_review_degrade for m48, tx_seq_l8 for m50), nor m48 by
-link_recovery. Both break a rule of the interface specification, so each
-got a bench case, copy_of_cleared_nak and count_after_clear (see `Unit
-testbenches`_). m48 sends the copy of a first NAK whose NAK state was
-cleared once the same number has a new first NAK, where section NAK order
-and copy drops that copy. m50 keeps the count flag closed for the cycle after
-the ack moves or a resume, so a resend of the oldest flit in that cycle does
-not count. Section Re-NAK and replay timer counts the first resend after the
-ack moves, and after a resume that starts no go-back-N pass (no resend counts
-during the pass of a resume). A second run of all five rows with
-the new cases killed every one. The times below are from that run and
+The rows m47 to m51 of the fourth draw were killed by the tests below, m48
+and m50 only once the bench cases copy_of_cleared_nak and count_after_clear
+were added for them (see `Unit testbenches`_). m50 keeps the count flag
+closed for the cycle after the ack moves or a resume, so a resend of the
+oldest flit in that cycle does not count. Section Re-NAK and replay timer
+counts the first resend after the ack moves, and after a resume that starts
+no go-back-N pass (no resend counts during the pass of a resume). The times
 include the build of the mutated copy.
 
 .. list-table::
@@ -5366,12 +5265,6 @@ include the build of the mutated copy.
      - A first NAK is queued only when the queue is full
      - reorder_review_arrival
      - killed, no copy ripe on flit 9 (16 s)
-   * - m48
-     - cll_rx_reorder_copy.sv:112
-     - data
-     - A retired copy comes back to life when the queue shifts
-     - reorder
-     - killed by ``copy_spacing_a`` in copy_of_cleared_nak (48 s)
    * - m49
      - cll_rx_reorder_nak.sv:163
      - control
@@ -5395,32 +5288,75 @@ include the build of the mutated copy.
 
 The assertions stop a bench at their first failure. m51 is caught by the
 sequencer's own assertion in the first filter case, so the bench's filter
-checks did not get to judge it. For m48 we also ran the mutated reorder bench
-with assertion errors allowed to continue, and copy_of_cleared_nak then
-failed on its own check with four NAKs of 12.
+checks do not get to judge it.
 
-The copy queue then changed to offer its first live entry and drop every
-dead one ahead of it in one cycle (design review, Review of the loss recovery
-RTL), and m48's line is gone. The same draw on the new file (`d rx_reorder
-60 20261221 reorder rtl/cll_rx_reorder_copy.sv` on a copy of the table
-without m47 to m51) put line 97 first among the data lines of the piece.
-m48 was a data row and m47 still stands on its line, so line 97 replaces m48
-as m52 (``head_live = 1'b1`` to ``1'b0`` at cll_rx_reorder_copy.sv:97, no copy
-is ever offered, judged by reorder). m47, m49 and m52 were run on the new RTL
-with ``bash scripts/mutants.sh run DIR m47 m49 m52``.
+m48 left the table when the copy queue came to drop every dead entry ahead
+of its first live one in one cycle and its line was removed. The same draw on
+the new file (`d rx_reorder 60 20261221 reorder rtl/cll_rx_reorder_copy.sv`
+on a copy of the table without m47 to m51) put line 97 first among the data
+lines of the piece, so line 97 is m52 (``head_live = 1'b1`` to ``1'b0`` at
+cll_rx_reorder_copy.sv:97, no copy is ever offered, judged by reorder).
 
-m53 and m54 were judged with ``MUTANT_JOBS=1 VERILATOR_JOBS=2 bash
-scripts/mutants.sh run DIR m53 m54`` (88 s with both baselines). Both were
-killed by the bench's own checks, not by an assertion, in the same-cycle
-case and in every phase of the paced case of their group. On m53 the NAK of
-the arriving number (1 in the same-cycle case, 3 in the paced one) leaves in
-the cycle its flit arrives, and on m54 the copy of 1 leaves in the cycle flit
-1 arrives. The control cases, which move the arrival
-one cycle, passed on both mutants. On a copy of ``rtl/`` with either compare
-replaced by a constant 0 instead, the same two cases of its group failed at
-MAX_LANES 8, 4 and 2, and the renewal group passed with the copy compare
-gone, because there the arriving flit is not the copy's number and the
-renewal withholds the copy.
+m53 and m54 change the NAK tracker's compares of an arriving flit's number
+with the head and with the copy. Both were killed by the review bench's own
+checks (``MUTANT_JOBS=1 VERILATOR_JOBS=2 bash scripts/mutants.sh run DIR m53
+m54``, 88 s with both baselines), in the same-cycle case and in every phase
+of the paced case of their group. On m53 the NAK of the arriving number
+leaves in the cycle its flit arrives, and on m54 the copy of 1 leaves in the
+cycle flit 1 arrives. The control cases, which move the arrival one cycle,
+pass on both mutants.
+
+The rows m41 to m46 of the third draw were killed as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 44 36 12
+
+   * - Row
+     - Fault
+     - Caught by
+     - Build and run
+   * - m41
+     - The CRC correction for the feedback fields ORs the fields with the
+       matrix column instead of masking them, so every flit fails CRC
+     - link_regs_renak, link not up after 300,000 core cycles
+     - 472 s
+   * - m42
+     - A pending NAK is popped in every cycle instead of with the last beat
+       that carries it, and the queue is popped when it is empty
+     - link_regs_renak, ``pop_needs_valid_a`` in cll_rx_reorder_nak
+     - 389 s
+   * - m43
+     - The deskew buffer's read register is marked free whenever the capture
+       register is empty, taken or not
+     - aligner, ``count_matches_stages_a`` in cll_rx_deskew
+     - 20 s
+   * - m44
+     - The read register is marked full in nearly every cycle, whether or
+       not a word was read into it
+     - aligner, ``head_held_when_stored_a`` in cll_rx_deskew
+     - 17 s
+   * - m45
+     - The de-striper stores a lane's word from every column but its own.
+       At x4 a beat is one column and takes its words straight from the
+       input, so only x2 and x1 show it
+     - aligner, 24 beat checks at x2 and x1
+     - 21 s
+   * - m46
+     - The read side of a lane FIFO leaves a pending clear set after each
+       clear, so the next flush clears again without end
+     - training, 29 checks, the link never returns after a retrain
+     - 57 s
+
+Each control fill row rebuilds the whole link harness, because the change
+sits inside ``cll_link``, and ccache saves little there. m36 and m40 change
+bookkeeping that exists only for assertions (inside ``ifndef SYNTHESIS``),
+and an assertion of the same module kills each of them. The candidate list
+does not skip such lines.
+
+``make mutants`` runs four jobs at a time with two compile jobs for each
+bench build. The two link rows are the longest and come last in the table,
+so they can end up on the critical path of the stage.
 
 Proofs of the unkilled rows
 ---------------------------
@@ -5528,110 +5464,19 @@ torn flag set in the original at step 36 and one set after the lane reset
 request was released at step 39 (5.7 minutes), so the assumptions leave the
 fault reachable.
 
-With these, m10 and m32 are proved equivalent and listed in
-``dv/mutants/proved.list``, and m16 is the one waiver in
-``dv/mutants/waived.list``. ``make mutants`` counts a row on the proved list
-only when ``formal/mutant_<id>`` holds its proof, and ``make formal`` runs
-that proof, so a failing proof fails CI. ``MUTANT_JOBS=2 VERILATOR_JOBS=1 bash
-scripts/mutants.sh run build/mutants_final m06 m07 m08 m10 m11 m12 m13 m16
-m32 m33 m34`` judged the rows of the three benches involved again after these
-changes. The training, aligner and tx_seq baselines passed, m06, m07, m08,
-m11, m12, m13, m33 and m34 were killed, and m10, m16 and m32 survived. The
-other rows were not run again. The proofs are SymbiYosys miters, not runs of
-eqy or mcy, because both mutants are equivalent only under the
-specification's rules, which an equivalence check without assumptions cannot
-take.
+m10, m16 and m32 are listed in ``dv/mutants/proved.list``, and
+``dv/mutants/waived.list`` holds no row. ``make mutants`` counts a row on the
+proved list only when ``formal/mutant_<id>`` holds its proof, and ``make
+formal`` runs that proof, so a failing proof fails CI. The proofs are
+SymbiYosys miters, not runs of eqy or mcy, because the mutants are equivalent
+only under the specification's rules, which an equivalence check without
+assumptions cannot take.
 
-m16 was proved later with ``mutant_m16`` and moved from the waiver list to
-``dv/mutants/proved.list``, so ``dv/mutants/waived.list`` now holds no row.
-The earlier miter of the sequencer took 350 s, most of it in Yosys on the
-two full-width replay RAMs. With the payload cut and the narrowed RAM, the
-four tasks took 142 s in all when run one at a time with
-``FORMAL_JOBS=1 FORMAL_ONLY=mutant_m16 bash scripts/formal.sh``. A run of
-the same miter at REPLAY_DEPTH 128, the default, outside ``make formal``
-also passed by k-induction of length 2, in 232 s next to one other proof,
-which is too long to add to ``make formal``. Afterwards
-``MUTANT_JOBS=1 VERILATOR_JOBS=2 bash scripts/mutants.sh run
-build/mutants_m16 m10 m16 m32`` judged those three rows again. The aligner,
-training and tx_seq baselines passed, and all three rows survived and were
-counted as proved equivalent (480 s). The other rows were not run again.
-
-Two of the new rows, m36 and m40, change bookkeeping that exists only for
-assertions (inside ``ifndef SYNTHESIS``), and an assertion of the same module
-kills each of them. The candidate list does not skip such lines.
-
-The first full run took 3,213 s of wall time on a machine shared with other
-jobs. The eight baselines took 560 s, running two at a time, and the rows the
-rest. The
-times of the 40 rows add up to 5,050 s, from 19 s (tx_seq) to 357 s
-(unpacker). CI runs ``make mutants`` with its defaults, four jobs at a time
-and two compile jobs for each bench build, which we could not run here. At
-four jobs we expected roughly half the row time, about 25 to 30 minutes in
-all. In the CI run before the stages were put side by side, ``make mutants``
-took about 13.5 minutes on an otherwise idle machine (see `CI and sign-off targets`_).
-
-The six rows of the third draw were judged alone with ``OBJCACHE=ccache
-CCACHE_DIR=build/ccache MUTANT_JOBS=2 VERILATOR_JOBS=2 nice -n 10 bash
-scripts/mutants.sh run build/mutants_new m41 m42 m43 m44 m45 m46``. The
-aligner, training and link_regs_renak baselines passed and every row was
-killed by a check of its test.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 8 44 36 12
-
-   * - Row
-     - Fault
-     - Caught by
-     - Build and run
-   * - m41
-     - The CRC correction for the feedback fields ORs the fields with the
-       matrix column instead of masking them, so every flit fails CRC
-     - link_regs_renak, link not up after 300,000 core cycles
-     - 472 s
-   * - m42
-     - A pending NAK is popped in every cycle instead of with the last beat
-       that carries it, and the queue is popped when it is empty
-     - link_regs_renak, ``pop_needs_valid_a`` in cll_rx_reorder_nak
-     - 389 s
-   * - m43
-     - The deskew buffer's read register is marked free whenever the capture
-       register is empty, taken or not
-     - aligner, ``count_matches_stages_a`` in cll_rx_deskew
-     - 20 s
-   * - m44
-     - The read register is marked full in nearly every cycle, whether or
-       not a word was read into it
-     - aligner, ``head_held_when_stored_a`` in cll_rx_deskew
-     - 17 s
-   * - m45
-     - The de-striper stores a lane's word from every column but its own.
-       At x4 a beat is one column and takes its words straight from the
-       input, so only x2 and x1 show it
-     - aligner, 24 beat checks at x2 and x1
-     - 21 s
-   * - m46
-     - The read side of a lane FIFO leaves a pending clear set after each
-       clear, so the next flush clears again without end
-     - training, 29 checks, the link never returns after a retrain
-     - 57 s
-
-That run took 773 s of wall time on a machine with a load average of 13 to
-17. The link_regs_renak baseline, the only new baseline, took 269 s, of which
-266 s was the harness build, and the six rows took 976 s between them. Each
-control fill row rebuilds the whole link harness, because the change sits
-inside ``cll_link``, and ccache saves little there. We did not run the full
-table again then, so the stage's time with the new rows was an estimate. The
-whole table has since run in ``bash .ci/run`` (see `CI and sign-off
-targets`_), where every one of the six rows was killed again and the stage
-reported 43 killed, 2 proved equivalent and 1 waived. They add
-1,245 s of job time, which at the four jobs of ``make mutants`` is about
-5 minutes if it spreads evenly. The two link rows are the longest and come
-last in the table, so they can end up on the critical path, which puts the
-rise nearer 12 minutes (the new baseline and the longer link row in
-series). Against the 13.5 minutes of the last timed stage on an idle
-machine, the stage then takes roughly 18 to 25 minutes. Our times were taken
-under load, so on an idle machine the rise should be smaller.
+The four m16 tasks take 142 s in all when run one at a time with
+``FORMAL_JOBS=1 FORMAL_ONLY=mutant_m16 bash scripts/formal.sh``. A run of the
+same miter at REPLAY_DEPTH 128, the default, outside ``make formal`` also
+passed by k-induction of length 2, in 232 s next to one other proof, which is
+too long to add to ``make formal``.
 
 Equivalence of restructured RTL
 ===============================
@@ -5713,9 +5558,11 @@ whose netlist behaves differently from its RTL.
 Results
 -------
 
-The release netlist is the whole default build synthesized from the RTL with
-the de-striper fix (``make synth``, 1_2_yosys.v), run as two instances with
-the testbench and RAM models of this version. It passes both checks.
+The netlist is the whole default build synthesized by ``make synth`` from
+this release's RTL before its last changes (the sequencer's count during a
+resume pass, the lane FIFO's pointer reset delay and the reorder engine's
+NAK output match), run as two instances with the testbench and RAM models of
+this release. It passes both checks.
 
 .. list-table::
    :header-rows: 1
@@ -5724,95 +5571,27 @@ the testbench and RAM models of this version. It passes both checks.
    * - Netlist
      - Check
      - Result (make netlist)
-   * - release, two instances
+   * - default build, two instances
      - reset_from_x
      - pass. No control output of either instance was unknown in the 32
        samples in reset or in the 200 cycles after it, and the ID register
        read 0x434C4C01 without PSLVERR
    * -
      - traffic
-     - pass. All 96 messages, 48 each way, delivered intact in 316 core
-       cycles after the reset, the same count as the same RTL and testbench
-       in Verilator
+     - pass. All 96 messages, 48 each way, delivered intact in 317 core
+       cycles after the reset
 
-The rows below are the earlier runs that found the fault. The first is the
-netlist of the RTL before the fix. For the others the de-striper was
-synthesized alone from the fixed RTL and put in place of its module in a copy
-of that netlist. That pair ran with the testbench and RAM models as they were
-before their last two changes (the sources now start half a cycle earlier in
-the simulation, and an unknown write enable or address now spoils the RAM
-rows).
+Icarus needs about 170 s and 12 to 13.4 GB to compile the pair, and 335 s
+to simulate it with a peak of about 5 GB on a lightly shared machine (over
+1,300 s beside a layout and two syntheses). One instance looped back takes
+161 s and 7.4 GB to compile and 236 s and 2.7 GB to simulate.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 22 16 62
-
-   * - Netlist
-     - Check
-     - Result (make netlist)
-   * - before the de-striper fix, looped back
-     - reset_from_x
-     - pass. No control output was unknown in the 16 samples in reset or in
-       the 200 cycles after it, and the ID register read 0x434C4C01 without
-       PSLVERR
-   * -
-     - traffic
-     - fails. The link trains at x4 and the slave ports take messages, but
-       no master port raises TVALID in 2,000 core cycles. With
-       ``NETLIST_PROBE=1`` the first difference from the RTL is the
-       de-striper's output beat
-   * - the same with the de-striper re-synthesized from the fixed RTL, looped
-       back
-     - reset_from_x
-     - pass, as above
-   * -
-     - traffic
-     - pass. All 48 messages delivered intact in 312 core cycles after the
-       reset, the same count as the RTL, and every probed unit port equal to
-       the RTL's in every cycle
-   * - the same, two instances
-     - reset_from_x
-     - pass. No control output of either instance was unknown in the 32
-       samples in reset or in the 200 cycles after it
-   * -
-     - traffic
-     - pass. All 96 messages, 48 each way, delivered intact in 316 core
-       cycles after the reset, the same count as the RTL pair
-
-The first netlist delivered nothing because of a fault in the RTL that the
-RTL simulation cannot show. The unit port comparison found the first
-difference at the de-striper's output, where lane 2 of every beat carried
-lane 0's word, so every flit failed its CRC. The de-striper indexed the lane
-map with ``LANE_IDX_W'(j) & LANE_IDX_W'((1 << width_log2) - 1)`` for an
-``int`` loop variable ``j``. A size cast keeps the signedness of its operand,
-so the index was a signed 2-bit value, -2 for lane 2 and -1 for lane 3, and
-out of range. Slang elaborated it that way and Yosys treated the
-out-of-range read as don't care, while Verilator reads the same bits as an
-unsigned index. The loop variable is now ``int unsigned``. An elaboration of
-all seven shipped builds with the synthesis front end (read_slang, then
-proc) finds no other signed index.
-
-The netlist of the release RTL, after the configure restart and the other
-training changes, was simulated the same way as a pair (``bash
-scripts/netlist.sh`` on the netlist of ``make synth``). It passed both
-checks, reset_from_x with no control output unknown in the 32 samples in
-reset or the 200 cycles after it, and traffic with all 96 messages delivered
-intact in 316 core cycles after the reset. Icarus took 168 s to compile,
-with a peak of 13.4 GB, and 335 s to simulate, with a peak of 5.3 GB. The
-pair before those changes took 177 s and 374 s. One instance looped back took
-161 s and 7.4 GB to compile and 236 s and 2.7 GB to simulate. The machine
-was shared with other jobs, and the same pair took 856 s to simulate under
-a heavier load.
-
-The netlist of the RTL with the reorder engine's once-only NAK renewal and
-mark decode, the aligner's deskew buffers in RAM, the decode section's read
-port and the RAM wrappers' macro rule at 4,096 bits (``make synth`` of that
-RTL, 599,182 cells and 151 macros) passed both checks in the same way
-(``make netlist``): no control output unknown in the 32 samples in reset or
-the 200 cycles after it, and all 96 messages delivered intact in 316 core
-cycles after the reset. Icarus took 173 s to compile, with a peak of 11.8
-GB, and 1,376 s to simulate, with a peak of 4.6 GB, on a machine shared with
-a layout, two syntheses and test builds.
+Simulation of the netlist is the only check that would see the RTL read
+differently by Yosys and by Verilator. Such a difference has been seen with a
+signed index into an unpacked array (a size cast of an ``int`` loop variable
+keeps its sign, so lane 2 read as -2), where Yosys took the out-of-range read
+as don't care. An elaboration of all seven shipped builds with the synthesis
+front end (read_slang, then proc) finds no signed index.
 
 Known issues and weaknesses
 ===========================

@@ -2031,10 +2031,10 @@ These tests come from the message path review (design review MP-1 to MP-4)
 and check the packer, credit manager and unpacker at a partner restart, a
 retrain and a degrade. They run in link_msgpath, and the ones the table names
 also in link_msgpath_vc2, link_msgpath_vc8 (NUM_VC 2 and 8) and
-link_msgpath_depth32 (RX_VC_SLOTS 32). Each status is from the entries'
-commands run alone at seed 1, not from a full ``make test`` run. All of them
-also passed at MAX_LANES 8 and at seeds 2 and 3 of the default build, run
-outside ``make test``.
+link_msgpath_depth32 (RX_VC_SLOTS 32), all at seed 1. Figures in a status
+come from the entry's command run alone. All of them also passed at
+MAX_LANES 8 and at seeds 2 and 3 of the default build, run outside ``make
+test`` on an earlier RTL.
 
 .. list-table::
    :header-rows: 1
@@ -3389,8 +3389,9 @@ buffer, a master port stalled for a long time, and the receive latency over
 several sets of clock phases. They are in ``dv/tb/tests_rx_audit.cpp``. The
 damage and forged flits are written into the lane words in flight, and the
 expected outcome of every damaged flit comes from the reference model's
-decoder and CRC, never from the design. Each status is from the entries'
-commands run alone at seed 1, not from a full ``make test`` run.
+decoder and CRC, never from the design. The entries run at seed 1, and
+figures in a status come from the entry's command run alone on an earlier
+RTL.
 
 .. list-table::
    :header-rows: 1
@@ -3904,8 +3905,9 @@ new data flit. At the 400 ns round trip (link_lanes8_rate_rt400) the window
 never filled, the delay was 66.8 ns and new data flits left in 100.00% of
 flit times both ways. At x2 and x4 the window was never full either.
 
-The figures below are from seed 1, each entry's command run alone on this
-version (link_cases with its rate test only).
+The figures below are from seed 1, each entry's command run alone on an
+earlier RTL (link_cases with its rate test only). The ``make ci`` run during
+this release gave the same rates.
 
 .. list-table::
    :header-rows: 1
@@ -4850,9 +4852,9 @@ failing assertion.
    * - nak_first_a
      - ``cll_rx_reorder.sv``: a stored flit ahead of E marks nothing for a
        NAK (``mark_valid = 1'b0``)
-     - formal (nak task): fails at step 4 (14 s). Verilator: 832 failures.
-       On this version, with the copy queue and the free outgoing flit,
-       the nak task again fails at step 4 (340 s under load)
+     - formal (nak task): fails at step 4 (14 s, and 340 s under load once
+       the copy queue and the free outgoing flit were in the RTL).
+       Verilator: 832 failures
    * - renak_progress_a
      - ``cll_rx_reorder_nak.sv``: a NAKed entry becomes due at the sixth
        tick instead of the fifth (``AGE_LAST = AGE_W'(5)``)
@@ -4875,30 +4877,25 @@ failing assertion.
 The Verilator runs of the broken copies used the arguments of
 ``dv/formal_sva/runs.list`` with ``+verilator+error+limit`` raised, so that
 the unit's own assertions, which also fired on three of the copies, did not
-stop the run first. The first sequencer copies were made from an earlier
-version, and so were the reorder copies above the two re-NAK rows. The two
-re-NAK copies and the last nak_first_a run were made from this version, with
-the renak task as it stood in its trial (seq numbers near E and no retrain,
-then any stimulus for the nak_first_a run). A copy of the sequencer wrapper
-without its resend filter rule failed ``nak_replay_bound_a`` 39 times in the
-Verilator run on this RTL, as noted above.
+stop the run first. The copies were made from the RTL of earlier releases,
+each from the RTL on which its property was added, and none has been
+repeated on this release's RTL. A copy of the sequencer wrapper without its
+resend filter rule failed ``nak_replay_bound_a`` 39 times in the Verilator
+run, as noted above.
 
 Depth of the reorder proof
 --------------------------
 
-Until this version the reorder engine was one bmc run of every assertion,
-and depth 10 did not finish within 420 s. The solver time of each step grows
-with every assertion in the cone, so the proof is now three tasks, and each
-keeps only its own assertions (``chformal -remove`` in the ``.sby`` file).
+As one bmc run of every assertion the reorder engine did not reach depth 10
+within 420 s. The solver time of each step grows with every assertion in the
+cone, so the proof is split into tasks, and each keeps only its own
+assertions (``chformal -remove`` in the ``.sby`` file).
 The order task reaches depth 12 and the nak task depth 10. Each step took
 two to three times as long as the one before, and the last step took 68 s
 (order) and 74 s (nak) in a trial run with other jobs on the machine, so we
-stopped there. The unit task keeps the engine's own assertions at depth 8,
-as before. On this version the same tasks took 286 s, 281 s and 182 s under
-a load average of 17 to 23, the last step of nak alone about 55 s in a trial
-with less load.
+stopped there. The unit task keeps the engine's own assertions at depth 8.
 
-A re-NAK now comes no earlier than I + 1 cycles after its NAK, and I is at
+A re-NAK comes no earlier than I + 1 cycles after its NAK, and I is at
 least 6 (renak_interval 1 at x8), so the re-NAK property needs 15 steps before
 a re-NAK one tick late shows, and the nak task at depth 10 reaches no re-NAK
 at all. The renak task therefore holds renak_interval at 1 and the width at x8

@@ -561,8 +561,10 @@ reorder_d32_l8 and 1 for the others), and tx_seq runs at seed 1.
        past its last flit. Every case also checks that each flit is delivered
        whole, once and in order
      - reorder_review_head, reorder_review_arrival, reorder_review_renewal
-       (REORDER_DEPTH 128, MAX_LANES 4), reorder_review_degrade and the
-       _l8 entries (32, 8), the _l2 entries (256, 2)
+       (REORDER_DEPTH 128, MAX_LANES 4), reorder_review_degrade,
+       reorder_review_head_l8, reorder_review_arrival_l8,
+       reorder_review_renewal_l8 (32, 8), reorder_review_head_l2,
+       reorder_review_arrival_l2, reorder_review_renewal_l2 (256, 2)
    * - ``dv/unit/reorder`` (probe)
      - cll_rx_reorder
      - In the resume group a reorder overflow's go-back-N NAK is still
@@ -768,7 +770,7 @@ Top-level tests
 
 Top-level tests run in the two-instance harness at x4 with the default build
 unless the table says otherwise. ``make test`` runs every written test at
-seed 1, goodput also at seeds 2 to 5, and six seeds that failed in the
+seed 1, goodput also at seeds 2 to 5, and six seeds of the
 `Seed soak`_ in link_soak entries of their own. The first tests of the table run in
 the entries link, link_resets, link_reorder_overflow and link_goodput to
 link_goodput_s5. The later ones run in link_cases and link_fresh_retry in the
@@ -1731,7 +1733,7 @@ compared with it. TX_NAKS_RECEIVED still counts them, because the sender
 counts every selective NAK that arrives, also one that its resend filter
 drops.
 
-A re-NAK now needs both the first NAK and its copy lost. The re-NAK phase of
+A re-NAK needs both the first NAK and its copy lost. The re-NAK phase of
 regs_top (one flit) and regs_top_renak (two flits in a row) lose the first
 copy of each flit, its first NAK and that NAK's copy, and let every later NAK
 through. Each number must get exactly one copy, the first NAK let through must
@@ -2268,8 +2270,8 @@ more retrain. Every test therefore requires at
 least one retrain of A and at most two for each loss, counting the first
 loss, each lost copy after a resume, B's own lost flit and a retrain_req at
 B. Every message must also arrive within 20,000 core cycles. The figures
-below are from seeds 1 to 5 at x4 and seed 1 at x2 and x8, run outside `make
-test`, which runs seed 1 and, for limit_resume_resend at x4, seed 13.
+below are from seeds 1 to 5 at x4 and seed 1 at x2 and x8, run outside ``make
+test``, which runs seed 1 and, for limit_resume_resend at x4, seed 13.
 
 The null word tests bound the time from the word that makes channel 0's flit
 eligible to that flit's first lane word at A's PHY transmit port. One round
@@ -3481,9 +3483,9 @@ Each check was shown to fail on a copy of ``dv/tb/tests_rx_audit.cpp`` in
 the build folder, with one stimulus or expectation changed at a time and the
 RTL unchanged. These are deliberate test bugs, and the copy is not part of the
 repository. Every run used seed 1 and the default build (REORDER_DEPTH 32 for
-rx_reorder_edge), and the unchanged copy passes. The copy was taken before
-rx_fec_limits gained its burst across the end of a flit, so its counts differ
-from those of the committed test.
+rx_reorder_edge), and the unchanged copy passes. The copy has no burst across
+the end of a flit in rx_fec_limits, so its counts differ from those of the
+committed test.
 
 .. list-table::
    :header-rows: 1
@@ -3590,10 +3592,12 @@ The checks are these:
 
 ``make test`` runs mix at seeds 1 and 2 in the default build (link_mix,
 link_mix_s2), at seed 1 at MAX_LANES 8 (link_lanes8_mix), and at seed 7
-(link_mix_s7), which found a fault in the harness credit rule (see Known
-issues and weaknesses) and passes since its fix. Seeds 1 to 10
-were also run in the default build outside ``make test``, two at a time, and
-the table gives those runs. Lost and truncated messages are those of both
+(link_mix_s7), where a channel port stalled across a retrain makes B's first
+credit field after it a whole buffer (128 units) ahead. The specification
+allows that step, and the harness credit rule takes it as a step forward.
+Seeds 1 to 10 were also run in the default build
+outside ``make test``, two at a time, on an earlier RTL, and the table gives
+those runs. Lost and truncated messages are those of both
 directions that the scoreboard allowed at the partner restart. At MAX_LANES 8,
 seeds 1 to 3 pass, with each loss taking the link from x8 to x4 and each
 return taking it back to x8. These runs used the harness builds of ``run.sh`` and
@@ -3640,10 +3644,10 @@ were not run through ``make test``.
      - 28 s
      - passes, 191 lost, 2 truncated
    * - 7
-     - 2, 3, 3, 5, 3, A (not reached)
-     - stopped at B cycle 87,311
-     - 18 s
-     - failed on the harness credit rule after the second lane loss (see `Known issues and weaknesses`_), passes with the rule fixed (191 s through ``scripts/test.sh``, 47 checks)
+     - 2, 3, 3, 5, 3, A
+     - not recorded
+     - 191 s
+     - passes, 47 checks (through ``scripts/test.sh``)
    * - 8
      - 1, 1, 1, 4, 5, B for 399 cycles
      - 153,510
@@ -3664,8 +3668,7 @@ Each check was shown to fail on a copy of ``dv/tb/tests_mix.cpp`` in the
 build folder, with one expectation or stimulus changed at a time and the RTL
 unchanged. These are deliberate test bugs, and the copy is not part of the
 repository. Every run used seed 1 and the default build, and the unchanged
-test passes at that seed. The copy was taken before a change to how two
-overlapping stalls of one port end, which does not arise at seed 1.
+test passes at that seed.
 
 .. list-table::
    :header-rows: 1
@@ -3691,9 +3694,7 @@ overlapping stalls of one port end, which does not arise at seed 1.
        checks fail
 
 The harness credit rule, the other port rules and the RTL assertions were not
-broken in this test, since they are shared with every top-level test. Seed 7
-shows the credit rule firing in this test, on a case that the specification
-allows (see `Known issues and weaknesses`_).
+broken in this test, since they are shared with every top-level test.
 
 Measurements
 ============

@@ -534,13 +534,13 @@ reorder_d32_l8 and 1 for the others), and tx_seq runs at seed 1.
        reorder_d256_l2, reorder_d32_l4
    * - ``dv/unit/reorder`` (sequencer)
      - cll_tx_seq
-     - 20 directed cases: window_full_idle_seq,
+     - 21 directed cases: window_full_idle_seq,
        no_bubble_under_backlog, ack_retirement, nak_resend,
        nak_past_next_number, lane_room, go_back_n, timer_and_replay_limit,
        replay_limit_spacing, resume_go_back_n, partner_fresh, flit_events,
        and the loss recovery cases filter_copy, filter_edge, filter_gbn,
-       renewal_kept, renak_kept, count_interval, count_after_clear and
-       limit_zero_resume
+       renewal_kept, renak_kept, count_interval, count_after_clear,
+       limit_zero_resume and limit_zero_pass
      - tx_seq (REPLAY_DEPTH 32, MAX_LANES 4), tx_seq_l8 (REPLAY_DEPTH 32,
        MAX_LANES 8)
    * - ``dv/unit/reorder`` (review)
@@ -4445,10 +4445,8 @@ quarter more build time and 1.7 to 2.3 times the run time of a test. In that
 run the default-build link tests ran for about 1,470 s in total with
 coverage. At about twice the run time, ``make test COVERAGE=1`` should
 therefore take roughly 740 s more test time than ``make test``, spread over
-its parallel jobs, and about 2 minutes more for the default build. That was
-an estimate from the entries above. In the CI run before the stages were put
-side by side, ``make test COVERAGE=1`` took about 15 minutes in all. After ``make test COVERAGE=1``, ``make coverage`` takes a few
-seconds.
+its parallel jobs, and about 2 minutes more for the default build. After
+``make test COVERAGE=1``, ``make coverage`` takes a few seconds.
 
 Formal
 ======
@@ -4674,8 +4672,8 @@ sequencer run lasts 1,000,000 cycles with a width drawn at every resume. A
 failing assertion of the unit does not stop a run, so the property counts
 still come out, but it fails the run.
 
-Every wrapper property passed in the three reorder runs, and the new and
-changed ones were exercised as follows.
+In one set of the three reorder runs on an earlier RTL the wrapper
+properties were exercised as follows.
 
 .. list-table::
    :header-rows: 1
@@ -4814,7 +4812,7 @@ three cycles after its issue, so it checks a watched NAK against the resends
 three cycles after the NAK came. Its FIFO count ignores the filter, which can
 only overstate the FIFO, so a NAK it counts as taken may be one the FIFO
 dropped as full, and the bound is then not checked. Without the filter rule
-the property failed 39 times in the Verilator run on this RTL. No property
+the property failed 39 times in the Verilator run. No property
 checks that the filter drops a NAK it should drop, or the replay count and
 its interval. The sequencer's own filter checks (``filtered_nak_resent_a``,
 ``resent_nak_dropped_a``, ``unfiltered_nak_pushed_a`` and

@@ -409,7 +409,8 @@ fixed seed. The unpacker, register, reorder and sequencer benches take it on
 the command line (``+verilator+seed+N +verilator+rand+reset+2``). N is 1 to 4
 for the unpacker entry, 5 and 6 for unpacker_lanes8, and 1 to 3 for the register builds. The reorder
 entries pass the seed as the third argument of ``run.sh`` (3 for
-reorder_d32_l8 and 1 for the others), and tx_seq runs at seed 1.
+reorder_d32_l8 and 1 for the others), and tx_seq and the reorder review and
+probe benches run at seed 1.
 
 .. list-table::
    :header-rows: 1
@@ -2224,8 +2225,8 @@ phy_reset_core_reset also runs at seeds 2 and 3 in the default build
        placed again at the same phase, with the writer or reader at full
        rate, until the FIFO is partly full, and more than 100 placements is
        an error. A reset within 60 ns of the last is drawn only while more
-       than half did. Outputs may change only at their own side's edges or
-       in its own reset, at least one flush must land near
+       than half did. An output may change only at the edges of the side that
+       reads it or in that side's reset, at least one flush must land near
        the other clock's edge, and at least one word must be accepted in the
        first cycle of a restart. The FIFO's own assertions are on.
 

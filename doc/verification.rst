@@ -12,9 +12,11 @@ model disagree, the specification decides which one is fixed.
 
 ``make test`` runs every test listed in ``dv/tests.list``, one command per
 test, and fails when any test fails that is not named in
-``dv/known_failures.list``. The status columns below give each test's result
-in the last full ``make test`` run, together with the ``make test`` entry that
-ran it. A test marked planned has not been written.
+``dv/known_failures.list``. The status columns below name the ``make test``
+entry that runs each test. A test whose entry is in
+``dv/known_failures.list`` is marked as a known failure there and in `Known
+issues and weaknesses`_, and every other test must pass for ``make test`` to
+pass. A figure in a status column names the run it comes from.
 
 Reference model
 ===============
@@ -108,8 +110,9 @@ and a withheld acknowledge are off unless a test turns them on.
 
 Every top-level test prints the round trip from a new flit leaving A's PHY
 port to the ack that covers it arriving back at A. The default delay is 40
-lane cycles each way. At full width it gave least round trips of 447.5 to
-455.5 ns in the last full ``make test`` run.
+lane cycles each way, which puts the least round trip at full width about
+50 ns above the specification's 400 ns (451.5 to 455.5 ns in the rate
+tests, see `Flit rate`_).
 
 The goodput test sets the delay so that the round trip is the
 specification's 400 ns, because the design's own share of the round trip
@@ -406,7 +409,8 @@ fixed seed. The unpacker, register, reorder and sequencer benches take it on
 the command line (``+verilator+seed+N +verilator+rand+reset+2``). N is 1 to 4
 for the unpacker entry, 5 and 6 for unpacker_lanes8, and 1 to 3 for the register builds. The reorder
 entries pass the seed as the third argument of ``run.sh`` (3 for
-reorder_d32_l8 and 1 for the others), and tx_seq runs at seed 1.
+reorder_d32_l8 and 1 for the others), and tx_seq and the reorder review and
+probe benches run at seed 1.
 
 .. list-table::
    :header-rows: 1
@@ -531,15 +535,55 @@ reorder_d32_l8 and 1 for the others), and tx_seq runs at seed 1.
        reorder_d256_l2, reorder_d32_l4
    * - ``dv/unit/reorder`` (sequencer)
      - cll_tx_seq
-     - 20 directed cases: window_full_idle_seq,
+     - 21 directed cases: window_full_idle_seq,
        no_bubble_under_backlog, ack_retirement, nak_resend,
        nak_past_next_number, lane_room, go_back_n, timer_and_replay_limit,
        replay_limit_spacing, resume_go_back_n, partner_fresh, flit_events,
        and the loss recovery cases filter_copy, filter_edge, filter_gbn,
-       renewal_kept, renak_kept, count_interval, count_after_clear and
-       limit_zero_resume
+       renewal_kept, renak_kept, count_interval, count_after_clear,
+       limit_zero_resume and limit_zero_pass
      - tx_seq (REPLAY_DEPTH 32, MAX_LANES 4), tx_seq_l8 (REPLAY_DEPTH 32,
        MAX_LANES 8)
+   * - ``dv/unit/reorder`` (review)
+     - cll_rx_reorder
+     - Directed same-cycle cases of the NAK tracker and copy queue against
+       the Contention table, most with a control case one cycle apart. In
+       the head group a resend commits in the cycle an outgoing flit takes
+       its waiting NAK, once with flits three cycles apart and once paced at
+       the line rate of the full width at every phase of the pacing, and the
+       NAK must be withheld and the flit used. A missing flit that ends in
+       the cycle of a resume must be used and not NAKed again. In the
+       arrival group a flit arrives in the cycle its ripe copy would leave,
+       and the copy must be dropped. In the renewal group the resend of 2
+       arrives in the cycle of the ripe copy of 1 and renews it, and 1 must
+       be NAKed twice in all, the copy replaced by a re-NAK. The degrade
+       group (MAX_LANES 8, REORDER_DEPTH 32) retrains to x4 while a copy
+       waits for its last ripe flit at x8, and no flit may leave with a head
+       past its last flit. Every case also checks that each flit is delivered
+       whole, once and in order
+     - reorder_review_head, reorder_review_arrival, reorder_review_renewal
+       (REORDER_DEPTH 128, MAX_LANES 4), reorder_review_degrade,
+       reorder_review_head_l8, reorder_review_arrival_l8,
+       reorder_review_renewal_l8 (32, 8), reorder_review_head_l2,
+       reorder_review_arrival_l2, reorder_review_renewal_l2 (256, 2)
+   * - ``dv/unit/reorder`` (probe)
+     - cll_rx_reorder
+     - In the resume group a reorder overflow's go-back-N NAK is still
+       pending when the link retrains, with the overflowing flit decoded
+       after the flush or the retrain starting in the cycle after it, and no
+       go-back-N NAK may leave after the resume, whose go-back-N answers the
+       overflow. The control has an outgoing flit take the NAK before the
+       retrain. The dead group (MAX_LANES 8, REORDER_DEPTH 32) has flit 1
+       arrive while its copy waits at the head of the copy queue behind a
+       hold and a go-back-N NAK, and the copy of 2 must then leave on its
+       own flit 10, ahead of the due numbers. In the burst group the copies
+       of 1 to 5 die together ahead of a live copy of 7, 0 to 14 cycles
+       after the first NAK of 7 and at 25 pacing phases, and the copy of 7
+       must leave on the first flit from its ninth that no other NAK or hold
+       takes, by its eleventh
+     - reorder_probe_resume (REORDER_DEPTH 32, MAX_LANES 4),
+       reorder_probe_resume_l8, reorder_probe_dead, reorder_probe_burst (32,
+       8), reorder_probe_resume_l2 (256, 2)
    * - ``dv/unit/ref``
      - reference model
      - RS against reedsolo, CRC-64 check value, CRC-32 against zlib, the
@@ -561,11 +605,8 @@ reorder_d32_l8 and 1 for the others), and tx_seq runs at seed 1.
        corrupted payloads accepted
      - fec_soak
 
-Every bench entry above passed in the last full ``make test`` run, except
-tx_seq_l8 and the loss recovery cases, which have so far passed only when run
-alone with their bench scripts. copy_of_cleared_nak passed in all four reorder
-entries, and count_after_clear and limit_zero_resume in tx_seq and tx_seq_l8,
-each run alone with its bench script.
+``make test`` runs every entry of the table, and ``dv/known_failures.list``
+names none of them, so each must pass.
 
 In the reorder bench the NAK consumer stands for the control fill of the
 reverse direction. Each outgoing flit strobes flit_sent_i and takes the NAK on
@@ -656,79 +697,36 @@ Protocol model
 ==============
 
 ``make model`` (outside CI) checks ``dv/model/cll_protocol.m`` with rumur. It
-compiles the generated C with ``-O2 -mcx16`` and stops the run after five
-minutes, which counts as a failure. The sizes, the properties, what the model
-leaves out and the rules its counterexamples led to are in the Protocol model
-section of the interface specification, together with the directed test for
-each counterexample.
+compiles the generated C with ``-O2 -mcx16``, runs on every core unless
+``MODEL_THREADS`` says otherwise, and stops the run after five minutes, which
+counts as a failure. The run also fails if any cover point of the model is
+not reached. Note that rumur then reports only the missed cover point and no
+liveness result. The sizes, the properties, what the model leaves out and the
+rules its counterexamples led to are in the Protocol model section of the
+interface specification, together with the directed test for each
+counterexample.
 
-The model sends three data items. With four, once the NAK of a failed flit
-was added, a run passed the five-minute limit on two threads, so the model
-was cut to three. The replay count interval was first modeled as a flag with
-a free rule that ends the interval. That run passed the five-minute limit on
-two threads after 8.9 million states, and with a failing lane allowed at any
-time it was stopped after 224 s and 11.6 million states, with states still
-queued. The model now chooses at each resend whether the interval has
-ended, which needs no state, and allows the failing lane only before any
-other loss. A failing lane after a loss, or during the go-back-N after a
-retrain, is therefore not checked.
+The model follows the replay count of this release, in which no resend
+counts while the go-back-N of a resume is under way. With
+``MODEL_THREADS=6`` it explored 6,293,938 states and fired 34,247,860 rules
+with no invariant, assertion, cover or liveness failure, in 101 s (106 s with
+the C compile) at a load average of about 6 to 9 on eight cores.
 
-The renewal of a NAK by a resend, once per number, added a renewed mark per
-reorder entry and one more loss kept for a renewed number. With the two-entry
-sender NAK FIFO that run explored 7,228,668 states in 401 s on two threads,
-so the FIFO was cut to one entry and the checker is now generated with
-unpacked states. The run fails if any of its cover points is not reached.
-Note that rumur then reports only the missed cover point and no liveness
-result, so a break that misses a cover point says nothing about liveness.
-Breaks of the renewal rule were applied to copies of the model, and their
-results are in the Protocol model section of the interface specification.
+The model is as small as it is because larger ones ran past the five-minute
+limit. It sends three data items and has a one-entry sender NAK FIFO, a
+one-entry copy queue and a feedback channel of one flit (a model with two
+feedback flits in flight ran 487 s on eight threads). A failing lane comes
+only before any other loss, so a lane that fails after a loss, or during the
+go-back-N after a retrain, is not checked. The model has no timing, so it
+cannot show that the resend filter drops an answered copy or lets a renewal
+through, and whether a count interval has ended is chosen at each resend.
+The README lists these limits under Known issues.
 
-The NAK copy and the resend filter added a copy queue of one entry, a
-first-NAK note per reorder entry, the sender's note of which unacknowledged
-flits were resent since their first NAK, and free choices for when a copy
-leaves and whether the filter ignores a NAK. The first such model, with two
-flits in the feedback channel and a copy flag in every feedback flit for the
-cover points, explored 18,311,208 states in 487 s on eight threads and found
-no error, past the five-minute limit. With the flag replaced by the loss of a
-copy as it leaves, a search on three threads without the liveness property
-passed 13.8 million states in 889 s and was stopped. Taking out the extra
-loss of a renewed number as well still left 13,344,361 states for that
-search. The feedback channel was therefore cut to one flit, and the extra
-loss was kept. That model, with a copy dropped at once whenever its number
-stopped waiting on its NAK, explored 4,778,225 states in 182 s and 183 s on
-eight threads with no error. With the copy dropped only as it comes up, as
-in the receiver, ``make model`` explored 7,854,163 states and found no error
-in 172 s under a lighter load, which we judged too close to the limit. The
-model now drops the copy of a stored, passed or cleared number at once and
-checks as the copy comes up only whether its number is due again.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
-   * - Run
-     - Result
-   * - make model, all eight threads
-     - 5,458,451 states and 30,049,065 rules fired, with no invariant,
-       assertion, cover or liveness failure, in 110 s (118 s with the C
-       compile) and 370 MB, at a load average of 16 to 25 on eight cores.
-       Two runs before a rewrite of the copy removal, which left the state
-       count unchanged, took 99 s and 119 s
-   * - make model, MODEL_THREADS=2, before the NAK copy and the filter
-     - 5,083,020 states and 29,382,150 rules fired, with no failure. Three
-       runs on a machine loaded well past its core count took 207 s to 255 s
-   * - make model, MODEL_THREADS=6, with no resend counted while the
-       go-back-N of a resume is under way
-     - 6,293,938 states and 34,247,860 rules fired, with no invariant,
-       assertion, cover or liveness failure, in 101 s (106 s with the C
-       compile) at a load average of about 6 to 9 on eight cores. With only
-       the pass's own resends left uncounted, the model explored 6,490,660
-       states in 130 s, and a run with MODEL_THREADS=4 at a load average of
-       about 26 went past the five-minute limit and so failed
-
-The faults below are deliberate test faults. Each was applied to a copy of
-the committed model, never to the model itself, and the copy was checked
-with the rumur and compiler options of ``make model`` on three threads.
+The faults below are deliberate test faults of the NAK copy and the resend
+filter. Each was applied to a copy of the model, never to the model itself,
+and the copy was checked with the rumur and compiler options of ``make
+model`` on three threads. The copies were taken before this release's change
+to the replay count, which left the copy and the filter rules alone.
 Because the search runs on several threads, the number of states before a
 failure differs from run to run.
 
@@ -753,7 +751,7 @@ failure differs from run to run.
    * - A copy stays at the head of its queue after it is sent
      - Bound assertion after 3,431 states. The copy of one number comes up
        three times
-   * - The bound starts at two, as before the copy
+   * - The bound of selective NAKs per number starts at two, not three
      - Bound assertion after 102,897 states. The first NAK of a number, one
        renewal and its copy make three
    * - The filter may ignore any selective NAK in the window, resent or not
@@ -773,7 +771,7 @@ Top-level tests
 
 Top-level tests run in the two-instance harness at x4 with the default build
 unless the table says otherwise. ``make test`` runs every written test at
-seed 1, goodput also at seeds 2 to 5, and six seeds that failed in the
+seed 1, goodput also at seeds 2 to 5, and six seeds of the
 `Seed soak`_ in link_soak entries of their own. The first tests of the table run in
 the entries link, link_resets, link_reorder_overflow and link_goodput to
 link_goodput_s5. The later ones run in link_cases and link_fresh_retry in the
@@ -799,20 +797,10 @@ other builds run a subset in entries of their own (the README lists the builds).
 regs_top_meet also runs in the MAX_LANES 2 and 8 and NUM_VC 8 builds, in
 link_lanes2_regs_meet, link_lanes8_regs_meet and link_vc8_regs_meet.
 
-Each status is the result at seed 1 in the last full ``make test`` run, with
-the entry that ran it. lost_flit_run, credit_start, empty_tlast,
-nak_train_lost, nak_train_copies_lost, configure_race, stale_replay_wrap,
-ack_behind_resume, lane_loss_sweep, lane_loss_remask and the three gbn tests
-are newer than that run, and their status is from their entries' commands
-run alone at seed 1,
-as is the status of regs_top_meet, regs_top_merge and regs_top_control. The
-status of disable_in_lock, disable_in_configure, disable_in_configure_ready
-and reset_ack_withheld is from runs of the harness binary at seeds 1 and 2
-and of their three entries alone, and that of the three tests of
-link_lane_training_steps from that entry run alone and from runs of the
-harness binary at seeds 2 and 3. Some tests were also run at seeds 2 and 3 outside
-``make test`` on earlier versions of the design. Those runs have not been
-repeated on this version and are not given here.
+Each status names the ``make test`` entries that run the test, and the test
+must pass there unless its row calls it a known failure. Results at other
+seeds come from runs outside ``make test``, which CI does not repeat, and
+some of them were made on the RTL before this release.
 
 .. list-table::
    :header-rows: 1
@@ -871,8 +859,9 @@ repeated on this version and are not given here.
        No retrain in either run. The recovery loop is measured at the PHY
        ports (see `Recovery loop`_)
      - Re-NAK. Window full
-     - passes at seeds 1 to 5 (link_goodput, link_goodput_s2 to s5) and at
-       seeds 22 and 24 (link_soak_goodput_s22, link_soak_goodput_s24), and
+     - passes at seeds 1 to 5 (link_goodput, link_goodput_s2,
+       link_goodput_s3, link_goodput_s4, link_goodput_s5) and at seeds 22
+       and 24 (link_soak_goodput_s22, link_soak_goodput_s24), and
        at seeds 2 to 40 of ``make soak`` (see `Seed soak`_)
    * - duplex_goodput
      - The goodput stimulus and error model, judged in both directions. The
@@ -888,8 +877,9 @@ repeated on this version and are not given here.
      - None
      - passes at seeds 1 to 3 (link_duplex, link_duplex_s2,
        link_duplex_s3, run apart from the rest of make test) and at seeds 6,
-       22 and 24 (link_soak_duplex_goodput entries). Fails its round trip
-       check at seeds 4 and 34 of ``make soak`` (see `Seed soak`_)
+       22 and 24 (link_soak_duplex_goodput_s6, link_soak_duplex_goodput_s22,
+       link_soak_duplex_goodput_s24), and at seeds 2 to 40 of ``make soak``
+       (see `Seed soak`_)
    * - duplex_latency
      - Latency as in latency, measured at A with light traffic both ways,
        and then at A and at B with every channel backlogged both ways. Each
@@ -897,8 +887,7 @@ repeated on this version and are not given here.
      - None
      - passes at seeds 1 to 3 (link_duplex, link_duplex_s2,
        link_duplex_s3, run apart from the rest of make test) and at seed 4
-       (link_soak_duplex_latency_s4), which failed in the seed soak (see
-       `Seed soak`_)
+       (link_soak_duplex_latency_s4, see `Seed soak`_)
    * - lost_tail
      - Light traffic with gaps of up to 400 cycles, and one in ten new data
        flits from A lost, so that many losses are followed only by idle
@@ -1020,13 +1009,9 @@ repeated on this version and are not given here.
        wait for a timeout. Both sides must then be active at x4 with every
        lane locked, and the scoreboard passes after more traffic and a drain
      -
-     - passes (link_stall), run alone at seeds 1 to 3. B's last flit leaves
-       17 to 28 lane words into the gap, and the messages from before the gap
-       arrive 637 to 658 cycles after it. Before the retrain on lost deskew
-       both failed at every seed: B never retrained in stall_lane_idle, A
-       retrained on its replay limit and waited in lock, and in
-       stall_lane_both B retrained only on its own replay limit about 9,450
-       cycles after the gap, with no lock loss
+     - passes (link_stall). Run alone at seeds 1 to 3, B's last flit left
+       17 to 28 lane words into the gap, and the messages from before the
+       gap arrived 637 to 658 cycles after it
    * - stall_lane_short
      - As stall_lane_both with a gap of 2 lane words and no modeled skew,
        which the deskew buffers absorb. The lane must still run 2 words late
@@ -1162,9 +1147,7 @@ repeated on this version and are not given here.
        return, at x2 both ways, with one training failure at A, none at B and
        no link down
      - Partner back from a failed configure step with a lower cap
-     - passes (link_plan). Before the configure rule that follows the
-       partner's latest width byte, A and B timed out again and the link
-       came up at x1
+     - passes (link_plan)
    * - lane_loss_sweep
      - Traffic on every channel both ways, TRAIN_TIMEOUT (T below) 2000 at
        both ends and a retrain requested at B. A first retrain without a
@@ -1196,15 +1179,10 @@ repeated on this version and are not given here.
      - Lane lost while each side sends nothing, TS_LOCK, TS_CONFIG before
        and after its choice, TS_START and flits (each run prints both
        sides' phase at the loss)
-     - passes (link_plan), 72 runs at seed 1. Before the configure restart
-       and the retrain causes before the partner's marker (design review
-       LR2-2, LR3-2 and LR3-5), 8 of the 24 runs with 0 at A ended with A
-       active for ever and B down, which the specification then gave, and a
-       lane lost in configure cost a training failure and a step timeout.
-       Run alone, the test takes 109 s (83 s of CPU time). On the earlier
-       RTL it took 142 s in a line coverage build, where its 73 pairs leave
-       146 coverage files (23 MB). Run outside ``make test`` at seeds 2 and
-       3, all 69 runs of each passed
+     - passes (link_plan), 72 runs at seed 1. Run alone, the test takes
+       109 s (83 s of CPU time), and in a line coverage build its 73 pairs
+       leave 146 coverage files (23 MB). Run outside ``make test`` at seeds
+       2 and 3, all 69 runs of each passed
    * - lane_loss_remask
      - TRAIN_TIMEOUT 2000 at both ends and traffic on every channel. A clean
        retrain gives R. B's receive lane 3 is lost while active, and the
@@ -1224,11 +1202,11 @@ repeated on this version and are not given here.
        side than the two at B and one at A. A second run does the same with
        TRAIN_TIMEOUT and REPLAY_TIMEOUT 0 at A (design review LR2-2)
      - Partner back through lock with the same width byte and another mask
-     - passes (link_plan). The same test on a copy of the RTL from before
-       the configure restart fails: the link came up 3,527 cycles after the
-       loss against a bound of 2,317, only after A's no-flit-framed timeout,
-       and with A's timeouts at 0 the watchdog ended the run with A active
-       and B down. Seeds 2 and 3, run outside ``make test``, pass
+     - passes (link_plan). On a copy of the RTL without the configure
+       restart (design review LR3-3) it fails, with the link up 3,527
+       cycles after the loss against a bound of 2,317, and with A's
+       timeouts at 0 the watchdog ends the run with A active and B down.
+       Seeds 2 and 3, run outside ``make test``, pass
    * - disable_in_lock
      - TRAIN_TIMEOUT 8000 at both ends, traffic on every channel both ways,
        and a retrain requested at A. Once A's lanes carry TS_LOCK and STATUS
@@ -1267,10 +1245,7 @@ repeated on this version and are not given here.
      - As disable_in_lock, with the write once A's lanes carry TS_CONFIG with
        rx_ready, that is after A has chosen x4, and STATUS reads configure
      - Lane disabled in configure after the choice
-     - passes at seed 1 (link_lane_training_ready). Before the configure
-       restart on a partner marker at another width it failed at seeds 1
-       and 2, because A's configure step timed out with a training failure
-       and its cap fell to x2
+     - passes at seed 1 (link_lane_training_ready)
    * - reset_ack_withheld
      - TRAIN_TIMEOUT 8000 at both ends, traffic on every channel both ways.
        A's PHY withholds the acknowledge of lane 3 and a retrain is
@@ -1439,9 +1414,7 @@ repeated on this version and are not given here.
      - passes at seed 1 (link_regs_meet, run alone, 187 checks), and at
        seed 1 in the MAX_LANES 2 and 8 and NUM_VC 8 builds
        (link_lanes2_regs_meet, link_lanes8_regs_meet, link_vc8_regs_meet,
-       187 checks each). The earlier version, with lags taken from reads,
-       also passed at seeds 2 to 4 outside ``make test``, which have not
-       been run on this version
+       187 checks each)
    * - regs_top_merge
      - Two empty messages taken 1 and 2 cycles apart at A, with the log
        empty. They must be counted twice and logged once, with the TIME of
@@ -1761,7 +1734,7 @@ compared with it. TX_NAKS_RECEIVED still counts them, because the sender
 counts every selective NAK that arrives, also one that its resend filter
 drops.
 
-A re-NAK now needs both the first NAK and its copy lost. The re-NAK phase of
+A re-NAK needs both the first NAK and its copy lost. The re-NAK phase of
 regs_top (one flit) and regs_top_renak (two flits in a row) lose the first
 copy of each flit, its first NAK and that NAK's copy, and let every later NAK
 through. Each number must get exactly one copy, the first NAK let through must
@@ -2061,10 +2034,10 @@ These tests come from the message path review (design review MP-1 to MP-4)
 and check the packer, credit manager and unpacker at a partner restart, a
 retrain and a degrade. They run in link_msgpath, and the ones the table names
 also in link_msgpath_vc2, link_msgpath_vc8 (NUM_VC 2 and 8) and
-link_msgpath_depth32 (RX_VC_SLOTS 32). Each status is from the entries'
-commands run alone at seed 1, not from a full ``make test`` run. All of them
-also passed at MAX_LANES 8 and at seeds 2 and 3 of the default build, run
-outside ``make test``.
+link_msgpath_depth32 (RX_VC_SLOTS 32), all at seed 1. Figures in a status
+come from the entry's command run alone. All of them also passed at
+MAX_LANES 8 and at seeds 2 and 3 of the default build, run outside ``make
+test`` on an earlier RTL.
 
 .. list-table::
    :header-rows: 1
@@ -2140,16 +2113,25 @@ Partner retrain, PHY reset and lane FIFO reset tests
 -----------------------------------------------------
 
 These tests come from the retrain causes and Detect sections of the training
-specification and from Clocks and resets. The link tests run in
-``dv/tb/tests_mend_train.cpp`` at x4, and on the lanes2 and lanes8 builds,
-and the lane FIFO bench in ``dv/unit/fifo``. Every link test also checks the
-PHY reset handshake at the ports: a request rises only while its
-acknowledge is low and stays up until the acknowledge, except when a core
-reset, a lane reset or LANE_DISABLE withdraws it, and every lane in a
-TS_CONFIG rx_lane_mask has completed a handshake of its own since the side
-went quiet. That last rule accepts a handshake that ends inside the 24
-cycles of retrain, which the specification does not allow, so it is a little
-looser than the specification.
+specification and from Clocks and resets. The link tests are in
+``dv/tb/tests_mend_train.cpp`` and the lane FIFO benches in ``dv/unit/fifo``.
+Every link test also checks the PHY reset handshake at the ports. A request
+rises only while its acknowledge is low and stays up until the acknowledge,
+except when a core reset, a lane reset or LANE_DISABLE withdraws it, and
+every lane in a TS_CONFIG rx_lane_mask has completed a handshake of its own
+since the side went quiet. That last rule accepts a handshake that ends
+inside the 24 cycles of retrain, which the specification does not allow, so
+it is a little looser than the specification.
+
+The link tests run at seed 1 in the default build (link_partner_retrain_idle,
+link_partner_retrain_controls, link_phy_reset_timing and
+link_phy_reset_core_reset), at MAX_LANES 2 (link_lanes2_partner_retrain_idle,
+link_lanes2_mend_train and link_lanes2_phy_reset_core_reset) and at
+MAX_LANES 8 (link_lanes8_partner_retrain_idle, link_lanes8_mend_train and
+link_lanes8_phy_reset_core_reset). The mend_train entries run
+partner_retrain_unacked, partner_retrain_bad_flits and phy_reset_timing.
+phy_reset_core_reset also runs at seeds 2 and 3 in the default build
+(link_phy_reset_core_reset_s2 and link_phy_reset_core_reset_s3).
 
 .. list-table::
    :header-rows: 1
@@ -2165,11 +2147,14 @@ looser than the specification.
        cycles (11,149 for T = 5,000), with no training failure, link down or
        degrade, and every message delivered once and in order
      - passes, back in 618 cycles at x4, 641 at x2 and 606 at x8
-       (link_partner_retrain_idle and its lanes2 and lanes8 entries)
+       (link_partner_retrain_idle, link_lanes2_partner_retrain_idle,
+       link_lanes8_partner_retrain_idle)
    * - partner_retrain_unacked, partner_retrain_bad_flits
-     - The same with a flit of A unacknowledged (REPLAY_LIMIT 2 at A), and
-       with RETRAIN_BAD_FLITS 1 and 15 at A
-     - pass (link_partner_retrain_controls and the mend_train entries)
+     - The same with a flit of A unacknowledged when the write lands
+       (REPLAY_LIMIT 2 at A, so that A's own timer cannot retrain it before
+       B's lock step times out), and with RETRAIN_BAD_FLITS 1 and 15 at A
+     - pass (link_partner_retrain_controls, link_lanes2_mend_train,
+       link_lanes8_mend_train)
    * - phy_reset_core_reset
      - The PHY answers a request 3 to 40 lane cycles later and drops its
        acknowledge 2 to 11 lane cycles after the request falls, or after
@@ -2178,11 +2163,16 @@ looser than the specification.
        cycles, eight draws a seed. Detect must wait for the old acknowledge
        to drop, raise one request a lane and hold it until its own
        acknowledge, and the link must train at full width and carry traffic
-     - passes at seeds 1 to 3, and at seed 1 on lanes2 and lanes8
-       (link_phy_reset_core_reset and its entries)
+     - passes at seeds 1 to 3 (link_phy_reset_core_reset,
+       link_phy_reset_core_reset_s2, link_phy_reset_core_reset_s3), and at
+       seed 1 at MAX_LANES 2 and 8 (link_lanes2_phy_reset_core_reset,
+       link_lanes8_phy_reset_core_reset)
    * - phy_reset_timing
-     - The PHY timing above with no core reset
-     - passes
+     - The PHY timing above in eight rounds with no core reset. Every lane
+       must complete its handshake and the link must train at full width and
+       carry traffic
+     - passes (link_phy_reset_timing, link_lanes2_mend_train,
+       link_lanes8_mend_train)
    * - lane_fifo_cdc
      - A transmit FIFO (write 2.778 ns, read 4 ns) and a receive FIFO
        (write 4 ns, read 2.778 ns) with drifting phase and traffic, about
@@ -2190,52 +2180,67 @@ looser than the specification.
        quarter within 60 ns of the last. Outputs read by one side may change
        only at that side's clock edges or in its own reset, and the words
        after each reset must be exactly those written after it
-     - passes, 0 changes between edges and 0 lost, stale or reordered words
-       (lane_fifo_cdc). It also passes at seeds 1 to 4 with the
-       synchronizer model of lane_fifo_reset_meta (``run.sh --meta``),
-       because few of its resets fall in the model's 20 ps window
+     - passes (lane_fifo_cdc)
    * - lane_fifo_reset, lane_fifo_reset_meta
-     - The same two FIFOs with about 400 resets of each side, half of them
-       placed 1 to 40 ps before a rising edge of the other clock and the
-       rest anywhere in its period, a quarter within 60 ns of the last. About
-       100 flushes come from the core side as the adapters use them (write
-       side of the transmit FIFO, read side of the receive FIFO), half of
-       them taken 1 to 40 ps before the other clock's edge. The offer rates
-       are drawn again at each reset, so most resets find the FIFO partly
-       full. A word offered by the read side must have been written, must
-       not have been popped before and must not be older than a clear the
-       read side has taken part in. An accepted word may go missing only if
-       a clear that the write side takes part in follows it. The other side
-       is given three of its edges to take part in a clear, and the
-       specification gives no timing for a flush, so a flush is given the
-       same. Neither side may accept or offer a word in its own reset, or in
-       the other side's reset from its fourth edge after the reset input
-       falls to its fourth edge after it rises. After a read side reset the
-       write side must be ready by the bound of Clocks and resets, its 22nd
-       core clock edge (transmit) or 15th lane clock edge (receive) after
-       the read side leaves its reset. A word written after a reset must be
-       popped before the next reset unless that one comes within 60 ns, and
-       at least half the resets of each side must find the FIFO partly
-       full. Outputs change only at their own side's edges.
+     - The same two FIFOs (16 entries transmit, 8 receive) with about 400
+       resets of each side drawn at random and about 100 flushes from the core
+       side as the adapters use them (write side of the transmit FIFO, read
+       side of the receive FIFO). Reset requests assert at once and release
+       through ``cll_rst_sync`` as in the link, and each is held for two to
+       seven periods of the slower clock. Half the resets and flushes are
+       placed 1 to 40 ps before a rising edge of the other clock and the rest
+       anywhere in its period, every tenth of the period must be hit, and
+       some resets come within 60 ns of the last.
+
+       A word offered by the read side must have been written, must not
+       have been popped before and must not be older than a clear the read
+       side has taken part in. An accepted word may go missing only if a
+       clear that the write side takes part in follows it. The other side
+       is given three of its edges to take part in a clear, and since the
+       specification gives no timing for a flush, a flush gets the same.
+
+       Neither side may accept or offer a word in its own reset. Clocks and
+       resets lets a side enter the other domain's reset two or three of its
+       edges after the reset input falls and leave it four or five edges
+       after that domain leaves its reset. The bench therefore also forbids
+       a word at the edges that lie in that reset under either timing, from
+       the side's fourth edge after the input falls through its fourth edge
+       after the other domain leaves reset. The check of an offer in the read
+       side's own reset starts after the first read edge, because a flop
+       whose reset net is low from time zero gets no reset edge in
+       simulation and keeps its random state until its first clock edge.
+
+       After every reset of either side the write side must be ready by the
+       bound of Clocks and resets, its 22nd core clock edge (transmit) or
+       15th lane clock edge (receive) after the reset side leaves reset. A
+       word written after each reset must then be offered at the read side
+       before the next reset, unless that one comes within 60 ns. Once the
+       write side's bound has passed with no such offer, the writer pushes
+       on every edge until one comes, so a low drawn rate cannot miss it.
+       The read side's own restart is not timed.
+
+       At least half the resets of each side must find the FIFO partly full.
+       The bench meets this by construction. A reset drawn while no more than
+       half of that side's earlier resets found the FIFO partly full is
+       placed again at the same phase, with the writer or reader at full
+       rate, until the FIFO is partly full, and more than 100 placements is
+       an error. A reset within 60 ns of the last is drawn only while more
+       than half did. An output may change only at the edges of the side that
+       reads it or in that side's reset, at least one flush must land near
+       the other clock's edge, and at least one word must be accepted in the
+       first cycle of a restart. The FIFO's own assertions are on.
+
        lane_fifo_reset_meta builds the bench with a model of ``cll_sync``
        (``dv/unit/fifo/cll_sync_meta.sv``) in which a bit that moved within
        20 ps before an edge settles at random to its old or new value, so a
        Gray pointer can arrive torn and a bit one edge late
-     - pass at seed 1, the seed of both entries. At seeds 1 to 8
-       (lane_fifo_reset) the write side is first ready 17 to 20 core edges
-       (transmit) and 13 to 14 lane edges (receive) after a read side
-       reset, and with the model at seeds 1 to 16 (lane_fifo_reset_meta)
-       15 to 20 and 11 to 15. The model lets a first flop take an input
-       that moves in the same time step as its edge, so a synchronizer fed
-       from its own clock domain can pass a change an edge early, and its
-       restart times start lower for that reason. No run gave a bad word, a word moved in reset,
-       an output change between edges or a late restart. Two runs fail a
-       check on the stimulus (README, Known issues). At seed 2 without the
-       model, a word written after a write reset of the transmit FIFO was
-       offered for 21 read edges, and the reader, which pops in one edge of
-       four there, had not popped it when the next reset came. At seed 9
-       with the model, 199 of the transmit FIFO's 405 read resets found it
-       partly full, one short of half
+     - pass at seed 1, the seed of both entries (lane_fifo_reset,
+       lane_fifo_reset_meta). Seeds 1 to 30 pass plain and with the
+       synchronizer model (``bash dv/unit/fifo/run.sh [--meta] --bench reset
+       SEED``, outside ``make test``). In that sweep the write side was first
+       ready 15 to 22 core edges (transmit) and 11 to 15 lane edges
+       (receive) after a reset ended, so the slowest restart meets the bound
+       with no edge to spare
 
 Replay limit and null word tests
 --------------------------------
@@ -2266,8 +2271,8 @@ more retrain. Every test therefore requires at
 least one retrain of A and at most two for each loss, counting the first
 loss, each lost copy after a resume, B's own lost flit and a retrain_req at
 B. Every message must also arrive within 20,000 core cycles. The figures
-below are from seeds 1 to 5 at x4 and seed 1 at x2 and x8, run outside `make
-test`, which runs seed 1 and, for limit_resume_resend at x4, seed 13.
+below are from seeds 1 to 5 at x4 and seed 1 at x2 and x8, run outside ``make
+test``, which runs seed 1 and, for limit_resume_resend at x4, seed 13.
 
 The null word tests bound the time from the word that makes channel 0's flit
 eligible to that flit's first lane word at A's PHY transmit port. One round
@@ -2428,12 +2433,12 @@ for 2,000 core cycles, because no field can then still be on its way.
        channel (see `Flit rate`_), so the rate check fails there and the test
        has no entry in that build
      - passes in the default build and at NUM_VC 8 (link_tx_audit,
-       link_tx_audit_vc8), also at seeds 2 to 6 of the default build, and at
-       NUM_VC 2 and seed 1 (link_tx_audit_vc2_block) since a word with no
-       kept slot stopped holding back a flit. Fails at NUM_VC 2 and seeds 4
-       and 7 (link_tx_audit_vc2_block_s4 and _s7, known failures): 220 of
-       3,473 flits are short at seed 4 with both channels open, while both
-       wait for credit (see credit_loop). Seed 6 passes
+       link_tx_audit_vc8), also at seeds 2 to 6 of the default build outside
+       ``make test``, and at NUM_VC 2 and seed 1 (link_tx_audit_vc2_block).
+       Fails at NUM_VC 2 and seeds 4 and 7 (link_tx_audit_vc2_block_s4 and
+       link_tx_audit_vc2_block_s7, known failures). At seed 4, 220 of 3,473
+       flits are short with both channels open, while both wait for credit
+       (see credit_loop). Seed 6 passes
    * - credit_loop
      - Every channel of A offers whole words in every cycle. Each slot is
        timed at A's slave port, A's PHY transmit port, B's PHY receive port,
@@ -2573,8 +2578,8 @@ Contention table that stay inside the receiver are left out here.
    * - SM-8
      - Core and lane reset of one side together
      - Clocks and resets
-     - not tested (the training bench's reset sweep overlaps both resets
-       but accepts a retrain as well as a restart)
+     - regs_audit_resets (core and lane reset of A together, judged as a
+       core reset)
    * - SM-9
      - Lane reset or lane loss in the cycle the first start column is
        written
@@ -2587,17 +2592,19 @@ Contention table that stay inside the receiver are left out here.
    * - SM-11
      - phy_rst_req_o during a core or lane reset
      - Clocks and resets
-     - not tested
+     - regs_audit_reset_request, with a request pending when each reset
+       asserts. phy_reset_core_reset checks the handshake after a core reset
+       in detect
    * - SM-12
      - lane_disable written in detect, lock or configure, alone or with a
        lane reset
      - Lane loss during training
      - Training bench disable_in_training (training, training_lanes2,
        training_lanes8) writes it alone in lock and in configure. At the top,
-       disable_in_lock and disable_in_configure (before the choice) pass,
-       and disable_in_configure_ready (after the choice) fails, a known
-       failure. A write in detect and a write that meets a lane reset are not
-       tested
+       disable_in_lock, disable_in_configure and disable_in_configure_ready
+       write it in lock and in configure before and after the choice, and
+       disable_each_step in detect as well. A write that meets a lane reset
+       is not tested
    * - SM-13
      - retrain_req and a retrain cause of the link itself, or several
        causes, in one cycle
@@ -2823,67 +2830,48 @@ as for reorder_overflow) and link_lanes2_recovery (MAX_LANES 2, all but
 lost_nak_x2, because x2 is the full width there, so lost_nak_x1 loses one
 lane).
 
-The table gives seed 1 in both entries, each run alone, first on the RTL
-before the loss recovery change (RENAK_INTERVAL 512, no copy and no filter)
-and then on the RTL with it (RENAK_INTERVAL 200). Figures are at x4 and, after
-the slash, at x2 in link_lanes2_recovery. The reference loop was 972 ns at x4
-and 964 ns at x2, and the least round trip 402 ns in both.
+The table gives seed 1 in both entries, each run alone with RENAK_INTERVAL at
+its reset value of 200, on the RTL of the release that added the NAK copy and
+the resend filter. Figures are at x4 and, after the slash, at x2 in
+link_lanes2_recovery. The reference loop was 972 ns at x4 and 964 ns at x2,
+and the least round trip 402 ns in both. On that RTL without the copy and the
+filter every case fails, most with no copy sent and a loss to freeing ack of
+up to 3,580 ns.
 
 .. list-table::
    :header-rows: 1
-   :widths: 20 36 44
+   :widths: 24 76
 
    * - Case
-     - Before the change
-     - With the change
+     - Result
    * - copy_filtered
-     - Fails, no copy
      - Passes. Copy 9 flits after the first, 2 copies of X, 980 ns. The copy
        reached A 7.2 cycles after the resend left A's port
    * - lost_first_nak
-     - Fails. No copy (the next NAK came 326 / 158 flits later), re-NAK 939
-       / 910 cycles after the first NAK, loss to freeing ack 3,580 / 3,492 ns
-       against 1,090 / 1,178 ns
      - Passes. Copy 9 flits after the first, 1,052 / 1,108 ns
    * - lost_copy
-     - Fails, no copy
      - Passes, 980 / 964 ns
    * - lost_both
-     - Fails. No copy, re-NAK 939 / 910 cycles, 3,580 / 3,492 ns against
-       2,948 / 3,072 ns
      - Passes. Re-NAK 233.3 / 224.6 cycles after the copy (allowed 207 to
        279 / 215 to 292), 1,700 / 1,732 ns
    * - resend_lost_again
-     - Fails, no copy. The renewal came first, through a resend of the NAK
-       front
      - Passes. Re-NAK 233.3 / 224.6 cycles after the copy, then a renewal,
        4 copies of X as the NAKs ask, 1,700 / 1,732 ns
    * - burst_naks_lost
-     - Fails (24 checks). No copies, re-NAKs 939 / 910 cycles, 3,580 /
-       3,492 ns
      - Passes. Every copy 9 flits after its first NAK, 1,060 to 1,068 /
        1,124 ns against 1,090 / 1,178 ns
    * - burst_naks_lost_overflow
-     - Fails (16 checks). No copies, recovered by the go-back-N of the
-       overflow in 1,212 / 1,460 ns
      - Passes. Copies 9 flits after their first NAKs, 3 copies of each flit
        (the go-back-N adds one), 1,060 to 1,068 / 1,124 ns
    * - lost_nak_x2
-     - Fails. Next NAK 148 flits later, re-NAK 852 cycles, 3,360 ns against
-       1,206 ns
      - Passes, 1,136 ns (reference 992 ns)
    * - lost_nak_x1
-     - Fails. Next NAK 49 / 58 flits later, 2,684 / 2,924 ns against 1,522 /
-       1,474 ns
      - Passes, 1,404 / 1,356 ns (reference 1,116 / 1,068 ns)
    * - renewal_not_filtered
-     - Fails, no copies
      - Passes. Renewal 24.5 / 30.2 cycles after the resend of X+1 reached B,
        answered by a third copy of X, 1,516 / 1,508 ns against 1,538 / 1,546
        ns
    * - renak_not_filtered
-     - Fails. No copy, a re-NAK 1,025 cycles after the NAK before it, and a
-       replay timeout
      - Passes. Re-NAKs 233.3 and 262.1 / 224.6 and 247.7 cycles after the
        NAK before them and a renewal, each answered by a resend, 2,724 /
        2,660 ns
@@ -2901,9 +2889,8 @@ errors, and reset_lane_a, which retrains the link under traffic. Each of them
 ends with the scoreboard drain and the wire and reset checks. The unequal pair
 also runs reorder_overflow. A is the sender and B the receiver there, so A's
 128-flit window meets B's 32-flit reorder buffer. link_depth32 also runs
-credit_start at RX_VC_SLOTS 32, which is newer than the figures below (all 32
-of its checks pass, and the entry took 173 s with a rebuild of its harness
-on the loaded machine).
+credit_start at RX_VC_SLOTS 32. The table gives each entry's result and wall
+time at seed 1 in a ``make test`` run of the release that added it.
 
 .. list-table::
    :header-rows: 1
@@ -2911,7 +2898,7 @@ on the loaded machine).
 
    * - make test entry
      - Build
-     - Last run (seed 1)
+     - Result (seed 1)
      - Wall time
    * - link_lanes2
      - MAX_LANES 2, trained at x2
@@ -3009,80 +2996,48 @@ on the loaded machine).
      - 26 s of CPU time
    * - link_vc2_regs, link_vc8_regs, link_depth256_regs
      - NUM_VC 2, NUM_VC 8, REPLAY_DEPTH and REORDER_DEPTH 256
-     - passes (regs_top), after the harness fixes below
+     - passes (regs_top)
      - 35 s, 96 s and 56 s of CPU time
 
-The wall times are those of the last full ``make test`` run, which runs
-several entries at once. Each includes building the entry's harness or
-waiting for another entry to finish it, so it is an upper figure for the
-tests alone. Runs of these builds at seeds 2 and 3 were made outside ``make
-test`` on an earlier version of the design and have not been repeated.
+``make test`` runs several entries at once, so each wall time includes
+building the entry's harness or waiting for another entry to finish it, and
+is an upper figure for the tests alone. Where the table gives CPU time, the
+entry's tests were run one at a time with ``dv/tb/run.sh`` on a loaded
+machine, where wall times meant little. The entries from link_lanes8_replay
+on reuse the harness builds of the entries above them, except the two gbn
+entries, which add a build with REORDER_DEPTH 32 at both ends. The gbn
+tests also pass in the unequal pair of link_gbn (B alone at REPLAY_DEPTH and
+REORDER_DEPTH 32), but that pair needs two model builds and took 851 s at
+MAX_LANES 8, so the entries use one build.
 
-The six entries from link_lanes8_replay on are newer than that run. Their
-times come from ``make test`` runs with only new entries in the list, two at
-a time, from an empty build folder, on a machine loaded 11 to 15 on 8 cores.
-In a full run four of them share their harness builds with link_lanes8 and
-link_lanes2, and only the two gbn entries add a build. Each of their tests
-was also run alone at seed 2 with the same result. The gbn tests and
-reorder_overflow passed at seeds 1 and 2 in the pair of link_gbn as well (B
-alone at REPLAY_DEPTH 32 and REORDER_DEPTH 32). That pair needs two model
-builds, and its entry took 851 s at MAX_LANES 8, so the entries use one
-build with REORDER_DEPTH 32 at both ends instead.
+Outside ``make test``, at seed 1, reorder_overflow, gbn_resend_lost,
+gbn_nak_lost, gbn_nak_lost_timer, errors and regs_top_reorder also passed at
+NUM_VC 2 and 8 with REORDER_DEPTH 32 at both ends, and at REPLAY_DEPTH 256
+against REORDER_DEPTH 32. lost_tail, reset_core_b, reset_lane_b,
+lane_corrupt, lane_corrupt_stall, first_cycle_core_a, first_cycle_lane_b,
+reversal, training_payload, latency and rate passed in the NUM_VC 2 and 8 and
+REPLAY_DEPTH 256 builds, and fill and goodput at NUM_VC 8 and REPLAY_DEPTH
+256 (98.93% and 99.02% of error-free). These take a harness build each and
+were run on the RTL of an earlier release.
 
-The nine entries from link_vc2_replay on are newer again. They reuse the
-harness builds of link_vc2, link_vc8, link_depth32, link_depth256,
-link_lanes2 and link_lanes8, so they add no build. Their tests were run one
-at a time with ``dv/tb/run.sh`` at seed 1 on a machine loaded 15 to 19 on 8
-cores, where wall times meant little, so the table gives the CPU time of
-each entry's tests instead (the most of any seed where a test ran at more
-than one). In the four replay entries of the NUM_VC and depth builds every
-test also passed at seeds 2, 3 and 4, and every test but window_wrap at
-seed 5. The regs entries ran at seed 1 only. regs_top also passed at seed 1
-at REPLAY_DEPTH 32 and at MAX_LANES 2 and 8, outside ``make test``, and after
-the last fix below in the default build, with fill, regs_top_reorder and
-regs_top_down. At seed 1
-reorder_overflow, gbn_resend_lost, gbn_nak_lost, gbn_nak_lost_timer, errors
-and regs_top_reorder also passed at NUM_VC 2 and 8 with REORDER_DEPTH 32 at
-both ends, and at REPLAY_DEPTH 256 against REORDER_DEPTH 32 (regs_top_reorder
-there after the fix below). Those take a harness build each and are not in
-``make test``. lost_tail, reset_core_b, reset_lane_b, lane_corrupt,
-lane_corrupt_stall, first_cycle_core_a, first_cycle_lane_b, reversal,
-training_payload, latency and rate passed at seed 1 in the NUM_VC 2 and 8
-and REPLAY_DEPTH 256 builds too, and fill and goodput at NUM_VC 8 and
-REPLAY_DEPTH 256 (98.93% and 99.02% of error-free).
+Several expectations of the harness depend on the build, and each is taken
+from the build or the trained width:
 
-Running the tests in these builds showed seven faults of the harness, now
-fixed. In each the design did what the specification asks:
-
-- fill judged the flit rate against 8 ns flit times at every width, so at x2
-  it read 50% where every flit time carried a new data flit. It now takes the
-  flit time of the trained width.
-- The register tests expected the reset value of DEPTH with REPLAY_DEPTH 128
-  and RX_VC_SLOTS 512, so at REPLAY_DEPTH 256 they expected 0x20008080 where
-  the register read 0x20008100. The value now comes from the build.
-- regs_top sent its three 320-byte messages on channel 2, which does not
-  exist at NUM_VC 2, so the harness wrote past its channel arrays and B's
-  channel 0 carried them. They now go on the last channel there.
-- regs_top expected B's error log to hold every truncation of a partner
-  restart. At NUM_VC 8 eight messages were cut, so the log filled and
-  flagged its overflow, as the register map specifies. The check now allows
-  that when the entries can pass eight.
-- The errors that the register tests write into flits in flight were not
-  counted as failed flits by the wire monitor's NAK check. At REPLAY_DEPTH
-  256, in the replay limit phase, B NAKed A's next number after the harness
-  had damaged copies of A's oldest flit, and the check flagged it as a NAK
-  with no failed flit behind it. They now count like the channel model's
+- fill takes the flit time of the trained width.
+- The reset value of DEPTH comes from REPLAY_DEPTH and RX_VC_SLOTS.
+- regs_top sends its three 320-byte messages on the last channel where
+  channel 2 does not exist (NUM_VC 2).
+- regs_top allows B's error log to overflow when the truncations of a
+  partner restart can pass eight entries (NUM_VC 8).
+- The errors that the register tests write into flits in flight count as
+  failed flits for the wire monitor's NAK check, like the channel model's
   errors.
-- regs_top bounded B's transmit fresh discards by A's last ack on the wire
-  when A's core reset began. A flit already in A's lane FIFOs can still
-  leave in the first lane cycles of the reset, and at NUM_VC 2 one did, 2 ns
-  in, with an ack one higher, so B discarded 36 flits against a bound of 37.
-  The bound now takes the ack of such a flit.
-- The replay timer phase of regs_top counted every data flit with the lost
-  flit's number as a copy of it. At x8 the numbers wrap within the phase,
-  so a new flit 31 counted as a third copy, and the phase expected two
-  replay timeouts where A had resent the flit once and counted one. New
-  flits of the number no longer count.
+- regs_top bounds B's transmit fresh discards by the ack of the last flit
+  that leaves A's lane FIFOs, which can be one sent in the first lane cycles
+  of A's core reset.
+- The replay timer phase of regs_top counts only resends of the lost flit
+  as its copies, not new flits that reuse its number after a wrap (MAX_LANES
+  8).
 
 Some tests need more than a build can give, and fail there for that reason
 alone. They stay out of the entries:
@@ -3153,8 +3108,7 @@ of the same time holds half or twice as many flits. window_wrap, lost_flit_run
 and retrain_stored therefore take their flit counts from the trained width
 and from the least round trip that the harness measures at A in the same run,
 as their rows give, and each check prints its bound with the figures it came
-from. Their earlier fixed counts (16 idle flits, a run from 101 to 140 and 20
-flits held) were set for x4 and failed at x2 with 9, 35 and 17. The three
+from. The three
 tests were run alone with ``dv/tb/run.sh`` in the lanes2, default and lanes8
 builds, at seeds 1 and 2, and all passed.
 
@@ -3162,8 +3116,7 @@ At x8 the replay of flit 100 leaves after A's window has filled, so
 lost_flit_run stores REPLAY_DEPTH - 1 flits there. The sources of
 retrain_stored do not keep the packer busy at x8, and A sends idle flits
 between the new ones. Its bound therefore leaves out the idle flits of the
-span, and at x4 seed 2 one idle flit after the lock loss puts the bound at 19,
-one below the earlier fixed 20.
+span, and at x4 seed 2 one idle flit after the lock loss puts the bound at 19.
 
 .. list-table::
    :header-rows: 1
@@ -3218,26 +3171,11 @@ In the unequal pair nothing is lost or repeated. In reorder_overflow B sent 2
 flits with nak_gbn set after the one lost flit, and A counted 2 go-back-N
 NAKs, never reached its replay limit and did not retrain.
 link_reorder_overflow, with both ends at REORDER_DEPTH 32, gave the same
-counts. The errors figures that follow are from the entry's command run alone
-at seed 1, after the test gained its NAK bound. In the correctable-error
-phase A replayed 1,061 of 20,834 flits. B's 32-flit reorder buffer is shorter
-than the 57 flits in flight over the least round trip (451.5 ns), so that
-direction is held to the go-back-N cost, and the phase passes with a bound of
-2,417 (31 selective NAKs, at most 30 timer expiries, and 18 go-back-N NAKs at
-128 flits each). The check that fails is the NAK bound at B. Six numbers were
-NAKed more often than the re-NAK rules allow, one of them selectively 27
-times in 432 ns against a bound of 2, because B renews the NAK of a missing
-number on nearly every copy of a go-back-N pass. A stayed within the bound
-(35 numbers, each NAKed once). The errors test alone at seeds 2 and 3 fails
-the same check, with 2 and 6 numbers over the bound, and passes its
-correctable-error phase (377 of 20,834 flits replayed against 877, and 463 of
-20,835 against 1,112). Neither side reached its replay limit and the
-link did not retrain. Before the replay count took at most one resend per re-NAK
-interval, A reached its limit twice and B once, because B NAKed its missing
-flit on nearly every outgoing flit while A's go-back-N passed (see `Known
-issues and weaknesses`_). The uncorrectable phase passed (B counted 35
-uncorrectable flits against 17 damaged on purpose). The errors test logs each side's replay limit
-and retrain counters. The case is listed in ``dv/known_failures.list``.
+counts. In the errors test of the unequal pair, B's 32-flit reorder buffer is
+shorter than the 57 flits in flight over the least round trip (451.5 ns), so
+that direction is held to the go-back-N cost, and the NAKs of every number at
+both ends are held to the re-NAK bounds. The errors test logs each side's
+replay limit and retrain counters.
 
 Tests at x2 and x1
 ------------------
@@ -3310,14 +3248,10 @@ with Q = 59 at the reset value of RENAK_INTERVAL.
        of X, may come between) and at least 32 of them, X acked, no retrain,
        the NAK bound of every number and the scoreboard
 
-The x1 case of burst_naks_lost_overflow was tried first as the reorder
-overflow case and dropped, because at x1 it does not overflow a 32-flit
-reorder buffer. At seed 1 its reorder overflow check failed with no overflow
-counted, while its other 57 checks passed. A loss took 608 ns to its first
-resend in the reference losses, and the copy of the first NAK adds nine flit
-times of 32 ns, so A sends only about 28 flits after the first lost flit
-before its resend. width_gbn_x1 loses the resends too, which holds the gap
-open until B overflows.
+width_gbn_x1 loses the resends of X as well, because at x1 a single lost
+flit does not overflow a 32-flit reorder buffer. A loss takes about 608 ns to
+its first resend there, and the copy of the first NAK adds nine flit times of
+32 ns, so A sends only about 28 flits after the lost flit before its resend.
 
 At x1 a renewal may reach the sender inside the resend filter window of a
 resend of its number that left after the resend that caused the renewal, and
@@ -3332,45 +3266,20 @@ resend (measured on the first NAK of the flit in the same case) as possibly
 after its issue. A NAK followed by an excused renewal may be answered after
 the renewal has arrived.
 
-Two runs met the case before the checks allowed it, and failed them.
-width_renak_x1 at MAX_LANES 2 and seed 1 failed the answered check. The
-first NAK of the flit left B 100.6 core cycles after the loss, its resend
-(lost) left A at 207.3, that failed flit made B NAK its front, and the resend
-of that number (334) reached B at 488.0. The re-NAK after the copy brought a
-second resend from A at 587.5, and the renewal caused by 334 reached A 4.3
-cycles after it and was dropped. width_resend_lost_again_x1 and
-width_renak_x1 in the default build at seed 3 failed the copy count, and the
-latter also the answered check. The re-NAK left B at 466.7 and reached A at
-552.9, the resend of 316 reached B at 476.8, and the renewal left B on the
-next outgoing flit (478.3) and reached A at 564.4, 11.6 cycles before the
-resend for the re-NAK appeared at A's port (576.0, 23.1 cycles after the
-re-NAK arrived, as the first NAK's resend did). One resend answered both.
-In every case the next re-NAK followed inside the bounds of the interval and
-the flit was recovered with no timer replay and no retrain.
+A renewal can also leave B on the outgoing flit right after a re-NAK of the
+same number. It then reaches the sender a flit time after the re-NAK, when
+the resend for the re-NAK has been issued, and the filter drops it at any
+width. The interface specification (Resend filter) does not describe this
+case and says that at x2 to x8 a renewal arrives after the window and costs
+one more resend. Nothing is lost, because one resend answers both NAKs. The
+x1 checks excuse it, and at x2 to x8 the recovery checks still expect the
+renewal to be answered, which fails link_lanes2_recovery_renak_s2 (see
+`Known issues and weaknesses`_).
 
-The second run shows a case that the interface specification does not
-describe. A renewal can leave B on the outgoing flit right after a re-NAK of
-the same number, and it then reaches the sender a flit time after the
-re-NAK, when the resend for the re-NAK has been issued. The filter drops it
-at any width, while the specification (Resend filter) says that at x2 to x8
-a renewal arrives after the window and costs one more resend. Nothing is
-lost, because one resend answers both NAKs. The case was seen only at x1,
-and at x2 to x8 the recovery checks still expect the renewal to be answered.
-
-The entries run at seed 1 in ``make test``. The figures below are from each
-entry's command run alone on this version, and are not yet from a full
-``make test`` run. Each entry took 5 to 51 s of wall time with its harness
-up to date. The excuse applies at x1 only. Of the cases that share the
-recovery code, renak_not_filtered, renewal_not_filtered and lost_nak_x1
-passed at seed 1 on the final version, lost_nak_x1 at MAX_LANES 2 on the
-version before its last change, and the whole of link_recovery and
-link_lanes2_recovery on the version before the turnaround allowance. Outside ``make test``, every width
-case also passed at seeds 2 and 3. width_resend_lost_again_x1 and
-width_renak_x1 ran on the final version, the other recovery cases on the
-version before its last change (the wait of a NAK behind an excused
-renewal, which only those two use), and width_traffic and width_gbn_x1 on
-the version before the recovery checks changed, which left their code as it
-is.
+The entries run at seed 1 in ``make test``. The figures below come from each
+entry's command run alone at seed 1 on the RTL of the previous release, and
+each entry took 5 to 51 s of wall time with its harness up to date. Outside
+``make test``, every width case also passed at seeds 2 and 3 on that RTL.
 
 .. list-table::
    :header-rows: 1
@@ -3378,7 +3287,7 @@ is.
 
    * - make test entry
      - Build
-     - Last run (seed 1)
+     - Result (seed 1)
    * - link_width_traffic
      - default
      - Both cases pass (45 checks each). Channel delays 135.2 ns and 138.5
@@ -3418,10 +3327,8 @@ is.
 
 To show that each check can fail, copies of the test files were given wrong
 expectations or wrong stimulus, built in a folder of their own and run at
-seed 1, in two rounds. These are deliberate test bugs, and none of them is in
-the repository. The first round ran on the version of ``tests_width.cpp``
-before the error-free run checked for no NAK, when it held that run to the
-NAK bound instead.
+seed 1. These are deliberate test bugs, and none of them is in the
+repository.
 
 .. list-table::
    :header-rows: 1
@@ -3466,11 +3373,10 @@ NAK bound instead.
    * - The harness NAK bound starts from 1 selective NAK instead of 3
      - NAK bound fails at both ends of both errored runs (every number gets
        its first NAK and the copy)
-   * - The first version of width_traffic ran its errored phase on the link
-       of the error-free one, where the channel model's share counts from
-       the start of the run
+   * - width_traffic runs its errored phase on the link of the error-free
+       one, where the channel model's share counts from the start of the run
      - uncorrectable share fails at x1 (2.09% and 2.15% of the window's
-       flits). The errored run now has a link of its own
+       flits)
 
 The width cap and width kept checks were not given a wrong run. The drain,
 the scoreboard and the wire monitor are the harness's own checks, shared with
@@ -3486,8 +3392,9 @@ buffer, a master port stalled for a long time, and the receive latency over
 several sets of clock phases. They are in ``dv/tb/tests_rx_audit.cpp``. The
 damage and forged flits are written into the lane words in flight, and the
 expected outcome of every damaged flit comes from the reference model's
-decoder and CRC, never from the design. Each status is from the entries'
-commands run alone at seed 1, not from a full ``make test`` run.
+decoder and CRC, never from the design. The entries run at seed 1, and
+figures in a status come from the entry's command run alone on an earlier
+RTL.
 
 .. list-table::
    :header-rows: 1
@@ -3577,9 +3484,9 @@ Each check was shown to fail on a copy of ``dv/tb/tests_rx_audit.cpp`` in
 the build folder, with one stimulus or expectation changed at a time and the
 RTL unchanged. These are deliberate test bugs, and the copy is not part of the
 repository. Every run used seed 1 and the default build (REORDER_DEPTH 32 for
-rx_reorder_edge), and the unchanged copy passes. The copy was taken before
-rx_fec_limits gained its burst across the end of a flit, so its counts differ
-from those of the committed test.
+rx_reorder_edge), and the unchanged copy passes. The copy has no burst across
+the end of a flit in rx_fec_limits, so its counts differ from those of the
+committed test.
 
 .. list-table::
    :header-rows: 1
@@ -3686,10 +3593,12 @@ The checks are these:
 
 ``make test`` runs mix at seeds 1 and 2 in the default build (link_mix,
 link_mix_s2), at seed 1 at MAX_LANES 8 (link_lanes8_mix), and at seed 7
-(link_mix_s7), which found a fault in the harness credit rule (see Known
-issues and weaknesses) and passes since its fix. Seeds 1 to 10
-were also run in the default build outside ``make test``, two at a time, and
-the table gives those runs. Lost and truncated messages are those of both
+(link_mix_s7), where a channel port stalled across a retrain makes B's first
+credit field after it a whole buffer (128 units) ahead. The specification
+allows that step, and the harness credit rule takes it as a step forward.
+Seeds 1 to 10 were also run in the default build
+outside ``make test``, two at a time, on an earlier RTL, and the table gives
+those runs. Lost and truncated messages are those of both
 directions that the scoreboard allowed at the partner restart. At MAX_LANES 8,
 seeds 1 to 3 pass, with each loss taking the link from x8 to x4 and each
 return taking it back to x8. These runs used the harness builds of ``run.sh`` and
@@ -3736,10 +3645,10 @@ were not run through ``make test``.
      - 28 s
      - passes, 191 lost, 2 truncated
    * - 7
-     - 2, 3, 3, 5, 3, A (not reached)
-     - stopped at B cycle 87,311
-     - 18 s
-     - failed on the harness credit rule after the second lane loss (see `Known issues and weaknesses`_), passes with the rule fixed (191 s through ``scripts/test.sh``, 47 checks)
+     - 2, 3, 3, 5, 3, A
+     - not recorded
+     - 191 s
+     - passes, 47 checks (through ``scripts/test.sh``)
    * - 8
      - 1, 1, 1, 4, 5, B for 399 cycles
      - 153,510
@@ -3760,8 +3669,7 @@ Each check was shown to fail on a copy of ``dv/tb/tests_mix.cpp`` in the
 build folder, with one expectation or stimulus changed at a time and the RTL
 unchanged. These are deliberate test bugs, and the copy is not part of the
 repository. Every run used seed 1 and the default build, and the unchanged
-test passes at that seed. The copy was taken before a change to how two
-overlapping stalls of one port end, which does not arise at seed 1.
+test passes at that seed.
 
 .. list-table::
    :header-rows: 1
@@ -3787,15 +3695,16 @@ overlapping stalls of one port end, which does not arise at seed 1.
        checks fail
 
 The harness credit rule, the other port rules and the RTL assertions were not
-broken in this test, since they are shared with every top-level test. Seed 7
-shows the credit rule firing in this test, on a case that the specification
-allows (see `Known issues and weaknesses`_).
+broken in this test, since they are shared with every top-level test.
 
 Measurements
 ============
 
 Each target is measured at x4 by the test named. The required figures are
-those of the specification.
+those of the specification. The results of the table come from the ``make
+ci`` run during this release that `CI and sign-off targets`_ describes, which
+came before its last RTL changes, and the other figures of this section from
+the runs they name.
 
 .. list-table::
    :header-rows: 1
@@ -3815,8 +3724,8 @@ those of the specification.
      - at least 97%
      - goodput (make test, link_goodput and link_goodput_s2 to
        link_goodput_s5)
-     - 98.97%, 98.98%, 98.59%, 98.94% and 99.00% at seeds 1 to 5, all
-       passing
+     - 98.90%, 98.91%, 98.81%, 98.79% and 99.00% at seeds 1 to 5, every
+       errored run's least round trip 401.2 to 403.3 ns
    * - Corrupted messages over 200,000 flits with random and burst symbol
        errors at the FEC testbench
      - zero
@@ -3828,7 +3737,7 @@ those of the specification.
        message word
      - at most 12
      - latency (make test, link)
-     - 12 at most, mean 9.02, over 2,512 flits across clock phases
+     - 12 at most, mean 9.01, over 2,545 flits across clock phases
 
 The latency test also runs at MAX_LANES 8 in link_lanes8_rate, where the
 figure is printed as a MEASURED line and not judged, because the target is
@@ -3846,8 +3755,9 @@ the partner flit that acks it. At one channel delay the two least round trips
 differ by up to about 15 ns, because each holds the lane skew of its own outward
 direction and the partner's ack turnaround. The shorter one is therefore set
 to 400 to 408 ns, and the other direction is judged over a longer loop. Both
-runs of each seed settled on the same delays. Each entry took 42 to 50 s of
-wall time with the harness already built.
+runs of each seed settled on the same delays. The table gives the three
+entries run alone on the RTL of an earlier release, where each took 42 to
+50 s of wall time with the harness already built.
 
 .. list-table::
    :header-rows: 1
@@ -3916,11 +3826,6 @@ replace the top-level ones.
 fill_half offers about 6.8 slots a cycle against 7 of capacity, so it has
 little margin above the target.
 
-Before the shortened recovery loop (see Review of the shortened recovery loop
-in the design review), the goodput test gave 98.17%, 96.74%, 94.59%, 96.29%
-and 98.84% at seeds 1 to 5 in ``make test`` (link_goodput and
-link_goodput_s2 to link_goodput_s5), below the target at seeds 2 to 4.
-
 Flit rate
 ---------
 
@@ -3949,9 +3854,6 @@ x4) and 12 core cycles each for the receive path to the sequencer and the
 transmit path up to the flit mux, which the specification does not bound. The
 bound is 114.7 ns at x2 (MAX_LANES 2), 98.7 ns at x4 and 94.7 ns at x8.
 
-The bound was 142.7 ns, 118.7 ns and 114.7 ns while the test still counted
-the queue as 7 lane words and 3 flits (5 at MAX_LANES 8), the queue before
-the recovery loop was shortened, which the specification no longer allows.
 At x2 and x4 the window is never full, so the bound does not matter, and at
 x8 the measured delay (54.8 ns over the default channel) stays under it.
 
@@ -4005,8 +3907,9 @@ new data flit. At the 400 ns round trip (link_lanes8_rate_rt400) the window
 never filled, the delay was 66.8 ns and new data flits left in 100.00% of
 flit times both ways. At x2 and x4 the window was never full either.
 
-The figures below are from seed 1, each entry's command run alone on this
-version (link_cases with its rate test only).
+The figures below are from seed 1, each entry's command run alone on an
+earlier RTL (link_cases with its rate test only). The ``make ci`` run during
+this release gave the same rates.
 
 .. list-table::
    :header-rows: 1
@@ -4101,9 +4004,9 @@ each ack and NAK.
 The combined turnaround line of each end (ack or NAK) merges the first two.
 An end NAKs on the failed flit itself (see NAK of a failed flit in the
 interface specification), so its first-NAK turnaround does not include the
-rest of the error burst. The last full ``make test`` run (link_goodput and
-link_goodput_s2 to link_goodput_s5) gave these means, with the range in
-parentheses:
+rest of the error burst. A full ``make test`` run of an earlier release
+(link_goodput and link_goodput_s2 to link_goodput_s5) gave these means, with
+the range in parentheses:
 
 .. list-table::
    :header-rows: 1
@@ -4164,26 +4067,15 @@ The random top-level tests of the default build were also run at seeds that
 the channel, error and skew models of the test unchanged. ``make soak`` runs
 these sweeps, with goodput and duplex_goodput at seeds 2 to 40, outside CI
 from ``dv/soak.list``, and its expected failures are listed in
-``dv/soak_known_failures.list``. On the design with the NAK copy and the
-resend filter, goodput and duplex_goodput at seeds 1 to 40 gave 97.90% to
-99.22% and 97.77% to 99.18%, and seven runs failed only their round trip
-check, because the receiver stayed on its store path after the first
-recovery (see Traced goodput misses in the architecture document). With the
-pass skid of the reorder engine the 78 goodput and duplex_goodput entries of
-``dv/soak.list`` (seeds 2 to 40) all pass, run as a list through
-``scripts/test.sh`` three at a time: goodput 97.89% to 99.23% with every
-errored run's least round trip at 401.2 to 405.8 ns, and duplex_goodput
-97.77% to 99.19% in each direction.
+``dv/soak_known_failures.list``, which is empty.
 
-The whole list then ran on the RTL with the fixes of the loss recovery RTL
-review (RR-1 to RR-4 in the design review), but before the copy queue came
-to drop every dead entry ahead of its first live one and a pending go-back-N
-NAK came to be dropped at resume. It ran through ``scripts/test.sh`` with
-the settings of ``make soak``, three entries at a time, the sweeps not run
-before first, and took 2,450 s. Every one of the 397 entries passed, with
-every scoreboard, wire, reset and assertion check, and
-``dv/soak_known_failures.list`` stays empty. The same list on the RTL
-before the review fixes also passed 397 of 397 in 3,201 s.
+The whole list last ran on the RTL of the previous release, before its last
+two reorder engine changes (a dead copy-queue entry dropped at once, a
+pending go-back-N NAK dropped at resume), so none of this release's RTL
+changes has been through the soak. It ran through ``scripts/test.sh`` with
+the settings of ``make soak``, three entries at a time, and took 2,450 s.
+Every one of the 397 entries passed, with every scoreboard, wire, reset and
+assertion check.
 
 .. list-table::
    :header-rows: 1
@@ -4221,107 +4113,12 @@ before the review fixes also passed 397 of 397 in 3,201 s.
 
 The latency targets have no margin at these seeds, since about four in ten
 reach exactly 12 cycles, and each seed ran once per RTL, which shows no
-flaky run but cannot rule one out. The table below and the rest of this
-section are from the soak of an earlier design. Two runs went at a
-time, and the wall times below are those of one run with the harness already
-built, except the first reorder_overflow run, which took 145 s because it
-built the REORDER_DEPTH 32 harness.
+flaky run but cannot rule one out.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 26 18 26 30
-
-   * - Test
-     - Seeds
-     - Failing seeds
-     - Wall time of one run (s)
-   * - errors
-     - 2 to 40
-     - none
-     - 15 to 40
-   * - goodput
-     - 6 to 40
-     - 22, 24
-     - 23 to 97
-   * - duplex_goodput
-     - 4 to 34
-     - 6, 16, 20, 22, 24, 28
-     - 42 to 81
-   * - duplex_latency
-     - 4 to 34
-     - 4
-     - 14 to 40
-   * - latency
-     - 2 to 30
-     - none
-     - 8 to 15
-   * - reorder_overflow
-     - 2 to 40
-     - none
-     - 1 to 4
-   * - lane_loss, lane_fail_replay
-     - 2 to 40
-     - none
-     - 6 to 17
-   * - reset_core_a, reset_lane_a, reset_core_a_blocked
-     - 2 to 40
-     - none
-     - 4 to 16
-   * - lane_loss_sweep
-     - 2 to 26
-     - none
-     - 77 to 167
-   * - degrade, retrain_stored
-     - 2 to 40
-     - none
-     - 5 to 38
-   * - credit_corrupt, wrap_replay, replay_timer
-     - 2 to 40
-     - none
-     - 2 to 26
-
-Every failing seed was run again and failed with the same figures. The six
-that pass on the release RTL keep an entry of their own in ``make test``
-(link_soak_goodput_s22 and so on), and duplex_goodput at seeds 16, 20 and 28
-run in ``make soak`` alone. No run lost, repeated or corrupted a
-message, and every scoreboard, wire, reset and assertion check passed in all
-of them. The failures are the goodput and latency targets.
-
-Goodput over the soak ranged from 96.44% to 99.19% in goodput and from 95.29%
-to 99.22% in duplex_goodput. The eight misses have one cause, which we traced
-on the wire in goodput at seeds 22 and 24 and duplex_goodput at seeds 6, 16,
-20 and 28. Take goodput at seed 22. A's flits 627 to 633 are lost in one burst,
-and B NAKs them on seven flits in a row, but the last three of those fall in
-an eight-flit burst of corrupted B flits. The resends of 627 to 630 each
-arrive as B's E, so they renew no NAK, and 631 to 633 wait for the re-NAK
-counter. It NAKs them again 2.55 us after their first NAK, within the one to
-two intervals of 512 cycles that the interface specification allowed before
-the loss recovery change (Protocol, Re-NAK and replay timer). A's 128-flit
-window is full about 1 us after the loss, so A sends idle flits for the rest of the wait, and one such
-wait in the 60,000-cycle window costs about 1.5% of goodput. At seed 24 the
-first NAK of 74 is lost alone, and its renewal at the resend of 75 is lost in
-a burst, so 74 waits for the counter as well. In the duplex runs at seeds 6,
-16, 20 and 28 the waits were 2.46 us, 2.73 us, 2.68 us and 2.42 us. At seeds
-16, 20 and 28 the direction that missed (A to B, A to B and B to A) has the
-longer loop of its run, with a least round trip of 437.7 ns, 420.8 ns and
-422.4 ns. duplex_goodput at seeds 22 and 24
-settled on the same channel delays as goodput at those seeds and repeats the
-same runs from A to B. Every re-NAK we traced came within two intervals of
-the last NAK sent, so the design follows the specification in these runs,
-and the misses come from the re-NAK wait at the default RENAK_INTERVAL of
-512 of that RTL against a window that covers about 1 us.
-
-duplex_latency at seed 4 measured 13 core cycles at A under light traffic on
-one flit of 2,511 (2,492 took 9 and 18 took 11). That flit, B's 831, was the
-third flit of channel 3 within 24 ns, after 828 and 830, and the first word
-of its message waited behind seven words of two earlier messages of that
-channel at the master port. Every flit above 9 cycles in that run showed its
-first word one cycle after the previous message of its channel left the
-port, so the extra cycles are queuing at the port, which takes at most four
-slots a cycle. The wait is two cycles longer than the seven port cycles
-alone would give, which fits the unpacker's RAM path of 4 cycles against 2
-for pass-through (unpacker bench), but we have not traced it. The latency
-test itself gave at most 12 cycles at seeds 2 to 30.
+The six link_soak entries of ``make test`` (goodput at seeds 22 and 24,
+duplex_goodput at seeds 6, 22 and 24, and duplex_latency at seed 4) are
+seeds at which earlier designs missed the goodput or latency target in the
+soak, so that CI runs them as well.
 
 Coverage
 ========
@@ -4374,9 +4171,10 @@ point fails the report.
 Results
 -------
 
-The figures below come from ``make coverage`` in one run of ``bash
-.ci/run`` on a clean clone of the release, after ``make test COVERAGE=1`` in
-the same run. Every link entry of ``dv/tests.list`` counts. Lines and
+The figures below come from ``make coverage`` in the run of ``bash .ci/run``
+during this release that `CI and sign-off targets`_ describes, after ``make
+test COVERAGE=1`` in the same run. That run came before this release's last
+RTL changes and test entries. Every link entry of ``dv/tests.list`` counts. Lines and
 branches come from the default build and its REORDER_DEPTH 32 variant, and
 cover points from every build. The report counts 417 passing test runs of the
 link entries, with the failing runs of the listed known failure left out.
@@ -4417,9 +4215,8 @@ The files with the lowest figures were:
 The table gives every cover point with its hits summed over both instances
 and all counted tests, and the tests that hit it. A test named without an
 entry ran in the default build. The hits come from a coverage run of the 25
-link entries on the release RTL before link_plan and link_lanes2_d256 were
-added, except the ack behind the window after resume, whose hits come from
-the CI run above. ``make coverage`` prints the counts of its own run.
+link entries of an earlier release, except the ack behind the window after
+resume, whose hits come from the CI run above. ``make coverage`` prints the counts of its own run.
 
 .. list-table::
    :header-rows: 1
@@ -4606,7 +4403,7 @@ the CI run above. ``make coverage`` prints the counts of its own run.
      - 14
      - the lane reset and first_cycle_lane tests in every build
 
-The properties added with this version cover these points as follows. A stale
+Some points need a word on what they count. A stale
 replay is a good data flit whose number is 1 to 512 behind the receiver's E,
 which the reorder engine must drop as old. Many tests make one (see the
 table), but window_wrap does not. The ack behind the window is an ack 1 to
@@ -4633,11 +4430,11 @@ is empty.
 Cost
 ----
 
-The run above took 1,569 s of wall time for the 25 link entries, two entries
-at a time, on a machine shared with other jobs (load average 7 to 13 on 8
-cores). Its two line coverage builds took 433 s and 442 s. The cost of line
-coverage was measured on the version before the release RTL, in a run of the
-same 25 entries that took 3,110 s at a load average of 14 to 17. That run
+The coverage run of the 25 link entries of an earlier release took 1,569 s of
+wall time, two entries at a time, on a machine shared with other jobs (load
+average 7 to 13 on 8 cores). Its two line coverage builds took 433 s and
+442 s. The cost of line coverage was measured on an earlier RTL, in a run of
+the same 25 entries that took 3,110 s at a load average of 14 to 17. That run
 made two line coverage builds, the default top in 582 s and its
 REORDER_DEPTH 32 variant in 620 s, and seven builds with cover points only,
 which took 202 s to 409 s each. To compare, the entries link,
@@ -4649,10 +4446,8 @@ quarter more build time and 1.7 to 2.3 times the run time of a test. In that
 run the default-build link tests ran for about 1,470 s in total with
 coverage. At about twice the run time, ``make test COVERAGE=1`` should
 therefore take roughly 740 s more test time than ``make test``, spread over
-its parallel jobs, and about 2 minutes more for the default build. That was
-an estimate from the entries above. In the CI run before the stages were put
-side by side, ``make test COVERAGE=1`` took about 15 minutes in all. After ``make test COVERAGE=1``, ``make coverage`` takes a few
-seconds.
+its parallel jobs, and about 2 minutes more for the default build. After
+``make test COVERAGE=1``, ``make coverage`` takes a few seconds.
 
 Formal
 ======
@@ -4661,14 +4456,16 @@ Formal
 same properties as concurrent SVA in Verilator (``dv/formal_sva``). A proof
 that ends with a counterexample and is listed in
 ``formal/known_failures.list`` is reported without failing the run. A proof
-error, an undecided result or a time-out always fails it. The results below
-are those of the last ``make formal`` run on this version, with the NAK copy
-queue, the quarter-interval re-NAK count and the resend filter in the RTL.
-Every proof passed. Of the nine Verilator runs six passed and the three
-reorder engine runs failed on the engine's own assertions, as listed known
-failures (see `Verilator runs`_). The run was made while the machine was
-shared with other jobs (load average 17 to 23 on 8 cores) and took 1,061 s.
-The times in parentheses are from that run.
+error, an undecided result or a time-out always fails it.
+``formal/known_failures.list`` is empty, so every proof and every Verilator
+run must pass.
+
+The times in parentheses are wall times of single runs. Most come from a
+``make formal`` run on a machine shared with other jobs (load average 17 to
+23 on 8 cores), made before this release's changes to the lane FIFO and to
+the reorder engine's NAK output. The times of async_fifo.reset_deep and
+async_fifo.meta come from runs alone with sby on this release's RTL, and
+those of the arrival tasks from the run described below the table.
 
 .. list-table::
    :header-rows: 1
@@ -4694,13 +4491,11 @@ The times in parentheses are from that run.
        two edges of either clock as the interface specification requires.
        A write reset counts as a clear from its start
      - bmc, 44
-     - pass (13 s). The first run found a reset-during-clear bug in
-       the lane FIFO, fixed by resetting both halves of the clear handshake
-       when either side is reset
+     - pass (13 s)
    * - async_fifo.reset_deep
      - As reset
      - bmc, 52
-     - pass (67 s). At 64 steps it did not finish in 900 s. Without the
+     - pass (37 s). At 64 steps it did not finish in 900 s. Without the
        reset width rule it fails at step 52 (read_clear_drops_a), with
        resets that the specification does not allow
    * - async_fifo.meta
@@ -4710,11 +4505,10 @@ The times in parentheses are from that run.
        hold, neither half sees the other pointer torn (a mix of its values
        before and after one change) or moving back
      - bmc, 52
-     - pass (75 s), run alone with sby and not yet in a ``make
-       formal`` run. The same lane FIFO with its Gray pointers reset
+     - pass (55 s). A copy of the lane FIFO whose Gray pointers are reset
        together with the clear request fails it at step 44
        (pointer_forward_r_a, the read side sees the write pointer drop to
-       zero before the request), which sets the depth
+       zero before the request), so the depth of 52 covers that case
    * - credit_mgr.main
      - Two credit managers facing each other at NUM_VC 2 and RX_VC_SLOTS 32,
        with lost and delayed credit fields and a core reset of either side.
@@ -4832,37 +4626,24 @@ The times in parentheses are from that run.
      - cover, 12
      - reached (26 s)
 
-credit_mgr.fresh_field is close to the 420 s limit on a loaded machine. In
-an earlier ``make formal`` run, with a load average of about 16, the limit
-stopped it at step 15 of 16 and that run failed. Run alone afterwards, next
-to one other proof, it passed in 293 s, and an earlier run recorded 173 s.
-Its solver time grows by about a minute with each step from step 12 on. Run
-alone at a load average of about 17 it needed 206 s of CPU time but 542 s of
-wall time, so the other stages of ``make ci`` run at a lower priority than
-the proofs. The reorder engine's order and NAK proofs then took 430 s and
-370 s of wall time under load, so the limit is now 900 s a proof. In the
-last ``make ci`` run, with two syntheses and a layout on the same machine,
-fresh_field took 354 s and the reorder proofs 217 s, 177 s and 133 s.
+Proof times depend heavily on the load of the machine. credit_mgr.fresh_field
+needs about 206 s of CPU time, and its solver time grows by about a minute
+with each step from step 12 on. Under load the reorder engine's order and NAK
+proofs have taken up to 430 s and 370 s of wall time, so every proof has a
+limit of 900 s, and the other stages of ``make ci`` run at a lower priority
+than the proofs. The engine's assertion-only counters (the cycles since each
+entry's last NAK in ``cll_rx_reorder_nak.sv`` and the flits since each first
+NAK in ``cll_rx_reorder_copy.sv``) are in the cone of the unit task only,
+because the other tasks remove the engine's assertions and with them the
+counters.
 
-The NAK copy queue and the age count made the reorder engine's proofs
-slower. In the run above, at a load average of 17 to 23, order took 286 s
-against 203 s before, nak 281 s against 174 s and unit 182 s against 130 s,
-and the slowest proof, fresh_field, took 403 s, less than half the limit. The
-engine's new assertion-only counters (the cycles since each entry's last
-NAK in ``cll_rx_reorder_nak.sv`` and the flits since each first NAK in
-``cll_rx_reorder_copy.sv``) are in the cone of the unit task only, because
-the other tasks remove the engine's assertions and with them the counters.
-The sequencer proof took 261 s against 145 s, with its larger filter record
-and the free renak_interval and width.
-
-The three arrival tasks were added after that run. Their times come from a
-run of the reorder proofs alone (``FORMAL_ONLY=rx_reorder make formal``) at
-a load average of about 16, in which order, nak, renak and unit took 104 s,
-98 s, 44 s and 68 s. They add 129 s of proof time, about a minute of
-``make formal`` at two proofs at a time. In an earlier run at a load average
-of about 22, arrive took 190 s. The two agreement checks and the covers sit
-in ``cll_rx_reorder_nak_agree.sv``, which is bound into the NAK tracker for
-these tasks and for the Verilator reorder runs. A copy is ripe only on the
+The times of the three arrival tasks come from a run of the reorder proofs
+alone (``FORMAL_ONLY=rx_reorder make formal``) on this release's RTL at a
+load average of about 16, in which order, nak, renak and unit took 104 s,
+98 s, 44 s and 68 s. The arrival tasks add 129 s of proof time, about a
+minute of ``make formal`` at two proofs at a time. The two agreement checks
+and the covers sit in ``cll_rx_reorder_nak_agree.sv``, which is bound into
+the NAK tracker for these tasks and for the Verilator reorder runs. A copy is ripe only on the
 ninth outgoing flit after its first NAK, so its own flit can arrive at step
 12 at x8 and at step 13 at x4 at the earliest. The arrive task reaches that
 case in its last step only, and arrive_x4 checks the head case alone. On
@@ -4892,8 +4673,8 @@ sequencer run lasts 1,000,000 cycles with a width drawn at every resume. A
 failing assertion of the unit does not stop a run, so the property counts
 still come out, but it fails the run.
 
-Every wrapper property passed in the three reorder runs, and the new and
-changed ones were exercised as follows.
+In one set of the three reorder runs on an earlier RTL the wrapper
+properties were exercised as follows.
 
 .. list-table::
    :header-rows: 1
@@ -4934,21 +4715,13 @@ In the sequencer run freed_by_covering_ack_a counted 450 numbers leaving
 the window and nak_replay_bound_a 34 replays that left after at least one
 flit slot of waiting.
 
-The three reorder runs first failed on the engine's own assertions. In
-each of them ``renak_early_a`` fired (101, 151 and 132 times). We traced one
-failure at x8: a number that the re-NAK counter had made due was taken by an
-outgoing flit in the cycle of a resume, the resume made it due again at
-once, and it was NAKed again two cycles later. The specification (Re-NAK and
-replay timer, NAK order and copy) makes that second NAK a first NAK, with a
-copy and without a count in RX_RENAKS, but the engine counted it as a re-NAK
-because the re-NAK mark of the entry survived the resume. In
-rx_reorder_widths ``renak_late_a`` (1,172 times) and ``gbn_lapse_late_a``
-(414 times) fired as well, because they compared the cycles since the last
-NAK with the interval of the new width from the cycle the width changed,
-while their exemption for a change was registered a cycle later. The engine
-now clears the re-NAK marks at a resume, and the four timing checks exempt
-the cycle of the change itself. All three runs then pass (17 wrapper checks
-each, no assertion fired), and ``formal/known_failures.list`` is empty.
+The engine's own assertions are on in these runs. Its four timing checks
+(``renak_early_a``, ``renak_late_a``, ``gbn_lapse_early_a`` and
+``gbn_lapse_late_a``) hold a re-NAK from the counter and the lapse of a
+go-back-N record to the interval of the trained width. A number made due by
+a resume is a first NAK again, not a counter re-NAK, and the checks leave
+out each number until its next NAK after a change of renak_interval or
+width, the cycle of the change included.
 
 Sign-off properties
 -------------------
@@ -5040,7 +4813,7 @@ three cycles after its issue, so it checks a watched NAK against the resends
 three cycles after the NAK came. Its FIFO count ignores the filter, which can
 only overstate the FIFO, so a NAK it counts as taken may be one the FIFO
 dropped as full, and the bound is then not checked. Without the filter rule
-the property failed 39 times in the Verilator run on this RTL. No property
+the property failed 39 times in the Verilator run. No property
 checks that the filter drops a NAK it should drop, or the replay count and
 its interval. The sequencer's own filter checks (``filtered_nak_resent_a``,
 ``resent_nak_dropped_a``, ``unfiltered_nak_pushed_a`` and
@@ -5079,9 +4852,9 @@ failing assertion.
    * - nak_first_a
      - ``cll_rx_reorder.sv``: a stored flit ahead of E marks nothing for a
        NAK (``mark_valid = 1'b0``)
-     - formal (nak task): fails at step 4 (14 s). Verilator: 832 failures.
-       On this version, with the copy queue and the free outgoing flit,
-       the nak task again fails at step 4 (340 s under load)
+     - formal (nak task): fails at step 4 (14 s, and 340 s under load once
+       the copy queue and the free outgoing flit were in the RTL).
+       Verilator: 832 failures
    * - renak_progress_a
      - ``cll_rx_reorder_nak.sv``: a NAKed entry becomes due at the sixth
        tick instead of the fifth (``AGE_LAST = AGE_W'(5)``)
@@ -5104,30 +4877,25 @@ failing assertion.
 The Verilator runs of the broken copies used the arguments of
 ``dv/formal_sva/runs.list`` with ``+verilator+error+limit`` raised, so that
 the unit's own assertions, which also fired on three of the copies, did not
-stop the run first. The first sequencer copies were made from an earlier
-version, and so were the reorder copies above the two re-NAK rows. The two
-re-NAK copies and the last nak_first_a run were made from this version, with
-the renak task as it stood in its trial (seq numbers near E and no retrain,
-then any stimulus for the nak_first_a run). A copy of the sequencer wrapper
-without its resend filter rule failed ``nak_replay_bound_a`` 39 times in the
-Verilator run on this RTL, as noted above.
+stop the run first. The copies were made from the RTL of earlier releases,
+each from the RTL on which its property was added, and none has been
+repeated on this release's RTL. A copy of the sequencer wrapper without its
+resend filter rule failed ``nak_replay_bound_a`` 39 times in the Verilator
+run, as noted above.
 
 Depth of the reorder proof
 --------------------------
 
-Until this version the reorder engine was one bmc run of every assertion,
-and depth 10 did not finish within 420 s. The solver time of each step grows
-with every assertion in the cone, so the proof is now three tasks, and each
-keeps only its own assertions (``chformal -remove`` in the ``.sby`` file).
+As one bmc run of every assertion the reorder engine did not reach depth 10
+within 420 s. The solver time of each step grows with every assertion in the
+cone, so the proof is split into tasks, and each keeps only its own
+assertions (``chformal -remove`` in the ``.sby`` file).
 The order task reaches depth 12 and the nak task depth 10. Each step took
 two to three times as long as the one before, and the last step took 68 s
 (order) and 74 s (nak) in a trial run with other jobs on the machine, so we
-stopped there. The unit task keeps the engine's own assertions at depth 8,
-as before. On this version the same tasks took 286 s, 281 s and 182 s under
-a load average of 17 to 23, the last step of nak alone about 55 s in a trial
-with less load.
+stopped there. The unit task keeps the engine's own assertions at depth 8.
 
-A re-NAK now comes no earlier than I + 1 cycles after its NAK, and I is at
+A re-NAK comes no earlier than I + 1 cycles after its NAK, and I is at
 least 6 (renak_interval 1 at x8), so the re-NAK property needs 15 steps before
 a re-NAK one tick late shows, and the nak task at depth 10 reaches no re-NAK
 at all. The renak task therefore holds renak_interval at 1 and the width at x8
@@ -5165,12 +4933,12 @@ wraps with slots outstanding, a field is dropped and each side restarts at
 least once. Two deliberately broken copies of the credit manager, one adding a
 credit unit to each received limit and one keeping the old limit across a
 partner restart, each failed ``credit_within_space_a`` in the Verilator run.
-The first run of main_512 found that ``field_monotonic_a`` was too strict at
-RX_VC_SLOTS 512. A field can lead the previous one by exactly 512 slots once
-the sender has used all its credit and the receiver has then freed its whole
-buffer, so the bound is now RX_VC_SLOTS.
+``field_monotonic_a`` lets a field lead the previous one by up to
+RX_VC_SLOTS, because at RX_VC_SLOTS 512 a field can lead by exactly 512 slots
+once the sender has used all its credit and the receiver has then freed its
+whole buffer.
 
-The reorder engine no longer reacts to a flush, because the decode section
+The reorder engine does not react to a flush, because the decode section
 finishes any flit it has started to emit. Its assertion
 ``passed_flit_whole_a`` checks that every beat of a passed flit reaches the
 unpacker and that no other flit starts before its last beat. The sequencer
@@ -5424,14 +5192,20 @@ that backs it.
 Results
 -------
 
-We judged the ten new rows first, with
-``MUTANT_JOBS=2 VERILATOR_JOBS=1 JOBS=1 bash scripts/mutants.sh run
-build/mutants m31 m32 m33 m34 m35 m36 m37 m38 m39 m40`` (19 minutes). Rows
-m35 to m40 were killed and m31, m32 and m34 survived. That run also reported
-m33 killed, but it read the training bench while the new training word check
-below was already in the working tree. Judged alone against the bench as
-committed, m33 survived, so the run left four survivors. Three of them got new
-bench checks, written from the specification.
+``make mutants`` judges every row of the table against its test. In the
+``make ci`` run during this release (see `CI and sign-off targets`_) it
+killed 47 of the 50 rows the table then held and counted m10, m16 and m32 as
+proved equivalent (see `Proofs of the unkilled rows`_). No row is waived and
+``dv/mutants/survivors.list`` is empty. That run came before this release's
+last RTL changes (the sequencer's count during a resume pass, the lane
+FIFO's pointer reset delay and the reorder engine's NAK output match) and
+before rows m53 and m54 were drawn, so ``make mutants`` on the delivered tree
+is the result that counts.
+
+Survivors of earlier draws got new checks written from the specification.
+The packer bench case arbitration_order was added for m01, startup_fresh for
+m03, the training configure timeout for m11, tx_seq flit_events for m15 and
+reorder nak_order_top_entry for m17, and these:
 
 .. list-table::
    :header-rows: 1
@@ -5445,13 +5219,13 @@ bench checks, written from the specification.
        forward
      - With the default two flit buffers a channel the one-bit pointer
        reaches the same buffer either way, so the fault is equivalent there.
-       The architecture allows two or more buffers, so the packer bench now
+       The architecture allows two or more buffers, so the packer bench
        also runs at BUFFERS 4, where the ring order breaks and 37 of its
        checks fail on the mutant
    * - m33
      - The training word check is built with OR where XOR belongs
      - Both ends share the wrong code, so training still succeeds. The
-       training bench now checks every training word on the wire against its
+       training bench checks every training word on the wire against its
        own CRC-32 of bytes 0 to 27, as the interface specification defines
        the check (`Training word`), and every word fails it on the mutant
    * - m34
@@ -5463,119 +5237,13 @@ bench checks, written from the specification.
        an end sends 12 lane words in the 32 lane cycles after each retrain
        and after down, and 20 after down on the mutant
 
-m32 still survives. It keeps the transmit lane adapter from marking a flit
-torn when a column finds a lane FIFO in reset or in a clear, so the rest of
-the flit would be written once the FIFO takes words again, where it should be
-dropped until the flush. Apart from the clear that a flush starts, only a
-reset of either side holds a lane FIFO, and a core reset clears the torn flag
-as well. The core sees a lane reset through a
-two-flop synchronizer as a retrain cause, so the flush comes about three core
-cycles after a lane reset begins, while the FIFO stays held for the reset, its
-release and the clear handshake. The flush therefore always drops the rest of
-the flit first, and the fault shows only for a lane reset shorter than one
-core clock period, which the synchronizer can miss. A probe in the training
-bench (not in the suite) reset the lane domain of end A from the edge after a
-core rising edge to the next edge of A's clocks, under traffic at x4. Neither
-version retrained. The unchanged RTL stopped sending from A, because the torn
-flag waits for a flush that never comes, while the mutant went on sending and
-B received every flit after a one-flit gap. eqy compares the module alone,
-where the flush is a free input and the two versions differ. At that point
-m10 and m16 held both waivers, so m32 was listed with its reason in
-``dv/mutants/survivors.list``, which ``make mutants`` reads as it reads
-``dv/known_failures.list`` for tests: a listed survivor is reported on every
-run without failing it, an unlisted survivor fails the run, and a listed row
-that is killed is reported so that the list can be cut. m32 has since been
-proved equivalent under the specification's rules and m10 as well, and m16
-took its place in the list (see `Proofs of the unkilled rows`_).
-
-The whole table was then judged with ``MUTANT_JOBS=2 VERILATOR_JOBS=1 JOBS=1
-make mutants``. 37 rows were killed, m10 and m16 were waived and m32
-survived, so the target failed (before m32 was listed as a known survivor).
-
-.. list-table::
-   :header-rows: 1
-   :widths: 50 50
-
-   * - Result (make mutants)
-     - Rows
-   * - killed
-     - 37 (m01 to m09, m11 to m15, m17 to m31, m33 to m40)
-   * - waived
-     - 2 (m10, m16)
-   * - survived
-     - 1 (m32)
-   * - does not build or line gone
-     - 0
-
-The release RTL was merged after that run. It changes cll_ltssm (the
-configure rule), cll_tx_seq (resend counting), cll_lane_destripe (an
-unsigned lane index) and cll_pkg, and brings the configure race cases into
-the training bench. We judged the 15 rows of the training, aligner and tx_seq
-tests again with ``MUTANT_JOBS=2 VERILATOR_JOBS=1 JOBS=1 bash
-scripts/mutants.sh run build/mutants_merged m06 m07 m08 m09 m10 m11 m12 m13
-m14 m15 m16 m32 m33 m34 m35``. Every row kept its verdict except m34, but
-that run showed the nearest-line rule picking the wrong one of several equal
-lines. For m34 it took the flush of the retrain branch six lines above the
-drawn line, and that fault survived, so dropping the flush when lock fails
-above x1 is not caught by the training bench. For m10 it took the reset
-branch instead of the flush branch. The script now ranks equal lines as they
-were at the draw, and with it ``bash scripts/mutants.sh run
-build/mutants_merged2 m10 m34`` killed m34 at its drawn line and waived m10.
-
-The whole table was then judged once more on the merged tree with
-``MUTANT_JOBS=2 VERILATOR_JOBS=1 JOBS=1 make mutants``, with the same result:
-37 rows killed, m10 and m16 waived and m32 survived. That run took 2,088 s,
-409 s of it for the baselines, and the times of its rows add up to 3,175 s.
-
-m10 and m16 change a reset value that is rewritten before it is read under
-every input the design produces. Each rule they rely on is checked by a bench
-assertion (stream_opens_with_first_a and resume_after_idle_a), which was shown
-to fire on a deliberately broken copy. Earlier survivors got the bench cases packer arbitration_order (m01),
-packer startup_fresh (m03), training configure timeout (m11), tx_seq
-flit_events (m15) and reorder nak_order_top_entry (m17).
-
-The loss recovery change (the NAK copy queue, the age count and the resend
-filter) and the link training split changed the reorder engine, the
-sequencer, link training and the registers. Their 14 rows were judged again
-with ``MUTANT_JOBS=1 VERILATOR_JOBS=2 nice -n 10 bash scripts/mutants.sh run
-build-formal/mutants m11 m12 m13 m14 m15 m16 m17 m18 m23 m24 m33 m34 m35
-m36`` (about 29 minutes next to the proofs). The regs, reorder and training
-baselines passed. The tx_seq baseline failed, in its case
-replay_limit_spacing alone, whose expected values predate the replay count
-interval that the specification now gives, so the four tx_seq rows were not
-judged and the script counted them as survivors.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
-   * - Result
-     - Rows
-   * - killed
-     - 10 (m11, m12 and m34 by training checks, m13 by the link training
-       assertion ``resume_enters_active_a``, m33 by the training word CRC
-       check, m17 by reorder renak_order_wrap, m18 by ``due_and_naked_a``,
-       m36 by ``released_in_order_a``, m23 and m24 by register checks)
-   * - not judged, tx_seq baseline fails
-     - 4 (m14, m15, m16, m35)
-
-The other 31 rows were not run again on this version.
-
-The five rows of the fourth draw were judged with ``MUTANT_JOBS=1 nice -n
-10 bash scripts/mutants.sh run DIR m47 m48 m49 m50 m51``. The first run
-killed m47, m49 and m51, and m48 and m50 survived. Neither survivor was
-killed by the stronger entries that run the same bench (reorder_d32_l4,
-reorder_d32_l8, reorder_d256_l2, reorder_review_renewal and
-reorder_review_degrade for m48, tx_seq_l8 for m50), nor m48 by
-link_recovery. Both break a rule of the interface specification, so each
-got a bench case, copy_of_cleared_nak and count_after_clear (see `Unit
-testbenches`_). m48 sends the copy of a first NAK whose NAK state was
-cleared once the same number has a new first NAK, where section NAK order
-and copy drops that copy. m50 keeps the count flag closed for the cycle after
-the ack moves or a resume, so a resend of the oldest flit in that cycle does
-not count, where section Re-NAK and replay timer counts the first resend
-after either. A second run of all five rows with
-the new cases killed every one. The times below are from that run and
+The rows m47 to m51 of the fourth draw were killed by the tests below, m48
+and m50 only once the bench cases copy_of_cleared_nak and count_after_clear
+were added for them (see `Unit testbenches`_). m50 keeps the count flag
+closed for the cycle after the ack moves or a resume, so a resend of the
+oldest flit in that cycle does not count. Section Re-NAK and replay timer
+counts the first resend after the ack moves, and after a resume that starts
+no go-back-N pass (no resend counts during the pass of a resume). The times
 include the build of the mutated copy.
 
 .. list-table::
@@ -5594,12 +5262,6 @@ include the build of the mutated copy.
      - A first NAK is queued only when the queue is full
      - reorder_review_arrival
      - killed, no copy ripe on flit 9 (16 s)
-   * - m48
-     - cll_rx_reorder_copy.sv:112
-     - data
-     - A retired copy comes back to life when the queue shifts
-     - reorder
-     - killed by ``copy_spacing_a`` in copy_of_cleared_nak (48 s)
    * - m49
      - cll_rx_reorder_nak.sv:163
      - control
@@ -5623,32 +5285,75 @@ include the build of the mutated copy.
 
 The assertions stop a bench at their first failure. m51 is caught by the
 sequencer's own assertion in the first filter case, so the bench's filter
-checks did not get to judge it. For m48 we also ran the mutated reorder bench
-with assertion errors allowed to continue, and copy_of_cleared_nak then
-failed on its own check with four NAKs of 12.
+checks do not get to judge it.
 
-The copy queue then changed to offer its first live entry and drop every
-dead one ahead of it in one cycle (design review, Review of the loss recovery
-RTL), and m48's line is gone. The same draw on the new file (`d rx_reorder
-60 20261221 reorder rtl/cll_rx_reorder_copy.sv` on a copy of the table
-without m47 to m51) put line 97 first among the data lines of the piece.
-m48 was a data row and m47 still stands on its line, so line 97 replaces m48
-as m52 (``head_live = 1'b1`` to ``1'b0`` at cll_rx_reorder_copy.sv:97, no copy
-is ever offered, judged by reorder). m47, m49 and m52 were run on the new RTL
-with ``bash scripts/mutants.sh run DIR m47 m49 m52``.
+m48 left the table when the copy queue came to drop every dead entry ahead
+of its first live one in one cycle and its line was removed. The same draw on
+the new file (`d rx_reorder 60 20261221 reorder rtl/cll_rx_reorder_copy.sv`
+on a copy of the table without m47 to m51) put line 97 first among the data
+lines of the piece, so line 97 is m52 (``head_live = 1'b1`` to ``1'b0`` at
+cll_rx_reorder_copy.sv:97, no copy is ever offered, judged by reorder).
 
-m53 and m54 were judged with ``MUTANT_JOBS=1 VERILATOR_JOBS=2 bash
-scripts/mutants.sh run DIR m53 m54`` (88 s with both baselines). Both were
-killed by the bench's own checks, not by an assertion, in the same-cycle
-case and in every phase of the paced case of their group. On m53 the NAK of
-the arriving number (1 in the same-cycle case, 3 in the paced one) leaves in
-the cycle its flit arrives, and on m54 the copy of 1 leaves in the cycle flit
-1 arrives. The control cases, which move the arrival
-one cycle, passed on both mutants. On a copy of ``rtl/`` with either compare
-replaced by a constant 0 instead, the same two cases of its group failed at
-MAX_LANES 8, 4 and 2, and the renewal group passed with the copy compare
-gone, because there the arriving flit is not the copy's number and the
-renewal withholds the copy.
+m53 and m54 change the NAK tracker's compares of an arriving flit's number
+with the head and with the copy. Both were killed by the review bench's own
+checks (``MUTANT_JOBS=1 VERILATOR_JOBS=2 bash scripts/mutants.sh run DIR m53
+m54``, 88 s with both baselines), in the same-cycle case and in every phase
+of the paced case of their group. On m53 the NAK of the arriving number
+leaves in the cycle its flit arrives, and on m54 the copy of 1 leaves in the
+cycle flit 1 arrives. The control cases, which move the arrival one cycle,
+pass on both mutants.
+
+The rows m41 to m46 of the third draw were killed as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 44 36 12
+
+   * - Row
+     - Fault
+     - Caught by
+     - Build and run
+   * - m41
+     - The CRC correction for the feedback fields ORs the fields with the
+       matrix column instead of masking them, so every flit fails CRC
+     - link_regs_renak, link not up after 300,000 core cycles
+     - 472 s
+   * - m42
+     - A pending NAK is popped in every cycle instead of with the last beat
+       that carries it, and the queue is popped when it is empty
+     - link_regs_renak, ``pop_needs_valid_a`` in cll_rx_reorder_nak
+     - 389 s
+   * - m43
+     - The deskew buffer's read register is marked free whenever the capture
+       register is empty, taken or not
+     - aligner, ``count_matches_stages_a`` in cll_rx_deskew
+     - 20 s
+   * - m44
+     - The read register is marked full in nearly every cycle, whether or
+       not a word was read into it
+     - aligner, ``head_held_when_stored_a`` in cll_rx_deskew
+     - 17 s
+   * - m45
+     - The de-striper stores a lane's word from every column but its own.
+       At x4 a beat is one column and takes its words straight from the
+       input, so only x2 and x1 show it
+     - aligner, 24 beat checks at x2 and x1
+     - 21 s
+   * - m46
+     - The read side of a lane FIFO leaves a pending clear set after each
+       clear, so the next flush clears again without end
+     - training, 29 checks, the link never returns after a retrain
+     - 57 s
+
+Each control fill row rebuilds the whole link harness, because the change
+sits inside ``cll_link``, and ccache saves little there. m36 and m40 change
+bookkeeping that exists only for assertions (inside ``ifndef SYNTHESIS``),
+and an assertion of the same module kills each of them. The candidate list
+does not skip such lines.
+
+``make mutants`` runs four jobs at a time with two compile jobs for each
+bench build. The two link rows are the longest and come last in the table,
+so they can end up on the critical path of the stage.
 
 Proofs of the unkilled rows
 ---------------------------
@@ -5756,110 +5461,19 @@ torn flag set in the original at step 36 and one set after the lane reset
 request was released at step 39 (5.7 minutes), so the assumptions leave the
 fault reachable.
 
-With these, m10 and m32 are proved equivalent and listed in
-``dv/mutants/proved.list``, and m16 is the one waiver in
-``dv/mutants/waived.list``. ``make mutants`` counts a row on the proved list
-only when ``formal/mutant_<id>`` holds its proof, and ``make formal`` runs
-that proof, so a failing proof fails CI. ``MUTANT_JOBS=2 VERILATOR_JOBS=1 bash
-scripts/mutants.sh run build/mutants_final m06 m07 m08 m10 m11 m12 m13 m16
-m32 m33 m34`` judged the rows of the three benches involved again after these
-changes. The training, aligner and tx_seq baselines passed, m06, m07, m08,
-m11, m12, m13, m33 and m34 were killed, and m10, m16 and m32 survived. The
-other rows were not run again. The proofs are SymbiYosys miters, not runs of
-eqy or mcy, because both mutants are equivalent only under the
-specification's rules, which an equivalence check without assumptions cannot
-take.
+m10, m16 and m32 are listed in ``dv/mutants/proved.list``, and
+``dv/mutants/waived.list`` holds no row. ``make mutants`` counts a row on the
+proved list only when ``formal/mutant_<id>`` holds its proof, and ``make
+formal`` runs that proof, so a failing proof fails CI. The proofs are
+SymbiYosys miters, not runs of eqy or mcy, because the mutants are equivalent
+only under the specification's rules, which an equivalence check without
+assumptions cannot take.
 
-m16 was proved later with ``mutant_m16`` and moved from the waiver list to
-``dv/mutants/proved.list``, so ``dv/mutants/waived.list`` now holds no row.
-The earlier miter of the sequencer took 350 s, most of it in Yosys on the
-two full-width replay RAMs. With the payload cut and the narrowed RAM, the
-four tasks took 142 s in all when run one at a time with
-``FORMAL_JOBS=1 FORMAL_ONLY=mutant_m16 bash scripts/formal.sh``. A run of
-the same miter at REPLAY_DEPTH 128, the default, outside ``make formal``
-also passed by k-induction of length 2, in 232 s next to one other proof,
-which is too long to add to ``make formal``. Afterwards
-``MUTANT_JOBS=1 VERILATOR_JOBS=2 bash scripts/mutants.sh run
-build/mutants_m16 m10 m16 m32`` judged those three rows again. The aligner,
-training and tx_seq baselines passed, and all three rows survived and were
-counted as proved equivalent (480 s). The other rows were not run again.
-
-Two of the new rows, m36 and m40, change bookkeeping that exists only for
-assertions (inside ``ifndef SYNTHESIS``), and an assertion of the same module
-kills each of them. The candidate list does not skip such lines.
-
-The first full run took 3,213 s of wall time on a machine shared with other
-jobs. The eight baselines took 560 s, running two at a time, and the rows the
-rest. The
-times of the 40 rows add up to 5,050 s, from 19 s (tx_seq) to 357 s
-(unpacker). CI runs ``make mutants`` with its defaults, four jobs at a time
-and two compile jobs for each bench build, which we could not run here. At
-four jobs we expected roughly half the row time, about 25 to 30 minutes in
-all. In the CI run before the stages were put side by side, ``make mutants``
-took about 13.5 minutes on an otherwise idle machine (see `CI and sign-off targets`_).
-
-The six rows of the third draw were judged alone with ``OBJCACHE=ccache
-CCACHE_DIR=build/ccache MUTANT_JOBS=2 VERILATOR_JOBS=2 nice -n 10 bash
-scripts/mutants.sh run build/mutants_new m41 m42 m43 m44 m45 m46``. The
-aligner, training and link_regs_renak baselines passed and every row was
-killed by a check of its test.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 8 44 36 12
-
-   * - Row
-     - Fault
-     - Caught by
-     - Build and run
-   * - m41
-     - The CRC correction for the feedback fields ORs the fields with the
-       matrix column instead of masking them, so every flit fails CRC
-     - link_regs_renak, link not up after 300,000 core cycles
-     - 472 s
-   * - m42
-     - A pending NAK is popped in every cycle instead of with the last beat
-       that carries it, and the queue is popped when it is empty
-     - link_regs_renak, ``pop_needs_valid_a`` in cll_rx_reorder_nak
-     - 389 s
-   * - m43
-     - The deskew buffer's read register is marked free whenever the capture
-       register is empty, taken or not
-     - aligner, ``count_matches_stages_a`` in cll_rx_deskew
-     - 20 s
-   * - m44
-     - The read register is marked full in nearly every cycle, whether or
-       not a word was read into it
-     - aligner, ``head_held_when_stored_a`` in cll_rx_deskew
-     - 17 s
-   * - m45
-     - The de-striper stores a lane's word from every column but its own.
-       At x4 a beat is one column and takes its words straight from the
-       input, so only x2 and x1 show it
-     - aligner, 24 beat checks at x2 and x1
-     - 21 s
-   * - m46
-     - The read side of a lane FIFO leaves a pending clear set after each
-       clear, so the next flush clears again without end
-     - training, 29 checks, the link never returns after a retrain
-     - 57 s
-
-That run took 773 s of wall time on a machine with a load average of 13 to
-17. The link_regs_renak baseline, the only new baseline, took 269 s, of which
-266 s was the harness build, and the six rows took 976 s between them. Each
-control fill row rebuilds the whole link harness, because the change sits
-inside ``cll_link``, and ccache saves little there. We did not run the full
-table again then, so the stage's time with the new rows was an estimate. The
-whole table has since run in ``bash .ci/run`` (see `CI and sign-off
-targets`_), where every one of the six rows was killed again and the stage
-reported 43 killed, 2 proved equivalent and 1 waived. They add
-1,245 s of job time, which at the four jobs of ``make mutants`` is about
-5 minutes if it spreads evenly. The two link rows are the longest and come
-last in the table, so they can end up on the critical path, which puts the
-rise nearer 12 minutes (the new baseline and the longer link row in
-series). Against the 13.5 minutes of the last timed stage on an idle
-machine, the stage then takes roughly 18 to 25 minutes. Our times were taken
-under load, so on an idle machine the rise should be smaller.
+The four m16 tasks take 142 s in all when run one at a time with
+``FORMAL_JOBS=1 FORMAL_ONLY=mutant_m16 bash scripts/formal.sh``. A run of the
+same miter at REPLAY_DEPTH 128, the default, outside ``make formal`` also
+passed by k-induction of length 2, in 232 s next to one other proof, which is
+too long to add to ``make formal``.
 
 Equivalence of restructured RTL
 ===============================
@@ -5941,9 +5555,11 @@ whose netlist behaves differently from its RTL.
 Results
 -------
 
-The release netlist is the whole default build synthesized from the RTL with
-the de-striper fix (``make synth``, 1_2_yosys.v), run as two instances with
-the testbench and RAM models of this version. It passes both checks.
+The netlist is the whole default build synthesized by ``make synth`` from
+this release's RTL before its last changes (the sequencer's count during a
+resume pass, the lane FIFO's pointer reset delay and the reorder engine's
+NAK output match), run as two instances with the testbench and RAM models of
+this release. It passes both checks.
 
 .. list-table::
    :header-rows: 1
@@ -5952,110 +5568,37 @@ the testbench and RAM models of this version. It passes both checks.
    * - Netlist
      - Check
      - Result (make netlist)
-   * - release, two instances
+   * - default build, two instances
      - reset_from_x
      - pass. No control output of either instance was unknown in the 32
        samples in reset or in the 200 cycles after it, and the ID register
        read 0x434C4C01 without PSLVERR
    * -
      - traffic
-     - pass. All 96 messages, 48 each way, delivered intact in 316 core
-       cycles after the reset, the same count as the same RTL and testbench
-       in Verilator
+     - pass. All 96 messages, 48 each way, delivered intact in 317 core
+       cycles after the reset
 
-The rows below are the earlier runs that found the fault. The first is the
-netlist of the RTL before the fix. For the others the de-striper was
-synthesized alone from the fixed RTL and put in place of its module in a copy
-of that netlist. That pair ran with the testbench and RAM models as they were
-before their last two changes (the sources now start half a cycle earlier in
-the simulation, and an unknown write enable or address now spoils the RAM
-rows).
+Icarus needs about 170 s and 12 to 13.4 GB to compile the pair, and 335 s
+to simulate it with a peak of about 5 GB on a lightly shared machine (over
+1,300 s beside a layout and two syntheses). One instance looped back takes
+161 s and 7.4 GB to compile and 236 s and 2.7 GB to simulate.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 22 16 62
-
-   * - Netlist
-     - Check
-     - Result (make netlist)
-   * - before the de-striper fix, looped back
-     - reset_from_x
-     - pass. No control output was unknown in the 16 samples in reset or in
-       the 200 cycles after it, and the ID register read 0x434C4C01 without
-       PSLVERR
-   * -
-     - traffic
-     - fails. The link trains at x4 and the slave ports take messages, but
-       no master port raises TVALID in 2,000 core cycles. With
-       ``NETLIST_PROBE=1`` the first difference from the RTL is the
-       de-striper's output beat
-   * - the same with the de-striper re-synthesized from the fixed RTL, looped
-       back
-     - reset_from_x
-     - pass, as above
-   * -
-     - traffic
-     - pass. All 48 messages delivered intact in 312 core cycles after the
-       reset, the same count as the RTL, and every probed unit port equal to
-       the RTL's in every cycle
-   * - the same, two instances
-     - reset_from_x
-     - pass. No control output of either instance was unknown in the 32
-       samples in reset or in the 200 cycles after it
-   * -
-     - traffic
-     - pass. All 96 messages, 48 each way, delivered intact in 316 core
-       cycles after the reset, the same count as the RTL pair
-
-The first netlist delivered nothing because of a fault in the RTL that the
-RTL simulation cannot show. The unit port comparison found the first
-difference at the de-striper's output, where lane 2 of every beat carried
-lane 0's word, so every flit failed its CRC. The de-striper indexed the lane
-map with ``LANE_IDX_W'(j) & LANE_IDX_W'((1 << width_log2) - 1)`` for an
-``int`` loop variable ``j``. A size cast keeps the signedness of its operand,
-so the index was a signed 2-bit value, -2 for lane 2 and -1 for lane 3, and
-out of range. Slang elaborated it that way and Yosys treated the
-out-of-range read as don't care, while Verilator reads the same bits as an
-unsigned index. The loop variable is now ``int unsigned``. An elaboration of
-all seven shipped builds with the synthesis front end (read_slang, then
-proc) finds no other signed index.
-
-The netlist of the release RTL, after the configure restart and the other
-training changes, was simulated the same way as a pair (``bash
-scripts/netlist.sh`` on the netlist of ``make synth``). It passed both
-checks, reset_from_x with no control output unknown in the 32 samples in
-reset or the 200 cycles after it, and traffic with all 96 messages delivered
-intact in 316 core cycles after the reset. Icarus took 168 s to compile,
-with a peak of 13.4 GB, and 335 s to simulate, with a peak of 5.3 GB. The
-pair before those changes took 177 s and 374 s. One instance looped back took
-161 s and 7.4 GB to compile and 236 s and 2.7 GB to simulate. The machine
-was shared with other jobs, and the same pair took 856 s to simulate under
-a heavier load.
-
-The netlist of the RTL with the reorder engine's once-only NAK renewal and
-mark decode, the aligner's deskew buffers in RAM, the decode section's read
-port and the RAM wrappers' macro rule at 4,096 bits (``make synth`` of that
-RTL, 599,182 cells and 151 macros) passed both checks in the same way
-(``make netlist``): no control output unknown in the 32 samples in reset or
-the 200 cycles after it, and all 96 messages delivered intact in 316 core
-cycles after the reset. Icarus took 173 s to compile, with a peak of 11.8
-GB, and 1,376 s to simulate, with a peak of 4.6 GB, on a machine shared with
-a layout, two syntheses and test builds.
+Simulation of the netlist is the only check that would see the RTL read
+differently by Yosys and by Verilator. Such a difference has been seen with a
+signed index into an unpacked array (a size cast of an ``int`` loop variable
+keeps its sign, so lane 2 read as -2), where Yosys took the out-of-range read
+as don't care. An elaboration of all seven shipped builds with the synthesis
+front end (read_slang, then proc) finds no signed index.
 
 Known issues and weaknesses
 ===========================
 
 ``dv/mutants/survivors.list`` and ``dv/soak_known_failures.list`` are
-empty, and ``dv/known_failures.list`` holds link_tx_audit_vc2_block_s4
-(short flits under backlog at NUM_VC 2, below) and
+empty, and ``dv/known_failures.list`` holds link_tx_audit_vc2_block_s4 and
+link_tx_audit_vc2_block_s7 (short flits under backlog at NUM_VC 2, below) and
 link_lanes2_recovery_renak_s2 (a renewal filtered behind a re-NAK at x2,
-below). link_mix_s7 left it when the
-harness credit rule came to take a step of 128 units as a step forward. link_goodput_s4 and the seven
-soak entries that failed their round trip check left them with the pass
-skid of the reorder engine, and link_lane_training_ready with the configure
-restart on a partner marker at another width. The six link_soak entries
-that stay in ``make test`` failed in the soak and pass on the release RTL
-and on that design. The rows below are known from the runs above or from
+below). The six link_soak entries of ``make test`` are seeds that once failed
+in the seed soak. The rows below are known from the runs above or from
 reading the code.
 
 .. list-table::
@@ -6064,25 +5607,6 @@ reading the code.
 
    * - Issue
      - Reason and status
-   * - Acks left a flit time later after the first recovery
-     - In the errored goodput and duplex_goodput runs of seeds 1 to 40 the
-       acks left one flit time later than in the error-free run from the
-       first recovery on, because every flit E found the release of E-1
-       under way and was stored rather than passed. Goodput at seeds 4, 8,
-       18, 21 and 31 and duplex_goodput at seeds 4 and 34 failed their round
-       trip check. The reorder engine now passes flit E behind the release
-       of E-1 through a skid, and all of those runs pass. Closed
-   * - The goodput target was missed at some seeds before the NAK copy
-     - goodput missed 97% at seeds 1, 22 and 24 and duplex_goodput at seeds
-       6, 16, 20, 22, 24 and 28, because first NAKs lost in a burst of
-       corrupted flits waited 2 to 2.7 us for the re-NAK while the window
-       stood full (see `Seed soak`_). On the design with the NAK copy and the
-       resend filter every one of them reaches 97%
-   * - The receive latency reaches 13 cycles at x4 behind port queuing
-     - duplex_latency at seed 4 measured 13 core cycles on one flit whose
-       message waited behind seven words of two earlier messages of its
-       channel at the master port (see `Seed soak`_). It passes on the
-       release RTL and on the design with the NAK copy
    * - The go-back-N cost bound of the errors test is loose
      - Where a receiver is shorter than the flits in flight over one round
        trip, each go-back-N NAK that it sends allows the sender's whole
@@ -6112,8 +5636,9 @@ reading the code.
        renewal arrives after the window, which leaves out a re-NAK from the
        counter just ahead of the renewal. Either the case and that sentence
        allow this or the receiver should not renew a number that it NAKed
-       within the window. The RTL before the NAK output matched arriving
-       flits on their seq gives the same result. Listed in
+       within the window. Nothing is lost, because one resend answers both
+       NAKs. At x1 the same case was seen in width_resend_lost_again_x1 and
+       width_renak_x1 at seed 3, where the checks excuse it. Listed in
        ``dv/known_failures.list`` (link_lanes2_recovery_renak_s2). Open
    * - null_word_wait leaves a cycle without a word
      - The harness source offers its next word in the step that takes the
@@ -6136,7 +5661,8 @@ reading the code.
        round trip no port waits and every flit is full at seeds 1 to 7. The
        rule needs the qualifier "while no port of its channel waits for
        credit", and the test should judge fill only there. Listed in
-       ``dv/known_failures.list`` (link_tx_audit_vc2_block_s4 and _s7). Open
+       ``dv/known_failures.list`` (link_tx_audit_vc2_block_s4 and
+       link_tx_audit_vc2_block_s7). Open
    * - The lane audit leaves some lane rules unjudged
      - The PHY model drops its reset acknowledge with the request, so the
        rule that a new request waits for the last acknowledge to fall is not
@@ -6171,14 +5697,6 @@ reading the code.
        port times, so a renewal that the design dropped for another reason
        at that moment would pass too. The re-NAK interval and loss-to-ack
        checks of the same case still apply. Open
-   * - A renewal right after a re-NAK of its number is filtered at any width
-     - A renewal can leave the receiver on the flit after a re-NAK of the
-       same number, and the resend filter then drops it because the re-NAK's
-       resend has just been issued. The interface specification (Resend
-       filter) says that at x2 to x8 a renewal arrives after the window and
-       costs one more resend, which does not hold here. Nothing is lost. Seen
-       at x1 only (width_resend_lost_again_x1 and width_renak_x1 at seed 3),
-       and the x2 to x8 recovery checks would fail on it. Open
    * - lane_loss_sweep covers one retrain at one seed
      - The moments are those of one retrain requested at B, at seed 1 with
        its lane skew and clock phases, 12 lane cycles apart away from the
@@ -6189,13 +5707,6 @@ reading the code.
        set at A only, never at a side that loses a lane, and lane_disable is
        not used. The phase of each side at a loss is read from what it
        sends, which lags its state by a few cycles
-   * - NAK renewal during a go-back-N (link_gbn, link_unequal)
-     - Closed. Before the renewal was taken once per number, gbn_resend_lost
-       counted 35 selective NAKs of X on B's wire in 1,344 ns against a
-       bound of 2, and the errors test in link_unequal found six numbers over
-       the bound at seed 1. With it, X gets 2 selective NAKs and every case
-       passes at seeds 1 to 3 (runs of the three cases and errors outside
-       ``make test`` for seeds 2 and 3)
    * - The one renewal can be spent early in a pass (design review NS-3)
      - In a go-back-N pass the copy after the one that shows a number
        missing renews its NAK a few cycles after the first NAK, before any
@@ -6247,16 +5758,19 @@ reading the code.
        properties hold for the first 12 cycles from reset, the NAK properties
        for 10 and the engine's own assertions for 8 (see `Formal`_)
    * - The protocol model is cut down
-     - It sends three data items, and its lane that fails every forward
-       flit comes only before any other loss, to finish within five minutes
-       (see `Protocol model`_). It has no training, no lane widths and no
-       timer values, so the configure re-choice is not model-checked, and it
-       cannot show that the replay count interval keeps a go-back-N from
-       using up the replay limit
+     - It sends three data items, has a one-entry sender NAK FIFO and copy
+       queue and one feedback flit in flight, and its lane that fails every
+       forward flit comes only before any other loss, to finish within five
+       minutes (see `Protocol model`_). It has no training, no lane widths
+       and no timer values, so the configure re-choice is not model-checked,
+       it cannot show that the replay count interval keeps a go-back-N from
+       using up the replay limit, and a resend filter that drops every
+       selective NAK still passes it
    * - The longest proofs depend on the machine's load
-     - credit_mgr.fresh_field took 354 s in the last ``make ci`` run, and an
-       earlier 420 s limit stopped it at step 15 of 16 on a more loaded
-       machine. The limit is now 900 s a proof (see `Formal`_). Open
+     - Under load credit_mgr.fresh_field has taken up to 403 s and the
+       reorder engine's order proof up to 430 s, against a limit of 900 s a
+       proof (see `Formal`_). A more loaded machine could still reach the
+       limit, which fails the run. Open
    * - Ack behind the window after a retrain reached only at MAX_LANES 2
        with REORDER_DEPTH 256
      - B's ack after resume lags its advertised E only while B is still
@@ -6273,12 +5787,12 @@ reading the code.
        while the re-NAK can follow the copy of the first NAK after I + 1
        cycles (I is 218 cycles at x2 at the default RENAK_INTERVAL of 200),
        about 750 ns after the first NAK. With only the first copy and the
-       first replay lost, the replay for that re-NAK arrived at B before the
-       window was full, and at seed 1 A reached 117 outstanding flits and
-       the case failed. Every replay of the target sent before the window is
-       full is therefore lost at every width. At x4 and x8 the window fills
-       before the first re-NAK's replay leaves, so the loss pattern there is
-       the one the case had before
+       first replay lost, the replay for that re-NAK would reach B before
+       the window is full (A reaches only 117 outstanding flits at seed 1).
+       Every replay of the target sent before the window is full is
+       therefore lost at every width. At x4 and x8 the window fills before
+       the first re-NAK's replay leaves, so there the extra losses change
+       nothing
    * - window_wrap runs at REPLAY_DEPTH 128 only
      - It runs at MAX_LANES 2, 4 and 8 with 128-flit buffers. It fills the
        window with full flits under backlog. At REPLAY_DEPTH 256
@@ -6336,11 +5850,11 @@ reading the code.
        12 (see `Measurements`_)
    * - Timing and layout are not closed everywhere
      - Every unit synthesized alone at MAX_LANES 8 meets both clocks before
-       placement. ``make pnr`` has laid out eight units and two parts of
-       the transmit lane adapter. The
-       Synthesis and layout README gives the figures and the units not yet
-       run. Open
-   * - Mutation rows are 24 control and 22 data
+       placement. ``make pnr`` has not passed on every unit, and the full
+       default build misses setup at 360 MHz before placement. The
+       synthesis and layout README gives the figures, the misses and the
+       units not yet run. Open
+   * - Mutation rows are 29 control and 23 data
      - The requirement is half in control logic. The per-unit draw rounds an
        odd share toward control, and the draw script sorts lines by keyword,
        so m41, a line of the control fill's CRC, counts as control because
@@ -6367,7 +5881,7 @@ reading the code.
        edges is missed. The lane FIFOs are still emptied, so end A stopped
        sending (its transmit lane adapter waits for a flush) and its receiver
        lost flit framing, and nothing retrained in that bench, whose decode
-       stand-in has no CRC. The interface specification now requires every
+       stand-in has no CRC. The interface specification requires every
        reset to be held for two cycles of the slower clock (8 ns), so such a
        pulse is outside the specification, and a reset synchronizer with
        asynchronous assertion on the core side would remove the hazard. The
@@ -6411,21 +5925,6 @@ reading the code.
        errors, credit_corrupt, rate, degrade, credit_start, lane_loss_sweep,
        reset_core_a_blocked and regs_top at seed 1, so the bound is reached
        in those tests
-   * - The credit rule took a step of exactly 128 units as a step back
-     - The harness credit rule treated a credit field that moved by 128 units
-       (512 slots) since the last field of its channel as having moved back,
-       and its limit ignores such a step. The specification allows the step,
-       because the available credit may be anywhere from 0 to 512 slots. mix
-       at seed 7 reaches it (entry link_mix_s7, listed in
-       ``dv/known_failures.list``). B's channel 1 port was stalled when a
-       lane loss started a retrain and resumed during the 12,600 cycles of
-       training. B's first channel 1 field after the retrain was 128 units on
-       (165 to 37 modulo 256), which fits a full buffer drained during the
-       retrain, and the run stopped on the port rule. On a copy of the harness whose rule and limit take a step
-       of 128 as a step forward, seed 7 passes every check, with no receive
-       buffer overflow and no word accepted beyond credit. The rule and the
-       limit now take a step of up to 128 units as a step forward, and
-       link_mix_s7 passes through ``scripts/test.sh``. Fixed
    * - The mixed stress test keeps its link events apart
      - mix runs its lane losses, RETRAIN episodes and the core reset one
        after another, and overlaps only a second RETRAIN write within 300
@@ -6449,26 +5948,11 @@ and the longest proofs start first. ``make test`` starts its entries in the
 order of ``dv/tests.order``, and the Verilator builds go through ccache, with
 the cache in ``build/ccache``.
 
-Its last run, on a clean clone of this release with an empty HOME on an
-eight-core machine that ran two unit layouts beside it, passed in 2,019 s
-(33 min 39 s). ``make lint`` found every shipped build clean under Verilator
-and slang, ``make elab`` found no latch, loop, undriven or multiply driven
-net, ``make formal`` passed its 20 proof tasks and 9 Verilator runs, ``make
-test`` passed 144 of its 145 entries with link_tx_audit_vc2_block_s4 failing
-as listed (link_recovery 853 s, the longest entry), ``make coverage`` gave
-98.72% of lines and branches and 43 of 43 cover points, and ``make mutants``
-killed 47 rows and counted m10, m16 and m32 as proved equivalent. The
-previous release's last run, with 124 entries, passed in 1,669 s (27 min
-49 s). The one before it, with 92 entries and nothing else running,
-passed in 1,576 s (26 min 16 s), and the one before it, beside a layout and a
-seed soak, took 3,075 s (51 min 15 s), because the baseline of
-link_regs_renak passed the mutant limit of 900 s, which is now 1,800 s. Earlier runs: 3,212 s and 2,857 s beside a layout,
-3,237 s beside a layout and two syntheses, 1,900 s on a machine laying out
-three units, and 2,558 s beside a synthesis, two layouts and a netlist
-simulation. The run
-before the stages were put side by side took 2,181 s with lint and elab about
-1.5 minutes, ``make test COVERAGE=1`` about 15 minutes, ``make formal`` about
-6.5 minutes and ``make mutants`` about 13.5 minutes.
+``make ci`` aims at half an hour. A run on a clean clone during this
+release, before its last RTL changes and test entries, took 2,019 s (33 min 39 s)
+with 145 test entries on an eight-core machine that ran two unit layouts
+beside it, past that aim. link_recovery (853 s) is its longest entry. The
+tree as delivered has more entries, and its own CI run gives the time.
 
 Harness builds are most of the cost of ``make test``. It builds the harness
 ten times: the default build, shared by every default-build link entry, the
@@ -6476,9 +5960,9 @@ REORDER_DEPTH 32 build of link_reorder_overflow, the six other shipped builds
 (each shared by the entries of that build), the unequal pair, which builds
 two models, and the MAX_LANES 2 build with REPLAY_DEPTH and REORDER_DEPTH 256
 of link_lanes2_d256. That last build took 4 to 5 minutes at ``-j 2`` on the
-loaded machine and is not part of the 1,377 s below. In the last full
-``make test`` run the seven build entries took 1,377 s of wall time between
-them, with several entries running at once (the README lists the builds). In ``make ci``
+loaded machine and is not part of the 1,377 s below. In a full ``make
+test`` run of an earlier release the seven build entries took 1,377 s of
+wall time between them, with several entries running at once (the README lists the builds). In ``make ci``
 the default build and its REORDER_DEPTH 32 variant are line coverage builds
 and the others carry the cover points (see `Coverage`_).
 
@@ -6513,7 +5997,7 @@ and the others carry the cover points (see `Coverage`_).
        Verilator. A bounded proof states its depth
      - CI
    * - make mutants
-     - 46 one-line RTL faults drawn across the units, about half in
+     - 52 one-line RTL faults drawn across the units, about half in
        control logic, each applied to a copy and run against the test named
        in its row.
        These are deliberate test bugs and not part of the product

@@ -83,7 +83,12 @@ capturing clock, and for the whole design the worst endpoint in each kept unit.
 Clocks are ideal and the reset pins are not timed (see Constraints). These
 figures come from `make synth` on this release's RTL at the default build,
 at 2,777.777 ps with every port constrained. The run took about 21 minutes on
-an eight-core machine shared with test runs.
+an eight-core machine shared with test runs. Its SDC still timed
+`phy_rst_req_o` on the core clock, because the lane port pattern named the
+port without its bit index. With the pattern fixed, the timing step was run
+again on the same netlist (synthesis does not read the SDC), and the request
+bits are now timed on the lane clock. Every figure below is from that second
+timing step and equals the first.
 
 `make netlist` then simulated that netlist, two instances facing each other.
 All 32 control output samples taken in reset were known, and so was every

@@ -32,6 +32,16 @@ struct LimitResume {
 };
 int test_limit_resume(Checks& checks, uint64_t seed, bool trace, const LimitResume& variant);
 
+// Replay limit 0 and re-NAK off, one loss per episode over a sweep of resume timing
+struct LimitProbe {
+  const char* name;
+  bool both_ends;      // B at REPLAY_LIMIT 0 and RENAK_INTERVAL 0 too, with bursts and losses of its own
+  int shift_span;      // PHY reset acknowledge delays swept over this many lane cycles either way
+  int delay_ab = 0;    // channel delays in lane cycles by direction, the default when 0
+  int delay_ba = 0;
+};
+int test_limit_probe(Checks& checks, uint64_t seed, bool trace, const LimitProbe& variant);
+
 namespace cases {
 
 constexpr uint64_t kTrainCycles = 300000;

@@ -39,6 +39,7 @@ struct LimitProbe {
   int shift_span;      // PHY reset acknowledge delays swept over this many lane cycles either way
   int delay_ab = 0;    // channel delays in lane cycles by direction, the default when 0
   int delay_ba = 0;
+  bool ready_loss = false;  // B's first words showing rx_ready lost, 0 to 7 of them, to move A's resume later
 };
 int test_limit_probe(Checks& checks, uint64_t seed, bool trace, const LimitProbe& variant);
 

@@ -1068,6 +1068,7 @@ const std::vector<TestEntry>& registry() {
       {"limit_probe_long_ab", [](Checks& c, uint64_t s, bool t) { return test_limit_probe(c, s, t, {"limit_probe_long_ab", false, 32, 60, 20}); }},
       {"limit_probe_long_ba", [](Checks& c, uint64_t s, bool t) { return test_limit_probe(c, s, t, {"limit_probe_long_ba", false, 32, 20, 60}); }},
       {"limit_probe_both", [](Checks& c, uint64_t s, bool t) { return test_limit_probe(c, s, t, {"limit_probe_both", true, 32}); }},
+      {"limit_probe_ready", [](Checks& c, uint64_t s, bool t) { return test_limit_probe(c, s, t, {"limit_probe_ready", false, 0, 0, 0, true}); }},
       {"null_words_flit", [](Checks& c, uint64_t s, bool t) { return test_null_words(c, s, t, NullWords::kFlit); }},
       {"null_words_open", [](Checks& c, uint64_t s, bool t) { return test_null_words(c, s, t, NullWords::kOpen); }},
       {"null_words_idle", [](Checks& c, uint64_t s, bool t) { return test_null_words(c, s, t, NullWords::kIdle); }},

@@ -1,4 +1,4 @@
-// Replay limit 0 with the re-NAK off: retrains per loss over a sweep of resume timing
+// Retrains per loss at replay limit 0 with the re-NAK off, over a sweep of resume timing
 
 #include <algorithm>
 #include <cstdarg>
@@ -30,6 +30,7 @@ struct Episode {
   int gap = 0;         // core cycles from the last of those on the wire to the lost one's burst
   int after = 0;       // flits sent behind the lost one in its burst
   int ack_shift = 0;   // lane cycles added to B's PHY reset acknowledge, or to A's when negative
+  int ready_words = 0;  // B's first words showing rx_ready lost on each lane in every training
 };
 
 constexpr int kSlotsPerFlit = 14;
@@ -43,7 +44,9 @@ constexpr uint64_t kQuietCycles = 4000;
 // also sends the same bursts and loses its own flit). Each episode loses the
 // first copy of one data flit of A at B, with a few flits around it. The
 // episodes sweep the flits behind the loss and a PHY reset acknowledge delay
-// at one end, and the flits ahead of it rotate with the episode number.
+// at one end, and the flits ahead of it rotate with the episode number. With
+// ready_loss they also sweep how many of B's first words showing rx_ready are
+// lost in each training, which moves A's resume later against B's.
 int test_limit_probe(Checks& checks, uint64_t seed, bool trace, const LimitProbe& variant) {
   PairOptions options = cases::options(seed, trace, variant.name);
   if (variant.delay_ab && variant.delay_ba) {
@@ -69,7 +72,8 @@ int test_limit_probe(Checks& checks, uint64_t seed, bool trace, const LimitProbe
                        values[0][1], values[1][0], values[1][1]));
 
   // Episode grid
-  const int afters[] = {0, 1, 2, 3, 5, 8, 12};
+  std::vector<int> afters = {0, 1, 2, 3, 5, 8, 12};
+  if (variant.ready_loss) afters = {0, 1, 2, 5};
   const int befores[][2] = {{0, 0}, {1, 0}, {2, 100}, {1, 400}};
   std::vector<Episode> episodes;
   const int shift_step = 16;
@@ -84,6 +88,15 @@ int test_limit_probe(Checks& checks, uint64_t seed, bool trace, const LimitProbe
       episode.gap = befores[rotation][1];
       episodes.push_back(episode);
     }
+  if (variant.ready_loss) {
+    std::vector<Episode> swept;
+    for (int words = 0; words <= 7; words++)
+      for (Episode episode : episodes) {
+        episode.ready_words = words;
+        swept.push_back(episode);
+      }
+    episodes = swept;
+  }
 
   uint32_t lt_before[kSides] = {};
   bool counts_read = read_count(pair, 0, CLL_CNT_LT_RETRAINS, &lt_before[0]) &&
@@ -94,6 +107,8 @@ int test_limit_probe(Checks& checks, uint64_t seed, bool trace, const LimitProbe
   int32_t target[kSides] = {-1, -1};    // seq to lose, by sender
   bool lost[kSides] = {};
   bool acked = false;  // B's ack has covered A's lost flit
+  int ready_losses = 0, ready_lost[kLanes] = {};
+  uint64_t ready_words_lost = 0;
   uint64_t markers[kSides] = {};
   bool in_marker[kSides] = {};
   // Times in ps: start markers on each wire, A's copies of the lost flit at its
@@ -137,18 +152,28 @@ int test_limit_probe(Checks& checks, uint64_t seed, bool trace, const LimitProbe
   };
   for (int side = 0; side < kSides; side++)
     pair.channel[side].word_hook = [&, side](int lane, const LaneWord& word, uint64_t now) {
-      if (lane != 0) return false;
       cll_ref::TsWord ts;
-      const bool start = cll_ref::ts_parse(word.data(), &ts) && ts.type == 3;
-      if (start && !in_marker[side]) {
+      const bool parsed = cll_ref::ts_parse(word.data(), &ts);
+      const bool start = parsed && ts.type == cll_ref::kTsStart;
+      if (lane == 0 && start && !in_marker[side]) {
         markers[side]++;
         if (target[0] >= 0) {
           event(now, text_of("%s starts its marker (E %u)", side_name(side).c_str(), ts.expected_seq));
           marker_times[side].push_back(now);
         }
       }
-      in_marker[side] = start;
-      return false;
+      if (lane == 0) in_marker[side] = start;
+
+      // B's first words showing rx_ready in each training of the episode, on
+      // every lane, keeping the last column of its marker
+      if (side != 1 || !parsed) return false;
+      if (ts.type == cll_ref::kTsLock) ready_lost[lane] = 0;
+      const bool ready = (ts.type == cll_ref::kTsConfig && (ts.flags & cll_ref::kTsRxReady)) ||
+                         (start && ts.index % 4 != 3);
+      if (!ready || !lost[0] || ready_lost[lane] >= ready_losses) return false;
+      ready_lost[lane]++;
+      ready_words_lost++;
+      return true;
     };
 
   // A few messages from B with the hooks in place, so its newest seq is known
@@ -196,6 +221,8 @@ int test_limit_probe(Checks& checks, uint64_t seed, bool trace, const LimitProbe
       naks.clear();
       lost[0] = lost[1] = false;
       acked = false;
+      ready_losses = episode.ready_words;
+      for (int& count : ready_lost) count = 0;
       if (episode.before) {
         const int32_t first = last_new[0];
         send(0, episode.before);
@@ -251,9 +278,10 @@ int test_limit_probe(Checks& checks, uint64_t seed, bool trace, const LimitProbe
         }
         offsets += "]";
       }
-      const std::string label =
+      std::string label =
           text_of("x%d episode %zu: %d ahead with gap %d, %d behind, ack shift %+d lane cycles", width, index,
                   episode.before, episode.gap, episode.after, episode.ack_shift);
+      if (variant.ready_loss) label += text_of(", B's first %d rx_ready words lost on each lane", episode.ready_words);
       std::printf("EPISODE %s: %d losses, %d retrains, delivered in %llu cycles%s\n", label.c_str(), losses, retrains,
                   (unsigned long long)delivery_cycles, offsets.c_str());
 
@@ -293,6 +321,10 @@ int test_limit_probe(Checks& checks, uint64_t seed, bool trace, const LimitProbe
                "one start marker per retrain",
                text_of("A LT_RETRAINS +%u, B +%u, start markers on A's wire in the episodes %d", lt_after[0] - lt_before[0],
                        lt_after[1] - lt_before[1], total_retrains));
+
+  if (variant.ready_loss)
+    checks.check(ready_words_lost > 0, "rx_ready words lost",
+                 text_of("%llu of B's training words showing rx_ready lost", (unsigned long long)ready_words_lost));
 
   std::string spread;
   for (int count = 0; count < 8; count++)

@@ -2274,6 +2274,25 @@ B. Every message must also arrive within 20,000 core cycles. The figures
 below are from seeds 1 to 5 at x4 and seed 1 at x2 and x8, run outside ``make
 test``, which runs seed 1 and, for limit_resume_resend at x4, seed 13.
 
+The limit_probe tests sweep the arrival of the partner's resume NAK at
+REPLAY_LIMIT 0 and RENAK_INTERVAL 0 (link_limit_probe, link_limit_probe_s2,
+link_limit_probe_long_ab, link_limit_probe_long_ba, link_limit_probe_both,
+link_limit_probe_ready and their lanes2 and lanes8 entries). One message is
+one data flit of channel 0. Each episode loses the first copy of one data
+flit of A at B, with 0 to 12 flits behind it and 0 to 2 ahead, after an idle
+gap of 0, 100 or 400 cycles, and then waits for delivery and 4,000 quiet
+cycles. The long_ab and long_ba variants split the channel delay 60/20 and
+20/60 lane cycles at the same round trip, both puts B at 0 and 0 as well and
+loses one of its flits in each episode, and ready loses B's first 0 to 7
+training words that show rx_ready, which moves A's resume against B's. When
+A starts the retrain, B starts its marker one B-to-A delay before A, so B's
+resume NAK reaches A within a few cycles of A's first resend. Every episode
+must deliver its messages within 20,000 core cycles, end with the link up
+and cost at most two retrains for each loss, counted both from the start
+markers on the wire and from LT_RETRAINS. Over seeds 1 to 9 at x4, 1 to 8 at
+x8 and 1 to 2 at x2, outside ``make test``, a loss cost one or two retrains
+and never more.
+
 The null word tests bound the time from the word that makes channel 0's flit
 eligible to that flit's first lane word at A's PHY transmit port. One round
 robin turn is NUM_VC flit times, the lane queue of Flit issue is

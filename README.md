@@ -268,20 +268,21 @@ Not run, or run only in part:
   async_fifo.meta proof, whose synchronizer model lets the bits of one word
   resolve an edge apart, finds no torn or backward pointer used outside a
   hold to depth 52 (`make formal`, run alone with sby).
-- At REPLAY_LIMIT 0 with RENAK_INTERVAL 0 the NAK that the partner sends
-  again at its own resume can still start a second retrain for one loss
-  when it arrives after a short go-back-N pass has ended and before the ack
-  of the resent flit, because resends count again once the pass ends (found
-  by reasoning). At the reset RENAK_INTERVAL the pass's resend of the flit
-  restarts the count interval, so that NAK's resend counts only if it comes
-  more than I + 2 cycles later. The pass has sent the flit by then, so the
-  link tests allow two retrains per loss. If that retrain's flush drops the
-  pass's copy before it leaves the lane FIFOs, the partner NAKs the flit
-  again at the next resume, and nothing bounds how often that repeats. No
-  test has shown either case. The limit_resume tests see at most one
-  retrain per loss at x4 at seeds 1 to 5 and at x2 and x8 at seed 1, and at
-  seed 13 at x4 one retrain in 1,046 cycles (`make test`, link_limit_resume
-  and its lanes2, lanes8 and s13 entries).
+- At REPLAY_LIMIT 0 with RENAK_INTERVAL 0 one lost flit can cost two
+  retrains. The partner NAKs the flit again at its own resume, and the copy
+  of that NAK can reach us after a short go-back-N pass has ended and before
+  the ack of the resent flit, outside the resend filter's window, so its
+  resend counts. The limit_probe tests show this second retrain in up to 25
+  of 78 episodes at x8, 18 of 35 at x2 and 0 to 11 of 35 at x4, and never a
+  third, because the pass's copy has left the lane FIFOs before that retrain
+  and reaches the partner first (`make test`, link_limit_probe and its
+  entries, seeds 1 to 9 at x4, 1 to 8 at x8 and 1 to 2 at x2 outside it).
+  By reasoning a third is possible only if the flush of the second retrain
+  drops the pass's copy before it leaves the lane FIFOs while the NAK that
+  caused it missed the filter, and the specification's bound on the issue
+  to port latency leaves us unable to say whether the sweeps reached that
+  cycle. At the reset RENAK_INTERVAL the pass's resend restarts the count
+  interval, so the NAK's resend counts only I + 2 cycles or more later.
 - Goodput and duplex_goodput reach 97% with the least round trip at 400 to
   408 ns at every seed from 1 to 40, where earlier designs missed at seeds
   1, 22 and 24 and duplex_goodput at 6, 16, 20, 22, 24 and 28 (first NAKs

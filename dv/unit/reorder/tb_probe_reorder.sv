@@ -309,9 +309,9 @@ module tb_probe_reorder
   // takes flit 10, so the copy of 1 waits for flit 11. Flit 1 then arrives in the
   // cycle with no outgoing flit before flit 11. NAK order and copy: a copy whose
   // number no longer waits is dropped as it comes up, so the copy of 2 is the head
-  // on flit 11, its own flit 10, and goes ahead of the due numbers. The RTL drops
-  // the dead head a cycle later, so a due number takes flit 11, the hold takes
-  // flit 12, and the copy of 2 is lost at its last ripe flit.
+  // on flit 11, its own flit 10, and goes ahead of the due numbers. A dead head
+  // dropped a cycle late would give flit 11 to a due number and flit 12 to the
+  // hold, and the copy of 2 would be lost at its last ripe flit.
   // The control case has flit 1 arrive one cycle earlier, with flit 10.
   task automatic test_copy_behind_dead_head(input bit control);
     int unsigned e0 = errors;

@@ -351,6 +351,11 @@ void LinkPair::phy_handshake_rules(int side, const LaneWord words[kLanes], unsig
       hs.awaiting_drop = false;
     }
     if (request && ack) hs.acked = true;
+
+    // A lane reset can take the request down at the edge its acknowledge
+    // rises, so an acknowledge high as the request falls still answers it.
+    // No request is raised on a high acknowledge, which is checked above.
+    if (!request && hs.request && ack) hs.acked = true;
     if (!request && hs.request && core_logic_in_reset(side)) {
       hs.acked = false;
     } else if (!request && hs.request) {

@@ -50,6 +50,7 @@ int test_partner_retrain_unacked(Checks& checks, uint64_t seed, bool trace);
 int test_partner_retrain_bad_flits(Checks& checks, uint64_t seed, bool trace);
 int test_phy_reset_core_reset(Checks& checks, uint64_t seed, bool trace);
 int test_phy_reset_timing(Checks& checks, uint64_t seed, bool trace);
+int test_reset_train(Checks& checks, uint64_t seed, bool trace, const std::string& name);
 int test_recovery(Checks& checks, uint64_t seed, bool trace, const std::string& name);
 int test_width(Checks& checks, uint64_t seed, bool trace, const std::string& name);
 int test_disable_ready_partner(Checks& checks, uint64_t seed, bool trace);
@@ -1020,6 +1021,18 @@ const std::vector<TestEntry>& registry() {
       {"partner_retrain_bad_flits", test_partner_retrain_bad_flits},
       {"phy_reset_core_reset", test_phy_reset_core_reset},
       {"phy_reset_timing", test_phy_reset_timing},
+      {"reset_train_detect_fast", [](Checks& c, uint64_t s, bool t) { return test_reset_train(c, s, t, "reset_train_detect_fast"); }},
+      {"reset_train_detect_fast_t0", [](Checks& c, uint64_t s, bool t) { return test_reset_train(c, s, t, "reset_train_detect_fast_t0"); }},
+      {"reset_train_detect_slow", [](Checks& c, uint64_t s, bool t) { return test_reset_train(c, s, t, "reset_train_detect_slow"); }},
+      {"reset_train_detect_slow_t0", [](Checks& c, uint64_t s, bool t) { return test_reset_train(c, s, t, "reset_train_detect_slow_t0"); }},
+      {"reset_train_long", [](Checks& c, uint64_t s, bool t) { return test_reset_train(c, s, t, "reset_train_long"); }},
+      {"reset_train_long_t0", [](Checks& c, uint64_t s, bool t) { return test_reset_train(c, s, t, "reset_train_long_t0"); }},
+      {"reset_train_enable", [](Checks& c, uint64_t s, bool t) { return test_reset_train(c, s, t, "reset_train_enable"); }},
+      {"reset_train_enable_t0", [](Checks& c, uint64_t s, bool t) { return test_reset_train(c, s, t, "reset_train_enable_t0"); }},
+      {"reset_train_long_both", [](Checks& c, uint64_t s, bool t) { return test_reset_train(c, s, t, "reset_train_long_both"); }},
+      {"reset_train_long_both_t0", [](Checks& c, uint64_t s, bool t) { return test_reset_train(c, s, t, "reset_train_long_both_t0"); }},
+      {"reset_train_enable_both", [](Checks& c, uint64_t s, bool t) { return test_reset_train(c, s, t, "reset_train_enable_both"); }},
+      {"reset_train_enable_both_t0", [](Checks& c, uint64_t s, bool t) { return test_reset_train(c, s, t, "reset_train_enable_both_t0"); }},
       {"disable_ready_partner", test_disable_ready_partner},
       {"disable_each_step", test_disable_each_step},
       {"lane_locked_left_out", test_lane_locked_left_out},

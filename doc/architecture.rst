@@ -905,6 +905,14 @@ the go-back-N after resume resends the dropped data flits. The fill stage
 holds no state, and the adapter's count of lane words in flight restarts at
 zero with the flush.
 
+Training words wait instead. The adapter writes a training column only in a
+cycle in which every lane FIFO has room, and link training advances its word
+index and start marker only on such a write, so it holds the column until the
+FIFOs take it. After a lane reset, training can reach lock up to about 17
+core cycles before the transmit lane FIFOs restart, and its first TS_LOCK
+columns are then only delayed. No column is lost, and a start marker always
+leaves whole.
+
 The receiver may NAK a number at or beyond the sender's next sequence number,
 because it NAKs on a failed flit before it knows what that flit was. The
 sender ignores such a selective NAK: it is not replayed, it changes neither

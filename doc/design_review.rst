@@ -1302,10 +1302,15 @@ does not give the handshake edge by edge.
        that answers a reset request within about 10 ns
      - documentation, one train_timeout lost and a hang at train_timeout 0
        if built as written
-     - Open. The plan should either keep detect until every lane FIFO has
-       restarted, or say that a training column refused outside active is
-       dropped and leaves the flit issue as it was
-     - None yet
+     - The architecture (Special cases) now states that a training column
+       is written only when every lane FIFO has room, and that link training
+       holds the column, its word index and the start marker until then, so
+       refused columns are only delayed
+     - reset_train tests (the entries named link_reset_train_*,
+       link_lanes2_reset_train_* and link_lanes8_reset_train_*): lane resets of 2 to 48 lane cycles
+       across detect and active and LINK_ENABLE toggled in back-to-back
+       writes, at TRAIN_TIMEOUT default and 0. Lock was seen 7 core cycles
+       after the lane reset ended, and every round returned at full width
    * - RC-3
      - Lane 3's PHY has not acknowledged its reset request, so
        phy_rst_req_o[3] stays high into active, as the Detect section

@@ -2121,7 +2121,9 @@ except when a core reset, a lane reset or LANE_DISABLE withdraws it, and
 every lane in a TS_CONFIG rx_lane_mask has completed a handshake of its own
 since the side went quiet. That last rule accepts a handshake that ends
 inside the 24 cycles of retrain, which the specification does not allow, so
-it is a little looser than the specification.
+it is a little looser than the specification. An acknowledge that is high at
+the lane edge where a lane reset takes the request down counts as the answer
+to that request, because the core has seen it.
 
 The link tests run at seed 1 in the default build (link_partner_retrain_idle,
 link_partner_retrain_controls, link_phy_reset_timing and
@@ -2132,6 +2134,29 @@ link_lanes8_phy_reset_core_reset). The mend_train entries run
 partner_retrain_unacked, partner_retrain_bad_flits and phy_reset_timing.
 phy_reset_core_reset also runs at seeds 2 and 3 in the default build
 (link_phy_reset_core_reset_s2 and link_phy_reset_core_reset_s3).
+
+The reset_train tests (``dv/tb/tests_reset_train.cpp``) bring training to
+lock before the transmit lane FIFOs take words again, so that its first
+TS_LOCK columns are refused. In reset_train_detect_fast and
+reset_train_detect_slow, a lane reset of A of 2, 3 or 5 lane cycles starts at
+each lane edge of A's detect after a RETRAIN request, from the first PHY
+reset request to past the lane coming up. reset_train_long resets A's lanes
+in active for 2 to 48 lane cycles, across the 24 cycles of retrain, and
+reset_train_enable clears and sets LINK_ENABLE at A in back-to-back writes.
+The _both forms do the last two at both ends at once, and every case also
+runs with TRAIN_TIMEOUT 0 at both ends (the _t0 forms). The PHY acknowledges
+1, 2, 3 or 8 lane cycles after a request and locks 1, 3 or 20 lane cycles
+after the acknowledge drops, and each reset starts either just after a lane
+edge or just after a core edge. Traffic runs on every channel throughout.
+Each round must bring both ends back at full width within 10,000 core cycles
+with no failed training step, link down or degrade, every message must arrive
+once and in order, and phy_rst_req_o must be low at every lane edge of the
+lane reset and at the two after it. The cases run at x4, x2 and x8 at seed 1
+(the link_reset_train_*, link_lanes2_reset_train_* and
+link_lanes8_reset_train_* entries), and detect_fast, detect_slow_t0, long
+and enable also passed at seeds 2 to 4 at x4 outside ``make test``. Lock was
+seen as early as 7 core cycles after the lane reset ended, and the slowest
+return took 656 core cycles.
 
 .. list-table::
    :header-rows: 1

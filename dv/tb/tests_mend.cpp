@@ -222,6 +222,9 @@ void backlog_others(LinkPair& pair) {
   pair.set_ready_prob(1.0);
 }
 
+// Slots each other channel takes before channel 0's message, two flit buffers
+constexpr int kBacklogSlots = 2 * cll_ref::kSlots;
+
 // Channel 0 of A on the wire: slots sent in new data flits from a given time
 struct ChannelWatch {
   uint64_t from = 0;
@@ -229,11 +232,18 @@ struct ChannelWatch {
   uint64_t first_time = 0;  // ps, first lane word of the first such flit
   uint64_t received = 0;    // ps, its last lane word at B
   uint64_t other_flits = 0;  // before the first one
+  uint64_t short_flits = 0;  // of those, with fewer than 14 slots
+  uint64_t idle_flits = 0;   // before the first one
 
   void flit(const FlitInfo& info, uint64_t arrival) {
-    if (info.side != 0 || !info.is_new || info.first_time < from) return;
+    if (info.side != 0 || !from || info.first_time < from) return;
+    if (!info.lcw.is_data && !first_time) idle_flits++;
+    if (!info.is_new) return;
     if (info.lcw.slot_vc != 0 || info.lcw.slot_count == 0) {
-      if (!first_time) other_flits++;
+      if (!first_time) {
+        other_flits++;
+        if (info.lcw.slot_count < cll_ref::kSlots) short_flits++;
+      }
       return;
     }
     if (!first_time) {
@@ -251,6 +261,17 @@ struct ChannelWatch {
 // The idle mode offers no word after the message instead, as a baseline for the
 // same bound. The open mode sends 6 kept slots over two words without TLAST,
 // 2,000 such words and a closing word with no kept slot and TLAST.
+//
+// The other channels start their backlog from whole credit just before channel
+// 0's message. In steady state at x8 three channels cannot keep the link full.
+// Each gets RX_VC_SLOTS (512) slots per credit loop, and 1,536 slots last the
+// link 110 flits (158 cycles), while the loop is longer than the 161 cycles
+// from a flit's issue to the answering flit (Resend filter). Flits then go
+// short, idle flits appear, and a flit that is not eligible is still granted
+// when no channel has an eligible one, so a packer that holds the flit back
+// behind null words would pass. From whole credit less two flits, 3 x 484
+// slots (104 flits, 150 cycles at x8) stay backlogged after channel 0's word,
+// well past the bound, and more at the other widths.
 int test_null_words(Checks& checks, uint64_t seed, bool trace, NullWords mode) {
   const bool open_message = mode == NullWords::kOpen;
   const std::string name = open_message              ? "null_words_open"
@@ -263,8 +284,46 @@ int test_null_words(Checks& checks, uint64_t seed, bool trace, NullWords mode) {
   pair.source[1][0].config = SourceConfig();
   pair.source[1][0].config.enabled = true;
   pair.source[1][0].config.valid_prob = 0.05;
-  backlog_others(pair);
+  pair.set_ready_prob(1.0);
   pair.run_cycles(3000);
+
+  // Backlog from whole credit, two flits of slots on each other channel
+  uint64_t start_slots[kChannels] = {};
+  for (int vc = 1; vc < kChannels; vc++) start_slots[vc] = pair.source[0][vc].accepted_slots;
+  backlog_others(pair);
+  const bool backlogged = pair.run_until(
+      [&] {
+        for (int vc = 1; vc < kChannels; vc++)
+          if (pair.source[0][vc].accepted_slots < start_slots[vc] + kBacklogSlots) return false;
+        return true;
+      },
+      2000);
+  checks.check(backlogged, "other channels backlogged",
+               text_of("A channels 1 to %d each take %d slots from whole credit", kChannels - 1, kBacklogSlots));
+  const std::string backlog_text =
+      text_of("A channels 1 to %d backlogged with 16-slot messages in whole words from whole credit, channel 0's "
+              "first word offered once each has taken %d slots",
+              kChannels - 1, kBacklogSlots);
+
+  // Channel 0's port at each core edge, to show that a word was taken in every cycle
+  struct Edge {
+    uint64_t time;
+    bool valid, ready;
+  };
+  std::vector<Edge> edges;
+  pair.slave_observer = [&](int side, int vc, bool valid, bool ready, int, uint64_t time) {
+    if (side == 0 && vc == 0) edges.push_back({time, valid, ready});
+  };
+  auto words_missed = [&](uint64_t after, uint64_t until, uint64_t* seen) {
+    uint64_t missed = 0;
+    *seen = 0;
+    for (const Edge& edge : edges) {
+      if (edge.time <= after || edge.time >= until) continue;
+      (*seen)++;
+      if (!edge.valid || !edge.ready) missed++;
+    }
+    return missed;
+  };
 
   ChannelWatch watch;
   pair.flit_observer = [&](const FlitInfo& info, bool, uint64_t received) { watch.flit(info, received); };
@@ -303,9 +362,8 @@ int test_null_words(Checks& checks, uint64_t seed, bool trace, NullWords mode) {
     watch.from = taken;
     watch.other_flits = 0;
     const std::string stimulus =
-        text_of("x%d, A channels 1 to %d backlogged with 16-slot messages in whole words, channel 0 a 2-slot "
-                "message in one word with TLAST and then %s",
-                width, kChannels - 1,
+        text_of("x%d, %s, channel 0 a 2-slot message in one word with TLAST and then %s", width,
+                backlog_text.c_str(),
                 mode == NullWords::kFlit ? "TVALID 1, TKEEP 0, TLAST 0 in every cycle" : "TVALID low");
     checks.check(accepted && board.sent.back().bytes.size() == 2 * kSlotBytes, "2-slot message taken", stimulus);
 
@@ -322,8 +380,19 @@ int test_null_words(Checks& checks, uint64_t seed, bool trace, NullWords mode) {
     const double arrival = watch.first_time ? cycles_of(watch.received - taken) : -1.0;
     const double delivery = delivered_at ? cycles_of(delivered_at - taken) : -1.0;
     std::printf("MEASURED %s x%d: channel 0 flit on A's lanes %.1f cycles after its word, at B %.1f, delivered "
-                "%.1f, %llu other new data flits before it\n",
-                name.c_str(), width, wire, arrival, delivery, (unsigned long long)watch.other_flits);
+                "%.1f, %llu other new data flits before it (%llu short) and %llu idle flits\n",
+                name.c_str(), width, wire, arrival, delivery, (unsigned long long)watch.other_flits,
+                (unsigned long long)watch.short_flits, (unsigned long long)watch.idle_flits);
+
+    // A word with no kept slot needs no credit or room, so TREADY stays high
+    if (mode == NullWords::kFlit) {
+      uint64_t seen_edges = 0;
+      const uint64_t missed = words_missed(taken, watch.first_time ? watch.first_time : pair.now(), &seen_edges);
+      checks.check(accepted && seen_edges > 0 && missed == 0, "a null word taken in every cycle",
+                   text_of("expected channel 0 of A to take a word with no kept slot at every core edge from the "
+                           "message word to its flit's first lane word; seen %llu of %llu edges without one",
+                           (unsigned long long)missed, (unsigned long long)seen_edges));
+    }
 
     const std::string seen =
         watch.first_time
@@ -356,9 +425,9 @@ int test_null_words(Checks& checks, uint64_t seed, bool trace, NullWords mode) {
     const uint64_t first_null = pair.now();
     watch.from = board.sent.empty() ? 0 : board.sent.back().first_time;
     const std::string stimulus =
-        text_of("x%d, A channels 1 to %d backlogged with 16-slot messages in whole words, channel 0 6 kept slots "
-                "in two words without TLAST, then %d words with TVALID 1, TKEEP 0, TLAST 0, then one with TLAST",
-                width, kChannels - 1, kPauseWords);
+        text_of("x%d, %s, channel 0 6 kept slots in two words without TLAST, then %d words with TVALID 1, TKEEP "
+                "0, TLAST 0, then one with TLAST",
+                width, backlog_text.c_str(), kPauseWords);
     checks.check(started, "open message taken", stimulus);
 
     // Slots 1 to 5 go out, slot 6 is held until the closing word. B's port
@@ -377,8 +446,20 @@ int test_null_words(Checks& checks, uint64_t seed, bool trace, NullWords mode) {
     const double wire = watch.first_time ? (double(watch.first_time) - double(first_null)) / double(kCorePeriod) : -1.0;
     const double word = first_word_at ? cycles_of(first_word_at - first_null) : -1.0;
     std::printf("MEASURED %s x%d: first channel 0 flit on A's lanes %.1f cycles after the first null word, %d slots "
-                "by then, first word at B %.1f cycles\n",
-                name.c_str(), width, wire, watch.slots, word);
+                "by then, first word at B %.1f cycles, %llu other new data flits before it (%llu short) and %llu "
+                "idle flits\n",
+                name.c_str(), width, wire, watch.slots, word, (unsigned long long)watch.other_flits,
+                (unsigned long long)watch.short_flits, (unsigned long long)watch.idle_flits);
+
+    // The held sixth slot needs no credit or room until its TLAST word
+    uint64_t seen_edges = 0;
+    const uint64_t missed =
+        words_missed(second_word, watch.first_time ? watch.first_time : pair.now(), &seen_edges);
+    checks.check(started && seen_edges > 0 && missed == 0, "a null word taken in every cycle",
+                 text_of("expected channel 0 of A to take a word with no kept slot at every core edge from the "
+                         "second message word to the first lane word of its flit; seen %llu of %llu edges without "
+                         "one",
+                         (unsigned long long)missed, (unsigned long long)seen_edges));
 
     const std::string seen =
         watch.first_time
@@ -409,6 +490,7 @@ int test_null_words(Checks& checks, uint64_t seed, bool trace, NullWords mode) {
   }
 
   pair.flit_observer = nullptr;
+  pair.slave_observer = nullptr;
   pair.drain(300000);
   pair.finish();
   return 0;

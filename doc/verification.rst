@@ -2330,6 +2330,19 @@ Every null word is offered in the cycle after the last word, with TVALID
 never low in between, because one cycle without a word makes the flit
 eligible.
 
+The other channels of A start their backlog from whole credit, and channel 0
+offers its first word once each of them has taken two flits of slots. In a
+steady backlog at x8 the three channels cannot keep the link full, because
+their 1,536 slots of credit last about 110 flits (158 cycles) and the credit
+loop is longer than that. Their flits then go short and idle flits appear,
+and a flit that is not eligible is still granted when no channel has an
+eligible one, so a packer that holds the flit back behind null words would
+pass. From whole credit about 104 flits of backlog stay ahead of channel 0's
+word, 150 cycles at x8 and more at the other widths, well past every bound.
+Each test also checks that channel 0 takes a word with no kept slot at every
+core edge until its flit is on the lanes, because such a word needs no credit
+or room.
+
 .. list-table::
    :header-rows: 1
    :widths: 20 50 30
@@ -2390,25 +2403,33 @@ eligible.
        at A. A must retrain 1 to 6 times
      - passes, 2 or 3 retrains within 1,296 to 1,607 cycles
    * - null_words_flit
-     - A's channels 1 and up take 16-slot messages in whole words in every
-       cycle. Channel 0 takes one word of 2 kept slots with TLAST and then a
-       word with no kept slot and TLAST clear in every cycle. Its flit must
-       reach the lanes within the bound and B's port after it
-     - passes, the flit on A's lanes 17.1 cycles after its word at x4, 24.8
-       at x2, 16.6 at x8 and 14.3 at NUM_VC 8
+     - A's channels 1 and up stay idle through the warm-up and then take
+       16-slot messages in whole words in every cycle, from whole credit.
+       Once each has taken two flits of slots, channel 0 takes one word of 2
+       kept slots with TLAST and then a word with no kept slot and TLAST
+       clear at every core edge until its flit is on the lanes. Its flit
+       must reach the lanes within the bound and B's port after it
+     - passes, the flit on A's lanes 13.4 to 21.6 cycles after its word at
+       x4, 24.4 to 28.3 at x2, 12.4 to 16.1 at x8 and 23.5 to 24.9 at NUM_VC
+       8. On the RTL before null words stopped holding back the open flit it
+       fails at every width, at x8 with the flit 162 to 165 cycles late
    * - null_words_open
      - As null_words_flit with 6 kept slots over two words without TLAST,
        then 2,000 words with no kept slot and TLAST clear and one with
        TLAST. Slots 1 to 5 must reach the lanes within the bound of the
        first null word, B's port must offer slots 1 to 4 before the null
        words end, and the message must arrive whole
-     - passes, the first flit on A's lanes 15.1 cycles after the first null
-       word at x4, 22.8 at x2, 14.6 at x8 and 32.4 at NUM_VC 8, with 5 slots
+     - passes, the first flit on A's lanes 18.7 to 20.1 cycles after the
+       first null word at x4, 22.4 to 26.3 at x2, 13.5 to 14.8 at x8 and
+       21.5 to 22.9 at NUM_VC 8. Fails on the RTL before the change like
+       null_words_flit
    * - null_words_idle
      - As null_words_flit with TVALID low after the message, the baseline of
        the same bound
-     - passes, 20.5 cycles at x4, 23.4 at x2, 16.6 at x8 and 29.1 at
-       NUM_VC 8
+     - passes on this release's RTL and on the RTL before the change
+
+The figures are the range over seeds 1 to 5 (1 to 8 at x8), run outside
+``make test``, which runs seed 1.
 
 Transmit side tests
 -------------------

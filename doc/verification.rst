@@ -2318,6 +2318,14 @@ markers on the wire and from LT_RETRAINS. Over seeds 1 to 9 at x4, 1 to 8 at
 x8 and 1 to 2 at x2, outside ``make test``, a loss cost one or two retrains
 and never more.
 
+On the RTL before the replay count stopped counting the resume pass, these
+entries fail with 64 to 226 retrains in the first episode, and so do copies
+of this release's RTL in which the pass is never marked or its resends are
+counted. With the resend filter removed from a copy, the sequencer's
+``resent_nak_dropped_a`` assertion fails, but with that assertion also
+switched off link_limit_probe and link_limit_probe_both pass, so their own
+checks do not see a missing filter.
+
 The null word tests bound the time from the word that makes channel 0's flit
 eligible to that flit's first lane word at A's PHY transmit port. One round
 robin turn is NUM_VC flit times, the lane queue of Flit issue is

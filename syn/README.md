@@ -486,10 +486,10 @@ sign-off report.
 | De-striper (`cll_lane_destripe`) | default | this release | 12,283 | 40% | 0.55 | 0 | 0 | +1,105.6 ps | +68.9 ps | +1,411.8 ps | +41.0 ps | 82.6 ps | 21 min | `NUM_CORES=3 bash syn/run.sh pnr DIR cll_lane_destripe` |
 | Link training (`cll_ltssm` with `cll_ltssm_select`, `cll_ltssm_causes` and `cll_ltssm_phy_reset`) | default | this release | 3,205 | 4.1% | 0.55 | 0 | 0 | +923.1 ps | +84.0 ps | +1,308.0 ps | +38.0 ps | 60.9 ps | 9 min | `NUM_CORES=3 bash syn/run.sh pnr DIR cll_ltssm` |
 | Control fill (`cll_tx_ctrl_fill`) | default | this release (no clocked sink, so no reference flop) | 3,353 | 5.7% | 0.55 | 0 | 0 | +868.6 ps | +69.4 ps | +1,301.3 ps | +69.4 ps | no clocked sink | 9 min | `NUM_CORES=3 bash syn/run.sh pnr DIR cll_tx_ctrl_fill` |
-| Receive lane adapter (`cll_lane_adapter_rx`) | MAX_LANES 2 | this release | 23,245 | 40% | 0.55 | 0 | 0 | +1,710.6 ps | +59.2 ps | +2,045.4 ps | +28.4 ps | core 84.3 ps, lane 101.3 ps | 29 min | `NUM_CORES=3 bash syn/run.sh pnr DIR cll_lane_adapter_rx` |
+| Receive lane adapter (`cll_lane_adapter_rx`) | MAX_LANES 2 | this release | 24,192 | 40% | 0.55 | 0 | 0 | +1,609.3 ps | +59.9 ps | +2,045.9 ps | +25.4 ps | core 82.8 ps, lane 102.3 ps | 31 min | `NUM_CORES=8 bash syn/run.sh pnr DIR cll_lane_adapter_rx` |
 | FEC encoder (`cll_fec_enc`) | default | this release | 14,746 | 40% | 0.55 | 0 | 0 | +1,285.2 ps | +84.1 ps | +1,737.2 ps | +38.3 ps | 83.2 ps | 27 min | `NUM_CORES=3 bash syn/run.sh pnr DIR cll_fec_enc` |
 | CRC-64 generator (`cll_crc64_gen`) | default | this release | 20,745 | 25% | 0.40 | 0 | 0 | +1,050.2 ps | +86.1 ps | +1,611.0 ps | +39.0 ps | 108.8 ps | 55 min | `NUM_CORES=8 bash syn/run.sh pnr DIR cll_crc64_gen` |
-| Transmit adapter lane FIFO (`cll_async_fifo`, WIDTH 257, DEPTH 16, write clock core) | default | this release | 22,588 | 40% | 0.55 | 0 | 0 | +1,139.6 ps | +66.9 ps | +1,715.4 ps | +30.2 ps | core 105.1 ps, lane 38.3 ps | 28 min | `NUM_CORES=4 bash syn/run.sh pnr DIR cll_async_fifo` |
+| Transmit adapter lane FIFO (`cll_async_fifo`, WIDTH 257, DEPTH 16, write clock core) | default | this release | 19,872 | 40% | 0.55 | 0 | 0 | +1,306.4 ps | +54.8 ps | +1,781.2 ps | +25.4 ps | core 102.0 ps, lane 36.6 ps | 36 min | `NUM_CORES=8 bash syn/run.sh pnr DIR cll_async_fifo` |
 | Transmit adapter lane part (`cll_lane_tx_phy`) | default | this release, every port on the lane clock | 3,315 | 19.3% | 0.55 | 0 | 0 | +2,084.1 ps | +104.4 ps | +2,242.8 ps | +51.7 ps | lane 79.3 ps | 9 min | `NUM_CORES=3 bash syn/run.sh pnr DIR cll_lane_tx_phy` |
 | FEC decoder (`cll_fec_dec`, the decode section's split part) | TAG_W 67 | reference flop, 2,780 ps | 30,122 | 25% | 0.40 | 0 | 0 | +1,441.3 ps | +81.5 ps | +1,832.1 ps | +37.9 ps | 110.3 ps | 2 h 21 min | `NUM_CORES=6 bash syn/run.sh pnr DIR cll_fec_dec` |
 | CRC-64 checker (`cll_crc64_chk`, the decode section's split part) | default | this release | 15,992 | 25% | 0.40 | 0 | 0 | +1,103.5 ps | +103.8 ps | +1,681.2 ps | +47.8 ps | 43.8 ps | 19 min | `NUM_CORES=8 bash syn/run.sh pnr DIR cll_crc64_chk` |
@@ -504,8 +504,9 @@ runs at 2,780 ps under the earlier port rule, which left the link
 training's PHY status ports without delays, and have not run again. The link
 training row is from its new retrain cause, the
 de-striper's from its training-only mark, and the lane FIFO's and the
-receive lane adapter's from the FIFO's reset retiming. The lane FIFO's cell count after synthesis rose from 19,986 to
-22,588 with it, and we have not traced which cells were added.
+receive lane adapter's from the FIFO's pointer reset through a reset
+synchronizer. Those two ran alone on the machine beside test runs, with
+eight router threads, at peaks of 8.3 GB and 9.7 GB.
 
 On this release's SDC the CRC-64 generator passed again in 55 minutes with
 eight router threads, its detailed router going from 3,909 violations after

@@ -491,17 +491,16 @@ sign-off report.
 | CRC-64 generator (`cll_crc64_gen`) | default | this release | 20,745 | 25% | 0.40 | 0 | 0 | +1,050.2 ps | +86.1 ps | +1,611.0 ps | +39.0 ps | 108.8 ps | 55 min | `NUM_CORES=8 bash syn/run.sh pnr DIR cll_crc64_gen` |
 | Transmit adapter lane FIFO (`cll_async_fifo`, WIDTH 257, DEPTH 16, write clock core) | default | this release | 19,872 | 40% | 0.55 | 0 | 0 | +1,306.4 ps | +54.8 ps | +1,781.2 ps | +25.4 ps | core 102.0 ps, lane 36.6 ps | 36 min | `NUM_CORES=8 bash syn/run.sh pnr DIR cll_async_fifo` |
 | Transmit adapter lane part (`cll_lane_tx_phy`) | default | this release, every port on the lane clock | 3,315 | 19.3% | 0.55 | 0 | 0 | +2,084.1 ps | +104.4 ps | +2,242.8 ps | +51.7 ps | lane 79.3 ps | 9 min | `NUM_CORES=3 bash syn/run.sh pnr DIR cll_lane_tx_phy` |
-| FEC decoder (`cll_fec_dec`, the decode section's split part) | TAG_W 67 | reference flop, 2,780 ps | 30,122 | 25% | 0.40 | 0 | 0 | +1,441.3 ps | +81.5 ps | +1,832.1 ps | +37.9 ps | 110.3 ps | 2 h 21 min | `NUM_CORES=6 bash syn/run.sh pnr DIR cll_fec_dec` |
+| FEC decoder (`cll_fec_dec`, the decode section's split part) | TAG_W 67 | this release | 30,122 | 25% | 0.40 | 0 | 0 | +1,413.5 ps | +79.0 ps | +1,817.3 ps | +35.9 ps | 121.5 ps | 24 min | `NUM_CORES=8 bash syn/run.sh pnr DIR cll_fec_dec` |
 | CRC-64 checker (`cll_crc64_chk`, the decode section's split part) | default | this release | 15,992 | 25% | 0.40 | 0 | 0 | +1,103.5 ps | +103.8 ps | +1,681.2 ps | +47.8 ps | 43.8 ps | 19 min | `NUM_CORES=8 bash syn/run.sh pnr DIR cll_crc64_chk` |
 
 The rows marked "this release" ran on this release's RTL with its SDC: the
 core clock at 2,777.777 ps, every port on the clock of its logic with its
 delays, input delays from a reference flop, and a sign-off that fails on
 any port without a delay or an unconstrained endpoint (none in any of these
-runs). They ran on an eight-core machine shared with test runs, a
-whole-design synthesis and one other layout. The other rows are older
-runs at 2,780 ps under the earlier port rule, which left the link
-training's PHY status ports without delays, and have not run again. The link
+runs). They ran on an eight-core machine shared with test runs, and the
+earlier ones also with a whole-design synthesis and one other layout. Every
+unit that passed under the earlier SDC at 2,780 ps passes again here. The link
 training row is from its new retrain cause, the
 de-striper's from its training-only mark, and the lane FIFO's and the
 receive lane adapter's from the FIFO's pointer reset through a reset
@@ -520,19 +519,17 @@ them down to 877, 504, 6 and 0 in four more passes. Detail routing took
 40% had reached 8.6 GB when it was stopped). In that run its worst setup path at WC ended at `beat_o[858]`, and its worst input
 hold path at BC ran from `beat_i[446]` to `beat_o[446]` with +77.8 ps.
 
-The FEC decoder passed on its second attempt, the first with its entry in
-the placement table (25% and 0.40, like the CRC-64 units). Its first attempt
-had been stopped in detail routing after 30 minutes, at 8.0 GB and half of
-the router's first pass with 1,206 violations, to keep two layouts under 16
-GB, with setup WC +1,403.7 ps and hold BC +24.6 ps after global routing.
-This time neither CTS nor the repair after global routing found a hold or
-setup violation, and the router went from 5,230 violations after its first
-pass to 554, 300, 17 and 0. Detail routing took 1 h 41 min and 12.8 GB at its
-peak, on a machine shared with several test builds.
+On this release's SDC the FEC decoder passed in 24 minutes with eight
+router threads, its detailed router going from 5,563 violations after the
+first pass to 713, 342, 9, 4, 4 and 0, at a peak of 13.1 GB. It had first
+passed on its second attempt, the first with its entry in the placement
+table (25% and 0.40, like the CRC-64 units), after its first attempt at 40%
+was stopped in detail routing to keep two layouts under 16 GB.
 
 The transmit adapter's lane FIFO and lane part passed on their first
-attempts. The FIFO's detailed router left 3,614 violations after its first
-pass and 261 after its second, and took 57 minutes and 8.0 GB. The core part
+attempts. On this release's RTL the FIFO's detailed router went from 3,434
+violations after its first pass to 227, 61 and 0, and the receive lane
+adapter's from 5,149 to 484, 163 and 0. The core part
 has not been laid out. It changed after the split (the send bit of a
 disabled lane), and its 28,936 cells at 40% come after the link training and
 the aligner in the queue.

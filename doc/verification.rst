@@ -3775,9 +3775,8 @@ Measurements
 
 Each target is measured at x4 by the test named. The required figures are
 those of the specification. The results of the table come from the ``make
-ci`` run during this release that `CI and sign-off targets`_ describes, which
-came before its last RTL changes, and the other figures of this section from
-the runs they name.
+ci`` run of this release that `CI and sign-off targets`_ describes, and the
+other figures of this section from the runs they name.
 
 .. list-table::
    :header-rows: 1
@@ -3803,8 +3802,8 @@ the runs they name.
        errors at the FEC testbench
      - zero
      - fec_soak (make test)
-     - 0. Of the 200,000 flits at seed 1, 50,380 were clean, 86,139
-       corrected, 45,930 uncorrectable and 17,551 failed the CRC, and no
+     - 0. Of the 200,000 flits at seed 1, 50,419 were clean, 86,119
+       corrected, 46,125 uncorrectable and 17,337 failed the CRC, and no
        corrupted payload was accepted
    * - Core cycles from the last lane word of a clean flit to its first
        message word
@@ -3814,8 +3813,8 @@ the runs they name.
 
 The latency test also runs at MAX_LANES 8 in link_lanes8_rate, where the
 figure is printed as a MEASURED line and not judged, because the target is
-stated at x4. At seed 1 it gave 13 cycles at most, mean 9.02, over 2,571
-flits. Of those, 2,547 took 9 cycles, 21 took 11, one took 12 and two took
+stated at x4. At seed 1 it gave 13 cycles at most, mean 9.02, over 2,537
+flits. Of those, 2,517 took 9 cycles, 18 took 11, one took 12 and one took
 13, so at x8 a few flits exceed the figure that x4 must meet.
 
 With both directions loaded at once, every ack, NAK and credit rides on a
@@ -4245,12 +4244,12 @@ Results
 -------
 
 The figures below come from ``make coverage`` in the run of ``bash .ci/run``
-during this release that `CI and sign-off targets`_ describes, after ``make
-test COVERAGE=1`` in the same run. That run came before this release's last
-RTL changes and test entries. Every link entry of ``dv/tests.list`` counts. Lines and
-branches come from the default build and its REORDER_DEPTH 32 variant, and
-cover points from every build. The report counts 417 passing test runs of the
-link entries, with the failing runs of the listed known failure left out.
+on this release's RTL and tests that `CI and sign-off targets`_ describes,
+after ``make test COVERAGE=1`` in the same run. Every link entry of
+``dv/tests.list`` counts. Lines and branches come from the default build and
+its REORDER_DEPTH 32 variant, and cover points from every build. The report
+counts 496 passing test runs of the link entries, with the failing runs of
+the three listed known failures left out.
 
 .. list-table::
    :header-rows: 1
@@ -4261,7 +4260,7 @@ link entries, with the failing runs of the listed known failure left out.
      - Result (make coverage)
    * - RTL line and branch points
      - 90%
-     - 98.72% (1,308 of 1,325, with 26 excluded)
+     - 98.72% (1,316 of 1,333, with 26 excluded)
    * - Test plan cover points
      - all 43
      - 43 hit
@@ -5266,14 +5265,10 @@ Results
 -------
 
 ``make mutants`` judges every row of the table against its test. In the
-``make ci`` run during this release (see `CI and sign-off targets`_) it
-killed 47 of the 50 rows the table then held and counted m10, m16 and m32 as
-proved equivalent (see `Proofs of the unkilled rows`_). No row is waived and
-``dv/mutants/survivors.list`` is empty. That run came before this release's
-last RTL changes (the sequencer's count during a resume pass, the lane
-FIFO's pointer reset delay and the reorder engine's NAK output match) and
-before rows m53 and m54 were drawn, so ``make mutants`` on the delivered tree
-is the result that counts.
+``make ci`` run of this release (see `CI and sign-off targets`_) it killed
+49 of the 52 rows and counted m10, m16 and m32 as proved equivalent (see
+`Proofs of the unkilled rows`_). No row is waived and
+``dv/mutants/survivors.list`` is empty.
 
 Survivors of earlier draws got new checks written from the specification.
 The packer bench case arbitration_order was added for m01, startup_fresh for
@@ -6021,11 +6016,12 @@ and the longest proofs start first. ``make test`` starts its entries in the
 order of ``dv/tests.order``, and the Verilator builds go through ccache, with
 the cache in ``build/ccache``.
 
-``make ci`` aims at half an hour. A run on a clean clone during this
-release, before its last RTL changes and test entries, took 2,019 s (33 min 39 s)
-with 145 test entries on an eight-core machine that ran two unit layouts
-beside it, past that aim. link_recovery (853 s) is its longest entry. The
-tree as delivered has more entries, and its own CI run gives the time.
+``make ci`` aims at half an hour. A run of ``bash .ci/run`` on a clean
+clone of this release, with an empty HOME, passed in 4,488 s (74 min 48 s)
+with 206 test entries on an eight-core machine that ran two unit layouts
+beside it, well past that aim. Its longest entries were link_recovery
+(1,584 s) and link_lanes2_recovery (1,129 s). The run of the previous
+release took 2,019 s with 145 entries beside two layouts.
 
 Harness builds are most of the cost of ``make test``. It builds the harness
 ten times: the default build, shared by every default-build link entry, the

@@ -158,20 +158,20 @@ counted in core cycles, with a part cycle counted as a whole one.
 | Other figure | Result | Make target (entry) |
 |---|---|---|
 | New data flits per flit time under backlog, all channels, A to B and B to A, over the harness's default channel (least round trip 451.5 to 455.5 ns) | x2 100.01% and 99.98%, x4 100.00% and 100.00%, x8 92.93% and 93.46% where the 128-flit window binds, with every flit time in which the window had room carrying a new data flit (12,908 and 12,982 flit times) | `make test` (link_lanes2_rate, link_cases, link_lanes8_rate, rate) |
-| The same at the 400 ns round trip | x2 99.98% and 100.01%, x4 100.00% and 100.01%, x8 100.00% and 100.00% | `make test` (link_lanes2_rate_rt400, link_rate_rt400, link_lanes8_rate_rt400, rate_rt400) |
+| The same at the 400 ns round trip | x2 100.01% and 100.01%, x4 100.00% and 100.00%, x8 100.00% and 100.00% | `make test` (link_lanes2_rate_rt400, link_rate_rt400, link_lanes8_rate_rt400, rate_rt400) |
 | Setup slack at MAX_LANES 8 of every unit whose width grows with MAX_LANES, synthesized alone, before placement | every one met the core and lane clocks, the least margins +298.9 ps (reorder engine) and +380.3 ps (decode section), on earlier RTL of the reorder engine, sequencer, decode section, de-striper, lane adapters and packer than this release's, and not run again | `bash syn/run.sh synth DIR UNIT` with `CLL_DEFINES="-D CLL_MAX_LANES=8"`, the flow of `make synth` (`syn/README.md`, Units) |
-| Receive latency at MAX_LANES 8 (the target is stated at x4) | at most 13 core cycles, mean 9.02, over 2,571 flits | `make test` (link_lanes8_rate, latency) |
-| Both directions loaded at once: goodput with 1% of flits uncorrectable in bursts (A to B / B to A, the shorter of the two round trips at 400 to 408 ns), slot fill, receive latency | goodput 98.70%/98.91%, 98.89%/98.89% and 98.08%/98.46% at seeds 1 to 3, fill 100.00% both ways, latency at most 12 cycles at A under light traffic and at most 9 at A and B under backlog (release RTL) | `make test` (link_duplex and link_duplex_s2 to s3, the link_soak_duplex entries, duplex_goodput, duplex_latency) |
+| Receive latency at MAX_LANES 8 (the target is stated at x4) | at most 13 core cycles, mean 9.02, over 2,537 flits | `make test` (link_lanes8_rate, latency) |
+| Both directions loaded at once: goodput with 1% of flits uncorrectable in bursts (A to B / B to A, the shorter of the two round trips at 400 to 408 ns), slot fill, receive latency | goodput 98.39%/98.73%, 98.89%/98.89% and 98.81%/98.32% at seeds 1 to 3, fill 100.00% both ways, latency at most 12 cycles at A under light traffic and at most 9 at A and B under backlog | `make test` (link_duplex and link_duplex_s2 to s3, the link_soak_duplex entries, duplex_goodput, duplex_latency) |
 | Seed soak: every sweep of `dv/soak.list` (goodput, duplex_goodput, errors, latency, duplex_latency, reorder overflow, lane loss, lane loss sweep, resets, degrade, replay) at seeds 2 to 40 | 397 of 397 entries pass; goodput 97.94% to 99.20% with every errored run's least round trip at 401.2 to 405.8 ns, duplex_goodput 97.54% to 99.20% A to B and 97.78% to 99.04% B to A with the shorter least round trip at 401.3 to 405.8 ns, latency at most 12 cycles (12 at 9 of 29 seeds), duplex latency at most 12 cycles at A under light traffic and 9 at A and B under backlog. Run two at a time in 4,046 s on this release's RTL | `make soak` |
-| Mean time from a loss to the ack that frees its replay entry, against the 128-flit window | 117.2 to 127.6 flit times over seeds 1 to 5, both directions | `make test` (link_goodput to link_goodput_s5) |
+| Mean time from a loss to the ack that frees its replay entry, against the 128-flit window | 117.4 to 127.6 flit times over seeds 1 to 5, both directions | `make test` (link_goodput to link_goodput_s5) |
 | Selective NAKs of one missing number against the specification's bound of 3 + floor(T / I), with I the RENAK_INTERVAL plus three flit times of the trained width | within the bound for every number in the errors, go-back-N, unequal-depth and loss recovery tests | `make test` (link, link_gbn, link_unequal, link_recovery) |
-| Lost NAKs and lost resends at the default registers: the NAK copy, the re-NAK after a lost copy, and the loss to the freeing ack | copy 9 outgoing flits after the first NAK, lost_first_nak freed 1,052 ns after the loss (bound 1,090 ns), lost_both re-NAKed 233 cycles after the copy (allowed 207 to 279), a NAK train whose copies were lost re-NAKed 259 cycles after the copies at x4, 271 at x2 and 248 to 250 at x8; every case at x4, x2 and x1 within the specification's bounds | `make test` (link_recovery, link_lanes2_recovery, link_plan nak_train_copies_lost) |
-| RTL line and branch coverage, test plan cover points | 98.72% of lines and branches (1,308 of 1,325, 26 excluded, in the default and REORDER_DEPTH 32 builds), 43 of 43 cover points over 417 test runs of every link entry, failing runs left out | `make test COVERAGE=1`, then `make coverage` |
-| Formal proofs | 7 proved by k-induction (credit manager: the sender's credit never exceeds the receiver's free space, at two sizes; the m32 mutant proofs of the transmit lane adapter; the m16 mutant proof of the sequencer at MAX_LANES 4, 2 and 8, with its cover task) and 1 by PDR (the m10 mutant proof of the de-striper, with its cover task), 10 bounded proofs pass (lane FIFO at depth 40, 44 and 52, each reset held over two edges of either clock; credit manager at 16; reorder engine in-order exactly-once release at 12, NAK progress after a loss at 10, the re-NAK within 5Q + 1 cycles at RENAK_INTERVAL 1 and x8 at 17, its own assertions at 8; sequencer, with the resend filter modeled, no replay entry freed without a covering ack and a NAKed flit replayed within four flit slots, at 14), and the 9 SVA runs of the same properties in Verilator pass, the reorder runs at x1, x8 and changing widths | `make formal` |
-| One-line RTL faults (27 in control logic, 23 in data paths; m19 and m48 gone with their lines) | 47 killed, 3 proved equivalent in use (m10, m16, m32, by the mutant proofs of `make formal`), none waived | `make mutants` |
+| Lost NAKs and lost resends at the default registers: the NAK copy, the re-NAK after a lost copy, and the loss to the freeing ack | copy 9 outgoing flits after the first NAK, lost_first_nak freed 1,044 ns after the loss (bound 1,090 ns), lost_both re-NAKed 222 cycles after its NAK (allowed 207 to 279), a NAK train whose copies were lost re-NAKed 259 cycles after the copies at x4, 271 at x2 and 248 to 250 at x8; every case at x4, x2 and x1 within the specification's bounds | `make test` (link_recovery, link_lanes2_recovery, link_plan nak_train_copies_lost) |
+| RTL line and branch coverage, test plan cover points | 98.72% of lines and branches (1,316 of 1,333, 26 excluded, in the default and REORDER_DEPTH 32 builds), 43 of 43 cover points over 496 test runs of every link entry, failing runs left out | `make test COVERAGE=1`, then `make coverage` |
+| Formal proofs | 7 proved by k-induction (credit manager: the sender's credit never exceeds the receiver's free space, at two sizes; the m32 mutant proofs of the transmit lane adapter; the m16 mutant proof of the sequencer at MAX_LANES 4, 2 and 8) and 1 by PDR (the m10 mutant proof of the de-striper), 3 cover tasks reached (m10, m16 and the reorder engine's arrival), 13 bounded proofs pass (lane FIFO traffic at depth 40, flush and reset at 44, a reset deep in traffic and the metastable synchronizer model at 52, each reset held over two edges of either clock; credit manager fresh field at 16; reorder engine in-order exactly-once release at 12, NAK progress after a loss at 10, the re-NAK within 5Q + 1 cycles at RENAK_INTERVAL 1 and x8 at 17, its own assertions at 8, the NAK output's arrival match at x8 at 13 and at x4 at 12; sequencer, with the resend filter modeled, no replay entry freed without a covering ack and a NAKed flit replayed within four flit slots, at 14), and the 9 SVA runs of the same properties in Verilator pass, the reorder runs at x1, x8 and changing widths | `make formal` |
+| One-line RTL faults (29 in control logic, 23 in data paths; m19 and m48 gone with their lines) | 49 killed, 3 proved equivalent in use (m10, m16, m32, by the mutant proofs of `make formal`), none waived | `make mutants` |
 | Protocol model at 3-bit sequence numbers, with the once-only NAK renewal, the NAK copy and the resend filter | no error, 6,293,938 states in 101 s on this release's model, which counts no resend while the go-back-N of a resume is under way | `make model` |
-| Netlist of the whole default build in Icarus, two instances facing each other | every control output known after a reset from X (0 of 32 control samples unknown in reset and none in the 200 cycles after it); 96 of 96 messages delivered intact at x4 in 317 core cycles, on this release's RTL | `make netlist` |
-| Layout, every net routed, no DRC violation, no negative setup or hold slack at WC and BC, every port constrained at 360 MHz | pass on this release's RTL and SDC for the credit manager, registers, de-striper, link training, control fill, FEC encoder, receive lane adapter (MAX_LANES 2) and the transmit adapter's lane FIFO and lane part. The CRC-64 generator, FEC decoder and CRC-64 checker passed with an earlier SDC at 2,780 ps and have not run again. The sequencer (hold at BC -18.8 ps on its fifth attempt), reorder engine and unpacker (NUM_VC 2) are listed misses after their attempts. The packer channel lane, aligner and the transmit adapter's core part have not passed a layout (see `syn/README.md`) | `make pnr` |
+| Netlist of the whole default build in Icarus, two instances facing each other | every control output known after a reset from X (0 of 32 control samples unknown in reset and none in the 200 cycles after it); 96 of 96 messages delivered intact at x4 in 317 core cycles, on this release's netlist | `make netlist` |
+| Layout, every net routed, no DRC violation, no negative setup or hold slack at WC and BC, every port constrained at 360 MHz | pass on this release's RTL and SDC for the credit manager, registers, de-striper, link training, control fill, FEC encoder, CRC-64 generator, CRC-64 checker, FEC decoder, receive lane adapter (MAX_LANES 2) and the transmit adapter's lane FIFO and lane part, every unit that passed before. The sequencer (hold at BC -18.8 ps on its fifth attempt), reorder engine (setup at WC -109.1 ps on its third, at REORDER_DEPTH 32) and unpacker (NUM_VC 2) are listed misses after their attempts. The packer channel lane, aligner and the transmit adapter's core part have not passed a layout (see `syn/README.md`) | `make pnr` |
 
 A rate above 100% means that the test counted one more new data flit than
 whole flit times in its window.
@@ -180,30 +180,27 @@ whole flit times in its window.
 
 The test, coverage, formal and mutant figures, and the targets table, come
 from `bash .ci/run` on a clean clone of this release's RTL and tests, with an
-empty HOME, on an eight-core machine. It passed in 2,019 s (33 min 39 s),
+empty HOME, on an eight-core machine. It passed in 4,488 s (74 min 48 s),
 with two unit layouts beside it. `make lint` found every shipped build clean
 under Verilator and slang, `make elab` found no latch, loop, undriven or
-multiply driven net, the 20 proof tasks and 9 SVA runs of `make formal`
-passed, `make test` passed 144 of its 145 entries with the one listed known
-failure (link_tx_audit_vc2_block_s4) failing as listed, `make coverage` gave
-98.72% of lines and branches (1,308 of 1,325, 26 excluded) and 43 of 43
-cover points over 417 runs, and `make mutants` killed 47 rows and found 3
-proved. Only the documents changed after it. The other figures of the
-second table come from the tests of earlier releases unless they name this
-one, and the rate figures were read again from this run and have not
-changed. `make synth` and `make netlist` ran on this release's RTL. `make
-soak` and `make model` did not run on this release's RTL (the protocol
-model changed with the replay limit and passed with 6,490,660 states in
-130 s on it). The verification plan lists every test with its status and
+multiply driven net, the 24 proof tasks and 9 SVA runs of `make formal`
+passed, `make test` passed 203 of its 206 entries with the three listed
+known failures failing as listed, `make coverage` gave 98.72% of lines and
+branches (1,316 of 1,333, 26 excluded) and 43 of 43 cover points over 496
+runs, and `make mutants` killed 49 rows and found 3 proved. Only the
+documents changed after it. The rate, duplex, loss recovery and latency
+figures of the second table were read again from this run. `make synth`,
+`make netlist` and `make soak` ran on this release's RTL, and `make pnr` on
+the units named in the layout row. `make model` ran on this release's
+protocol model. The verification plan lists every test with its status and
 `make test` entry, and `syn/README.md` gives the timing and layout of each
 unit.
 
 Not run, or run only in part:
 
-- `make pnr` has met every check on seven units and the transmit adapter's
-  lane FIFO and lane part on this release's RTL and SDC. Three units passed
-  with an earlier SDC and have not run again, and the other units are
-  listed under Known issues.
+- `make pnr` has met every check on ten units and the transmit adapter's
+  lane FIFO and lane part on this release's RTL and SDC, and the other units
+  are listed under Known issues.
 - `make netlist` runs two netlists facing
   each other, not a netlist against the RTL, because Icarus cannot read the
   RTL and Verilator cannot read the PDK's flop models. Only the default
@@ -283,6 +280,9 @@ Not run, or run only in part:
   to port latency leaves us unable to say whether the sweeps reached that
   cycle. At the reset RENAK_INTERVAL the pass's resend restarts the count
   interval, so the NAK's resend counts only I + 2 cycles or more later.
+  With the resend filter removed from a copy of the RTL and the sequencer's
+  resent_nak_dropped_a assertion switched off, the limit_probe entries
+  still pass, so their own checks do not see a missing filter.
 - Goodput and duplex_goodput reach 97% with the least round trip at 400 to
   408 ns at every seed from 1 to 40, but the lowest figure, duplex_goodput
   A to B at 97.54% (seed 19), leaves about half a point of margin. The
@@ -315,26 +315,35 @@ Not run, or run only in part:
   only a timeout leaves such a lane out (design review LR3-2).
 - Layout is not closed (`syn/README.md`, Layout). On this release's RTL and
   SDC (360 MHz, every port constrained) the credit manager, registers,
-  de-striper, link training, control fill, FEC encoder, the receive lane
-  adapter (MAX_LANES 2) and the transmit adapter's lane FIFO and lane part
-  pass `make pnr`. The CRC-64 generator, FEC decoder and CRC-64 checker
-  passed with the earlier SDC at 2,780 ps and have not run again. The
-  sequencer, laid out a fifth time on its RTL with the resend filter, routed with no DRC violation
-  and met setup at both corners and hold at WC for the first time, but missed
-  hold at BC by 18.8 ps (total -821.8 ps) at the address and write data of
-  one replay macro, and stays a listed miss. The reorder engine is 48,666
-  cells alone at the default build on this release's RTL and 41,203 at
-  MAX_LANES 2, so `make pnr` now lays it out at the reorder depth of the
-  depth32 build (33,907 cells and 18 macros), which keeps its full beat
-  width. That run has not been made. It and the unpacker (NUM_VC 2) failed global routing
-  on congestion in both attempts of earlier RTL (a total overflow of 245 and
-  65). Still without a finished attempt are the packer's channel lane, the
-  transmit adapter's core part (28,936 cells) and the aligner. The aligner's first
-  attempt failed hold after global routing (-71.3 ps at the deskew macros'
-  write data); with a 4 um macro halo the same flow up to global routing
-  leaves no hold violation, but the full layout has not run. Detail routing
-  of a unit of 15,000 to 30,000 cells takes one to two and a half hours and
-  8 to 13 GB here, so only one runs at a time.
+  de-striper, link training, control fill, FEC encoder, CRC-64 generator,
+  CRC-64 checker, FEC decoder, the receive lane adapter (MAX_LANES 2) and
+  the transmit adapter's lane FIFO and lane part pass `make pnr`, which
+  includes every unit that passed before. The sequencer, laid out a fifth
+  time on its RTL with the resend filter, routed with no DRC violation and
+  met setup at both corners and hold at WC, but missed hold at BC by 18.8 ps
+  (total -821.8 ps) at the address and write data of one replay macro, and
+  stays a listed miss. Its RTL has changed since (the count of a resume's
+  go-back-N). The reorder engine, 48,666 cells alone at the default build
+  before its NAK output matched arriving flits, is laid out at the reorder
+  depth of the depth32 build, which keeps its full beat width.
+  Its third attempt, on this release's RTL at a 20% cap, 0.45 density and 6
+  um macro halos, routed every net with no DRC violation and met hold at both
+  corners and setup at BC, but missed setup at WC by 109.1 ps (total
+  -1,071.7 ps) on the feed-through from in_i[1102], the first flag of the
+  arriving beat, through the NAK output's arrival match to nak_o. Alone,
+  that path carries the SDC's port delays on both sides and the reference
+  flop's 399 ps of clock latency on its input, while in the whole design it
+  runs between registers and meets by +265.0 ps before placement. The
+  reorder engine stays a listed miss with this as its best figure. It had
+  failed global routing on congestion in both attempts of earlier RTL, as
+  the unpacker (NUM_VC 2) did in both of its attempts (total overflows of
+  245 and 65). Still without a finished attempt are the packer's channel
+  lane, the transmit adapter's core part (28,936 cells) and the aligner. The
+  aligner's first attempt failed hold after global routing (-71.3 ps at the
+  deskew macros' write data); with a 4 um macro halo the same flow up to
+  global routing leaves no hold violation, but the full layout has not run.
+  Detail routing of a unit of 15,000 to 30,000 cells takes half an hour to
+  two and a half hours and 8 to 13 GB here, so only one runs at a time.
 - A receiver with REORDER_DEPTH 32 facing a 128-flit window falls back to
   go-back-N at every reorder overflow. Nothing is lost or repeated and the
   NAKs of each number stay within the specification's bound, but the errors
@@ -376,7 +385,7 @@ Not run, or run only in part:
   `dv/tb/run.sh goodput` with CLL_BUILD set to vc2 and lanes8, outside `make
   test` (verification plan, section Builds).
 - The receive latency reaches 12 core cycles at x4, the target, with no
-  cycle to spare. At MAX_LANES 8 it reaches 13 cycles on 2 of 2,571 flits
+  cycle to spare. At MAX_LANES 8 it reaches 13 cycles on 1 of 2,537 flits
   (`make test`, link_lanes8_rate, latency), which is measured and not judged
   because the target is stated at x4.
 - The reorder engine's bounded proofs run to depth 12 (release order), 10
@@ -395,10 +404,11 @@ Not run, or run only in part:
   reached. Its lane that fails every flit comes only before any other loss.
   A copy of the model that keeps the renewed mark across a resume still
   passed, so the model does not show that this clear is needed.
-- `make ci` took 33 minutes 39 seconds (2,019 s) with 145 test entries on
+- `make ci` took 74 minutes 48 seconds (4,488 s) with 206 test entries on
   an eight-core machine that ran two unit layouts beside it, past the half
-  hour it aims at, and the previous release's 124 entries took 27 minutes
-  49 seconds. The longest entry is link_recovery (853 s).
+  hour it aims at. The previous release's 145 entries took 33 minutes 39
+  seconds beside two layouts. The longest entries are link_recovery
+  (1,584 s) and link_lanes2_recovery (1,129 s).
 - A forward burst of 10 or more failed flits at x4 sends the first NAKs of
   its last numbers up to 8 flit times (23 core cycles) late, behind the
   copies of its first numbers, which puts the recovery loop at or past the

@@ -545,6 +545,7 @@ the repair that follows global routing, so its figures are those after CTS.
 |---|---|---|---|
 | Reorder engine (`cll_rx_reorder`) | default | first attempt, release RTL with the allowance, stopped at CTS | 23,066 cells and 36 macros. The hold repair reached the buffer limit (RSZ-0060) after 6,219 buffers on 5,139 failing endpoints, with the worst hold at WC moved from -348.4 ps to -275.8 ps. The worst endpoints were bits of `out_o`, the output register that takes the incoming beat from the ports on the pass-through path |
 | Reorder engine (`cll_rx_reorder`) | default | second attempt, reference flop, hold met at CTS, stopped in global routing with congestion (GRT-0116) after 81 min 47 s | 23,066 cells and 36 macros. The hold repair fixed all 1,996 failing endpoints (worst -138.6 ps, at RAM macro write data) with 5,885 buffers. After 30 congestion iterations global routing still had a total overflow of 245, in 227 congested regions of which 141 were vertical. After CTS: setup WC +185.2 ps, hold WC +54.6 ps, setup BC +1,226.2 ps, hold BC -15.8 ps. The worst input hold path (`in_i[110]` to `out_o[110]`) had +40.8 ps at BC, with the reference flop's clock at 313.7 ps. Least clock latency 258.2 ps at BC (354.1 ps at WC), at a macro |
+| Reorder engine (`cll_rx_reorder`) | REORDER_DEPTH 32 | third attempt, this release's RTL and SDC, 20%, 0.45 and 6 um halos, `NUM_CORES=6`, finished in 46 min at a peak of 20.1 GB and failed only setup at WC | 33,827 cells. Every net routed with no DRC violation, the detailed router going from 8,811 violations after its first pass to 1,030, 501, 2, 1, 1 and 0. Setup WC -109.1 ps (total -1,071.7 ps), hold WC +81.3 ps, setup BC +763.8 ps, hold BC +17.5 ps (at a macro's write data). The failing endpoints are `nak_o` bits, on the feed-through from `in_i[1102]` (the arriving beat's first flag) through the NAK output's arrival match, which starts 955.0 ps into the cycle (the reference flop's clock at 399.4 ps plus the 555.6 ps input delay) and must leave 555.6 ps of output delay. Least clock latency 142.0 ps at BC, at a macro |
 | Unpacker (`cll_rx_unpacker`) | NUM_VC 2 | first attempt, release RTL with the allowance, stopped at CTS | 36,614 cells and 32 macros. The hold repair reached the buffer limit after 8,557 buffers, with the worst hold at WC moved from -346.7 ps to -158.6 ps. Every worst endpoint was a bit of `extract_slot_q`, which takes the slots of the incoming beat from the ports |
 | Unpacker (`cll_rx_unpacker`) | NUM_VC 2 | second attempt, reference flop, hold met at CTS, stopped in global routing with congestion (GRT-0116) after 76 min 36 s | 36,614 cells and 32 macros. The hold repair fixed all 685 failing endpoints (worst -159.4 ps, at RAM macro write data) with 3,043 buffers. After 30 congestion iterations global routing still had a total overflow of 65, in 59 congested regions of which 47 were vertical. After CTS: setup WC +938.4 ps, hold WC +23.6 ps, setup BC +1,204.7 ps, hold BC -0.2 ps. The worst input hold path (`in_i[928]` to `extract_slot_q[928]`) had +10.2 ps at BC. Least clock latency 262.2 ps at BC (354.5 ps at WC), at a macro |
 | Sequencer (`cll_tx_seq`) | default | first attempt stopped at CTS | 15,529 cells. The hold repair reached the resizer's buffer limit after 4,060 buffers, with the worst hold at WC moved from -381.2 ps to -320.0 ps. Every worst endpoint was a bit of `flit_q`, the input flit register that the ports feed directly |
@@ -565,9 +566,16 @@ moved to the RAM macros' write data, whose clock arrives up to about 200 ps
 after the flops' (the macros have a tree of their own). The reorder engine
 and the unpacker then failed global routing on local congestion, with about
 30% of the routing resources used overall. The placement table now gives
-both a 20% cap, a density of 0.45 and 6 um macro halos, and both have new RTL
-since (the reorder engine's once-only NAK renewal and mark decode). Neither
-has been laid out with them.
+both a 20% cap, a density of 0.45 and 6 um macro halos. With them, the
+reorder engine's third attempt, at the reorder depth of the depth32 build,
+routed cleanly and met hold, but missed setup at WC by 109.1 ps on the path
+from `in_i` through the NAK output's arrival match to `nak_o`. Alone, that
+path is a feed-through that carries both port delays and the reference
+flop's latency, and in the whole design it runs from the decode section's
+output register to the copy queue and meets by +265.0 ps before placement.
+We did not change the RTL for it, and the reorder engine stays a listed
+miss with this attempt as its best figure. The unpacker has not been laid
+out with the new settings.
 
 The sequencer passed global routing and has not finished detail routing,
 where its router takes 8 to 13 GB, so it can run only alone beside other

@@ -343,7 +343,7 @@ Not run, or run only in part:
   deskew macros' write data); with a 4 um macro halo the same flow up to
   global routing leaves no hold violation, but the full layout has not run.
   Detail routing of a unit of 15,000 to 30,000 cells takes half an hour to
-  two and a half hours and 8 to 13 GB here, so only one runs at a time.
+  two and a half hours and 8 to 20 GB here, so only one runs at a time.
 - A receiver with REORDER_DEPTH 32 facing a 128-flit window falls back to
   go-back-N at every reorder overflow. Nothing is lost or repeated and the
   NAKs of each number stay within the specification's bound, but the errors

@@ -86,6 +86,22 @@ declare -A UNIT_HALO=(
   [cll_rx_aligner]="4 4"
 )
 
+# The aligner's 4 um halos leave row segments about 4 um wide between its
+# deskew macros, which the platform's M5 straps at a 5.4 um pitch can miss, and
+# the final report then finds those rows' cells unconnected to VSS. Its power
+# grid is the platform's with the M5 strap pitch given here. run.sh writes that
+# grid into the unit's build folder.
+declare -A UNIT_M5_PITCH=(
+  [cll_rx_aligner]=2.7
+)
+
+# The sequencer's hold at the replay macros' inputs lost about 40 ps between
+# the repair after global routing and sign-off, where nothing repairs hold, so
+# its repairs aim this many ps above zero.
+declare -A UNIT_HOLD_MARGIN=(
+  [cll_tx_seq]=50
+)
+
 fail() {
   echo "$mode: FAILED: $*"
   exit 1
@@ -240,8 +256,25 @@ for unit in "${units[@]}"; do
   echo "pnr: $unit $cells cells, $ports port bits, core utilization $utilization%," \
     "placement density $density, macro halo $halo um"
 
+  settings=()
+  if [[ -n ${UNIT_HOLD_MARGIN[$unit]:-} ]]; then
+    settings+=("HOLD_SLACK_MARGIN=${UNIT_HOLD_MARGIN[$unit]}")
+  fi
+  if [[ -n ${UNIT_M5_PITCH[$unit]:-} ]]; then
+    grid=$FLOW_HOME/platforms/asap7/openRoad/pdn/grid_strategy-M1-M2-M5-M6.tcl
+    sed -E "/-layer \{M5\}/s/-pitch \{[0-9.]+\}/-pitch {${UNIT_M5_PITCH[$unit]}}/" "$grid" \
+      > "$out/$unit/pdn.tcl" 2> /dev/null || true
+    if ! grep -q -F -- "-layer {M5} -width {0.12} -spacing {0.072} -pitch {${UNIT_M5_PITCH[$unit]}}" \
+      "$out/$unit/pdn.tcl" 2> /dev/null; then
+      echo "pnr: $unit FAILED: no M5 strap line to change in $grid"
+      failed=1
+      continue
+    fi
+    settings+=("PDN_TCL=$out/$unit/pdn.tcl")
+  fi
+  [[ ${#settings[@]} -eq 0 ]] || echo "pnr: $unit flow settings ${settings[*]}"
   if ! flow "$unit" finish CORE_UTILIZATION="$utilization" PLACE_DENSITY="$density" \
-    MACRO_PLACE_HALO="$halo" >> "$log" 2>&1; then
+    MACRO_PLACE_HALO="$halo" "${settings[@]}" >> "$log" 2>&1; then
     echo "pnr: $unit FAILED in the flow (see $log)"
     failed=1
     continue

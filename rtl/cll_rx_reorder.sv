@@ -301,11 +301,13 @@ module cll_rx_reorder
   logic renew_valid;
   logic [IDX_W:0] renew_count;
   logic [SEQ_W-1:0] commit_ahead;
+  logic [SEQ_W-1:0] held_ahead;
   logic [SEQ_W-1:0] front_ahead;
   logic store_gap;
   logic expected_moves;
 
   assign front_ahead = nak_hi_q - expected_q;
+  assign held_ahead = commit_seq_q - expected_q;
   assign store_gap = commit && action == ACT_STORE && commit_seq != expected_q;
   assign expected_moves = commit && (action == ACT_PASS ||
                                      (action == ACT_STORE && commit_seq == expected_q));
@@ -388,7 +390,7 @@ module cll_rx_reorder
     // A data flit below S is a resend. The sender resends in the order of the
     // NAKs it took, so a NAKed number below it that is still missing lost its
     // NAK or its replay and is NAKed again now.
-    commit_ahead = commit_seq - expected_q;
+    commit_ahead = in_i.first ? ahead : held_ahead;
     renew_valid = commit && commit_is_data && commit_seen_sent && commit_ahead != '0 &&
         commit_ahead < (sent_q - expected_q);
     renew_count = (commit_ahead >= DEPTH_SEQ) ? (IDX_W + 1)'(REORDER_DEPTH) : (IDX_W + 1)'(commit_ahead);
@@ -503,32 +505,35 @@ module cll_rx_reorder
   cll_rx_reorder_nak #(
       .DEPTH(REORDER_DEPTH)
   ) u_nak (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .clear_i         (fresh),
-      .expected_i      (expected_q),
-      .occupied_i      (occupied_d),
-      .renak_interval_i(cfg_i.renak_interval),
-      .width_log2_i    (link_ctrl_i.width_log2),
-      .flit_sent_i     (flit_sent_i),
-      .mark_valid_i    (mark_valid),
-      .mark_first_i    (entry_of(nak_hi_q)),
-      .mark_bits_i     (mark_bits),
-      .forget_valid_i  (forget_valid),
-      .renew_valid_i   (renew_valid),
-      .range_first_i   (renew_valid ? entry_of(expected_q) : entry_of(sent_d)),
-      .range_count_i   (renew_valid ? renew_count : forget_count),
-      .fill_valid_i    (fill_valid),
-      .fill_entry_i    (fill_entry),
-      .arrive_valid_i  (commit && commit_is_data),
-      .arrive_seq_i    (commit_seq),
-      .gbn_request_i   (gbn_request),
-      .resume_i        (resume),
-      .nak_valid_o     (nak_valid_o),
-      .nak_o           (nak_o),
-      .nak_pop_i       (nak_pop_i),
-      .nak_sent_o      (nak_sent),
-      .renak_o         (renak)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .clear_i          (fresh),
+      .expected_i       (expected_q),
+      .occupied_i       (occupied_d),
+      .renak_interval_i (cfg_i.renak_interval),
+      .width_log2_i     (link_ctrl_i.width_log2),
+      .flit_sent_i      (flit_sent_i),
+      .mark_valid_i     (mark_valid),
+      .mark_first_i     (entry_of(nak_hi_q)),
+      .mark_bits_i      (mark_bits),
+      .forget_valid_i   (forget_valid),
+      .renew_valid_i    (renew_valid),
+      .range_first_i    (renew_valid ? entry_of(expected_q) : entry_of(sent_d)),
+      .range_count_i    (renew_valid ? renew_count : forget_count),
+      .renew_count_i    (renew_count),
+      .fill_valid_i     (fill_valid),
+      .fill_entry_i     (fill_entry),
+      .arrive_valid_i   (commit && commit_is_data),
+      .arrive_first_i   (in_i.first),
+      .arrive_beat_seq_i(seq),
+      .arrive_held_seq_i(commit_seq_q),
+      .gbn_request_i    (gbn_request),
+      .resume_i         (resume),
+      .nak_valid_o      (nak_valid_o),
+      .nak_o            (nak_o),
+      .nak_pop_i        (nak_pop_i),
+      .nak_sent_o       (nak_sent),
+      .renak_o          (renak)
   );
 
   // Output beat: release, then skid, then pass-through. A passing beat goes into

@@ -34,14 +34,19 @@ module cll_rx_reorder_nak
     input logic             renew_valid_i,
     input logic [IDX_W-1:0] range_first_i,
     input logic [  IDX_W:0] range_count_i,
+    // Count of a renewal alone, whose range starts at E
+    input logic [  IDX_W:0] renew_count_i,
 
     // Entry taken by a stored or passed flit
     input logic             fill_valid_i,
     input logic [IDX_W-1:0] fill_entry_i,
 
-    // Good data flit ending in this cycle, whatever its class
+    // Good data flit ending in this cycle, whatever its class. Its seq is on the
+    // beat when the flit is one beat long, else held from its first beat.
     input logic             arrive_valid_i,
-    input logic [SEQ_W-1:0] arrive_seq_i,
+    input logic             arrive_first_i,
+    input logic [SEQ_W-1:0] arrive_beat_seq_i,
+    input logic [SEQ_W-1:0] arrive_held_seq_i,
 
     input logic gbn_request_i,
 
@@ -150,6 +155,11 @@ module cll_rx_reorder_nak
   logic [SEQ_W-1:0] copy_seq;
   logic [IDX_W-1:0] copy_entry;
   logic [IDX_W-1:0] copy_offset;
+  logic [IDX_W-1:0] arrive_entry;
+  logic head_beat_match;
+  logic head_held_match;
+  logic copy_beat_match;
+  logic copy_held_match;
 
   // Nothing is offered in the cycle after a pop. A head or a copy whose flit
   // arrives in this cycle is withheld, and so is a copy that a renewal makes due
@@ -158,12 +168,22 @@ module cll_rx_reorder_nak
   // the class of the flit, which depends on R, and the NAK output feeds the
   // control fill of the outgoing flit in the same cycle. A number that is due is
   // inside the window and free, so its flit always fills it.
+  // The arriving seq is compared from the beat and from the held copy side by
+  // side, and the first flag only picks a result. A renewal always starts at E,
+  // so the copy's offset from E is ready before the renewal count arrives. Both
+  // keep the input beat's first flag and seq short of the NAK output, which
+  // leaves through the control fill in the same cycle.
   assign copy_entry = copy_seq[IDX_W-1:0];
-  assign copy_offset = copy_entry - range_first_i;
-  assign copy_renewed = renew_valid_i && {1'b0, copy_offset} < range_count_i &&
+  assign copy_offset = copy_entry - expected_i[IDX_W-1:0];
+  assign copy_renewed = renew_valid_i && {1'b0, copy_offset} < renew_count_i &&
       naked_q[copy_entry] && !renewed_q[copy_entry];
-  assign head_arrives = arrive_valid_i && arrive_seq_i == head_seq_q;
-  assign copy_arrives = arrive_valid_i && arrive_seq_i == copy_seq;
+  assign arrive_entry = arrive_first_i ? arrive_beat_seq_i[IDX_W-1:0] : arrive_held_seq_i[IDX_W-1:0];
+  assign head_beat_match = arrive_beat_seq_i == head_seq_q;
+  assign head_held_match = arrive_held_seq_i == head_seq_q;
+  assign copy_beat_match = arrive_beat_seq_i == copy_seq;
+  assign copy_held_match = arrive_held_seq_i == copy_seq;
+  assign head_arrives = arrive_valid_i && (arrive_first_i ? head_beat_match : head_held_match);
+  assign copy_arrives = arrive_valid_i && (arrive_first_i ? copy_beat_match : copy_held_match);
   assign head_live = head_valid_q && due_q[head_entry_q] && !head_arrives;
   assign copy_live = copy_valid && !copy_arrives && !copy_renewed;
   assign nak_valid_o = !hold_q && (gbn_pending_q || copy_live || head_live);
@@ -405,9 +425,8 @@ module cll_rx_reorder_nak
   `CLL_ASSERT_NEVER(again_without_due_a, |(again_q & ~due_q), clk_i, rst_ni)
   `CLL_ASSERT_NEVER(forget_stored_a, forget_valid_i && |(range_bits & occupied_i), clk_i, rst_ni)
   `CLL_ASSERT_NEVER(forget_and_renew_a, forget_valid_i && renew_valid_i, clk_i, rst_ni)
-  `CLL_ASSERT(fill_arrives_a,
-              !fill_valid_i || (arrive_valid_i && arrive_seq_i[IDX_W-1:0] == fill_entry_i), clk_i,
-              rst_ni)
+  `CLL_ASSERT(fill_arrives_a, !fill_valid_i || (arrive_valid_i && arrive_entry == fill_entry_i),
+              clk_i, rst_ni)
   `CLL_ASSERT(
       head_arrival_fills_a,
       !(head_valid_q && due_q[head_entry_q] && head_arrives) || (fill_valid_i && fill_entry_i == head_entry_q),

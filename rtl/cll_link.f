@@ -8,6 +8,7 @@ rtl/cll_ram_sp.sv
 rtl/cll_ram_1r1w.sv
 rtl/cll_async_fifo.sv
 rtl/cll_tx_pack_lane.sv
+rtl/cll_tx_pack_grant.sv
 rtl/cll_tx_packer.sv
 rtl/cll_credit_mgr.sv
 rtl/cll_tx_seq.sv

@@ -263,14 +263,14 @@ bind cll_tx_seq cll_cover_tx_seq cover_tx_seq (
     .ack_moves    (ack_moves)
 );
 
-bind cll_tx_packer cll_cover_packer cover_packer (
+bind cll_tx_pack_grant cll_cover_packer cover_packer (
     .clk_i        (clk_i),
     .rst_ni       (rst_ni),
     .grant_valid_q(grant_valid_q),
     .take         (take),
-    .flush        (flush),
-    .next_eligible(next_eligible),
-    .next_open    (next_open)
+    .flush        (flush_i),
+    .next_eligible(next_eligible_i),
+    .next_open    (next_open_i)
 );
 
 bind cll_rx_reorder cll_cover_reorder cover_reorder (

@@ -8,7 +8,7 @@ out=${BUILD_DIR:-build/packer}
 rtl=${RTL_DIR:-rtl}
 jobs=${JOBS:-4}
 num_vc=${NUM_VC:-4}
-sources="$rtl/cll_pkg.sv $rtl/cll_tx_pack_lane.sv $rtl/cll_tx_packer.sv $rtl/cll_credit_mgr.sv
+sources="$rtl/cll_pkg.sv $rtl/cll_tx_pack_lane.sv $rtl/cll_tx_pack_grant.sv $rtl/cll_tx_packer.sv $rtl/cll_credit_mgr.sv
   dv/unit/packer/cll_packer_tb.sv dv/unit/packer/tb_packer.cpp"
 
 build() {

@@ -28,6 +28,7 @@ rtl/cll_fec_chien.sv
 rtl/cll_fec_forney.sv
 rtl/cll_fec_err_beat.sv
 rtl/cll_fec_dec.sv
+rtl/cll_rx_decode_core.sv
 rtl/cll_rx_decode.sv
 rtl/cll_rx_reorder_first.sv
 rtl/cll_rx_reorder_copy.sv

@@ -44,4 +44,5 @@ rtl/cll_ltssm_causes.sv
 rtl/cll_ltssm.sv
 rtl/cll_regs_log.sv
 rtl/cll_regs.sv
+rtl/cll_link_sync.sv
 rtl/cll_link.sv

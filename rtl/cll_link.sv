@@ -56,72 +56,31 @@ module cll_link
     output logic                  irq_o
 );
 
-  // Reset release
+  // Reset release and clock crossings
   logic core_rst_n;
   logic lane_rst_n;
-
-  cll_rst_sync u_core_rst_sync (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .rst_no(core_rst_n)
-  );
-
-  cll_rst_sync u_lane_rst_sync (
-      .clk_i (lane_clk_i),
-      .rst_ni(lane_rst_ni),
-      .rst_no(lane_rst_n)
-  );
-
-  // PHY status into the core, reset request out to the lanes
   logic [MAX_LANES-1:0] phy_lock_sync;
   logic [MAX_LANES-1:0] phy_sig_det_sync;
   logic [MAX_LANES-1:0] phy_rst_ack_sync;
   logic [MAX_LANES-1:0] phy_rst_req_core;
-
-  cll_sync #(
-      .WIDTH(2 * MAX_LANES)
-  ) u_phy_status_sync (
-      .clk_i (clk_i),
-      .rst_ni(core_rst_n),
-      .d_i   ({phy_lock_i, phy_sig_det_i}),
-      .q_o   ({phy_lock_sync, phy_sig_det_sync})
-  );
-
-  // The acknowledge reads as high until the PHY's own value is through, so
-  // after a core reset detect waits for the acknowledge of a request that the
-  // reset withdrew to drop before it raises a new one
-  cll_sync #(
-      .WIDTH      (MAX_LANES),
-      .RESET_VALUE('1)
-  ) u_phy_rst_ack_sync (
-      .clk_i (clk_i),
-      .rst_ni(core_rst_n),
-      .d_i   (phy_rst_ack_i),
-      .q_o   (phy_rst_ack_sync)
-  );
-
-  // A lane reset alone sends the link through retrain
   logic lane_in_reset;
-  logic lane_rst_core_n;
 
-  cll_sync #(
-      .WIDTH(1)
-  ) u_lane_rst_core_sync (
-      .clk_i (clk_i),
-      .rst_ni(core_rst_n),
-      .d_i   (lane_rst_ni),
-      .q_o   (lane_rst_core_n)
-  );
-
-  assign lane_in_reset = !lane_rst_core_n;
-
-  cll_sync #(
-      .WIDTH(MAX_LANES)
-  ) u_phy_rst_req_sync (
-      .clk_i (lane_clk_i),
-      .rst_ni(lane_rst_n),
-      .d_i   (phy_rst_req_core),
-      .q_o   (phy_rst_req_o)
+  cll_link_sync u_sync (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .lane_clk_i        (lane_clk_i),
+      .lane_rst_ni       (lane_rst_ni),
+      .core_rst_no       (core_rst_n),
+      .lane_rst_no       (lane_rst_n),
+      .lane_in_reset_o   (lane_in_reset),
+      .phy_lock_i        (phy_lock_i),
+      .phy_sig_det_i     (phy_sig_det_i),
+      .phy_rst_ack_i     (phy_rst_ack_i),
+      .phy_lock_sync_o   (phy_lock_sync),
+      .phy_sig_det_sync_o(phy_sig_det_sync),
+      .phy_rst_ack_sync_o(phy_rst_ack_sync),
+      .phy_rst_req_i     (phy_rst_req_core),
+      .phy_rst_req_o     (phy_rst_req_o)
   );
 
   // Shared control

@@ -11,13 +11,15 @@ set lane_period 4000
 # the PHY data ports, the reset request and the lane reset belong to the lane
 # clock, while lock, signal detect and the reset acknowledge go straight into
 # core synchronizers, so they belong to the core clock like every other port.
+# Laid out alone, the reset and crossing block cll_link_sync also drives the
+# released lane reset (lane_rst_no) from a lane clock flop.
 # A unit without lane_clk_i (the link training) has every port on the core
 # clock. The async FIFO laid out alone has a write clock and a read clock in
 # place of clk_i and lane_clk_i. CLL_WRITE_CLOCK (core or lane) says which of
 # the two is the core clock, and the ports of the lane clock's side go with it.
 set core_clock_name clk_i
 set lane_clock_name lane_clk_i
-set lane_port_patterns {phy_tx_* phy_rx_* phy_rst_req_o* lane_rst_ni}
+set lane_port_patterns {phy_tx_* phy_rx_* phy_rst_req_o* lane_rst_ni lane_rst_no}
 set reset_names {rst_ni lane_rst_ni}
 if {[llength [get_ports -quiet wclk_i]] > 0} {
   set write_clock {}

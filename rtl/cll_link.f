@@ -8,6 +8,7 @@ rtl/cll_ram_sp.sv
 rtl/cll_ram_1r1w.sv
 rtl/cll_async_fifo.sv
 rtl/cll_tx_pack_lane.sv
+rtl/cll_tx_pack_grant.sv
 rtl/cll_tx_packer.sv
 rtl/cll_credit_mgr.sv
 rtl/cll_tx_seq.sv
@@ -28,6 +29,7 @@ rtl/cll_fec_chien.sv
 rtl/cll_fec_forney.sv
 rtl/cll_fec_err_beat.sv
 rtl/cll_fec_dec.sv
+rtl/cll_rx_decode_core.sv
 rtl/cll_rx_decode.sv
 rtl/cll_rx_reorder_first.sv
 rtl/cll_rx_reorder_copy.sv
@@ -44,4 +46,5 @@ rtl/cll_ltssm_causes.sv
 rtl/cll_ltssm.sv
 rtl/cll_regs_log.sv
 rtl/cll_regs.sv
+rtl/cll_link_sync.sv
 rtl/cll_link.sv

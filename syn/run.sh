@@ -11,7 +11,7 @@ root=$(cd "$(dirname "$0")/.." && pwd)
 UNITS=(cll_tx_packer cll_credit_mgr cll_tx_seq cll_tx_ctrl_fill cll_crc64_gen
   cll_fec_enc cll_lane_adapter_tx cll_lane_adapter_rx cll_rx_aligner
   cll_lane_destripe cll_rx_decode cll_rx_reorder cll_rx_unpacker cll_ltssm
-  cll_regs)
+  cll_regs cll_link_sync)
 
 # A unit past 40,000 cells at the default build is laid out at a reduced build
 # (UNIT_DEFINES) or as its submodules, each laid out as a top of its own at the
@@ -24,12 +24,13 @@ declare -A UNIT_DEFINES=(
   [cll_rx_unpacker]="-D CLL_NUM_VC=2"
 )
 declare -A UNIT_SPLIT=(
-  [cll_tx_packer]="cll_tx_pack_lane"
-  [cll_rx_decode]="cll_fec_dec cll_crc64_chk"
+  [cll_tx_packer]="cll_tx_pack_lane cll_tx_pack_grant"
+  [cll_rx_decode]="cll_fec_dec cll_crc64_chk cll_rx_decode_core"
   [cll_lane_adapter_tx]="cll_async_fifo cll_lane_tx_core cll_lane_tx_phy"
 )
 declare -A UNIT_PARAMS=(
   [cll_fec_dec]="TAG_W 67"
+  [cll_rx_decode_core]="TAG_W 67"
   [cll_async_fifo]="WIDTH 257 DEPTH 16"
   [cll_lane_tx_core]="FIFO_DEPTH 16 FILL_THRESHOLD 6"
   # the depth32 build's reorder depth, because MAX_LANES 2 leaves 41,203 cells

@@ -526,8 +526,9 @@ Clocks and resets
 
 The core domain (``clk_i``, 360 MHz) holds everything except the lane side of
 the lane FIFOs, and the APB port runs on it. The lane domain (``lane_clk_i``,
-250 MHz) holds the PHY ports. ``cll_link`` synchronizes both resets with
-``cll_rst_sync`` and hands the released resets to the units. PHY lock, signal
+250 MHz) holds the PHY ports. ``cll_link_sync``, at the top of ``cll_link``,
+synchronizes both resets with ``cll_rst_sync`` and hands the released resets
+to the units. PHY lock, signal
 detect and reset acknowledge pass through ``cll_sync`` into the core, and the
 core sees a lane reset through a synchronizer as well, which the training
 state machine treats as a retrain cause. The acknowledge's synchronizer resets

@@ -5235,6 +5235,18 @@ review case, because there a flit is classified and committed in one cycle
 and the compare is the only thing that withholds the NAK. Both rows are
 control rows and were committed before they ran.
 
+Four rows have since moved with the job of their line. The NAK tracker now
+compares the seq on the beat and the seq held from the flit's first beat
+separately, so m53 and m54 sit on the compare of the beat's seq
+(``head_beat_match`` and ``copy_beat_match``), which is the one in use at
+MAX_LANES 8, with the same ``==`` to ``!=`` fault. m01 moved with the round
+robin into ``cll_tx_pack_grant.sv``, and m30 and m40 with the decode
+section's output and order check into ``cll_rx_decode_core.sv``, each with
+its old and new text unchanged. m01, m30 and m40 were killed by their tests
+on the moved lines (``scripts/mutants.sh``, and the fec bench on a copy of
+``rtl/`` with the fault applied by the script). The table's own run in
+``make mutants`` judges all four.
+
 Judging rows
 ------------
 

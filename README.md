@@ -171,7 +171,7 @@ counted in core cycles, with a part cycle counted as a whole one.
 | One-line RTL faults (29 in control logic, 23 in data paths; m19 and m48 gone with their lines) | 49 killed, 3 proved equivalent in use (m10, m16, m32, by the mutant proofs of `make formal`), none waived | `make mutants` |
 | Protocol model at 3-bit sequence numbers, with the once-only NAK renewal, the NAK copy and the resend filter | no error, 6,293,938 states in 101 s on this release's model, which counts no resend while the go-back-N of a resume is under way | `make model` |
 | Netlist of the whole default build in Icarus, two instances facing each other | every control output known after a reset from X (0 of 32 control samples unknown in reset and none in the 200 cycles after it); 96 of 96 messages delivered intact at x4 in 317 core cycles, on this release's netlist | `make netlist` |
-| Layout, every net routed, no DRC violation, no negative setup or hold slack at WC and BC, every port constrained at 360 MHz | pass on this release's RTL and SDC for the credit manager, registers, de-striper, link training, control fill, FEC encoder, CRC-64 generator, CRC-64 checker, FEC decoder, receive lane adapter (MAX_LANES 2) and the transmit adapter's lane FIFO and lane part, every unit that passed before. The sequencer (hold at BC -18.8 ps on its fifth attempt), reorder engine (setup at WC -109.1 ps on its third, at REORDER_DEPTH 32) and unpacker (NUM_VC 2) are listed misses after their attempts. The packer channel lane, aligner and the transmit adapter's core part have not passed a layout (see `syn/README.md`) | `make pnr` |
+| Layout, every net routed, no DRC violation, no negative setup or hold slack at WC and BC, every port constrained at 360 MHz | pass on this release's RTL and SDC for the credit manager, registers, de-striper, link training, control fill, FEC encoder, CRC-64 generator, CRC-64 checker, FEC decoder, the packer's channel lane, the receive lane adapter (MAX_LANES 2) and the transmit adapter's lane FIFO and lane part. The sequencer (hold at BC -18.8 ps on its fifth attempt), reorder engine (setup at WC -109.1 ps on its third, at REORDER_DEPTH 32) and aligner (power connectivity on its second) are listed misses. The packer's grant, the decode core, the top's synchronizers and the transmit adapter's core part have not been laid out, and the unpacker (NUM_VC 2) not here (see Known issues) | `make pnr` |
 
 A rate above 100% means that the test counted one more new data flit than
 whole flit times in its window.
@@ -198,9 +198,9 @@ unit.
 
 Not run, or run only in part:
 
-- `make pnr` has met every check on ten units and the transmit adapter's
-  lane FIFO and lane part on this release's RTL and SDC, and the other units
-  are listed under Known issues.
+- `make pnr` has met every check on eleven units and the transmit adapter's
+  lane FIFO and lane part on this release's RTL and SDC. The other units
+  are listed under Known issues, and a plain `make pnr` still fails.
 - `make netlist` runs two netlists facing
   each other, not a netlist against the RTL, because Icarus cannot read the
   RTL and Verilator cannot read the PDK's flop models. Only the default
@@ -313,37 +313,44 @@ Not run, or run only in part:
 - With train_timeout at 0, a lane that fails in detect or lock before it has
   ever been left out is waited for until it is set in lane_disable, because
   only a timeout leaves such a lane out (design review LR3-2).
-- Layout is not closed (`syn/README.md`, Layout). On this release's RTL and
-  SDC (360 MHz, every port constrained) the credit manager, registers,
-  de-striper, link training, control fill, FEC encoder, CRC-64 generator,
-  CRC-64 checker, FEC decoder, the receive lane adapter (MAX_LANES 2) and
-  the transmit adapter's lane FIFO and lane part pass `make pnr`, which
-  includes every unit that passed before. The sequencer, laid out a fifth
-  time on its RTL with the resend filter, routed with no DRC violation and
-  met setup at both corners and hold at WC, but missed hold at BC by 18.8 ps
-  (total -821.8 ps) at the address and write data of one replay macro, and
-  stays a listed miss. Its RTL has changed since (the count of a resume's
-  go-back-N). The reorder engine, 48,666 cells alone at the default build
-  before its NAK output matched arriving flits, is laid out at the reorder
-  depth of the depth32 build, which keeps its full beat width.
-  Its third attempt, on this release's RTL at a 20% cap, 0.45 density and 6
-  um macro halos, routed every net with no DRC violation and met hold at both
-  corners and setup at BC, but missed setup at WC by 109.1 ps (total
-  -1,071.7 ps) on the feed-through from in_i[1102], the first flag of the
-  arriving beat, through the NAK output's arrival match to nak_o. Alone,
-  that path carries the SDC's port delays on both sides and the reference
-  flop's 399 ps of clock latency on its input, while in the whole design it
-  runs between registers and meets by +265.0 ps before placement. The
-  reorder engine stays a listed miss with this as its best figure. It had
-  failed global routing on congestion in both attempts of earlier RTL, as
-  the unpacker (NUM_VC 2) did in both of its attempts (total overflows of
-  245 and 65). Still without a finished attempt are the packer's channel
-  lane, the transmit adapter's core part (28,936 cells) and the aligner. The
-  aligner's first attempt failed hold after global routing (-71.3 ps at the
-  deskew macros' write data); with a 4 um macro halo the same flow up to
-  global routing leaves no hold violation, but the full layout has not run.
-  Detail routing of a unit of 15,000 to 30,000 cells takes half an hour to
-  two and a half hours and 8 to 20 GB here, so only one runs at a time.
+- Layout is not closed, and `make pnr` fails (`syn/README.md`, Layout). On
+  this release's SDC (360 MHz, every port constrained) the credit manager,
+  registers, de-striper, link training, control fill, FEC encoder, CRC-64
+  generator, CRC-64 checker, FEC decoder, the packer's channel lane, the
+  receive lane adapter (MAX_LANES 2) and the transmit adapter's lane FIFO
+  and lane part pass it. The misses and the units without a result are:
+  - The reorder engine, laid out at the reorder depth of the depth32 build,
+    missed setup at WC by 109.1 ps (total -1,071.7 ps) on its third attempt,
+    on the feed-through from in_i[1102] through the NAK output's arrival
+    match to nak_o, which carries the port delays on both sides and the
+    reference flop's 399 ps of clock latency. This is its best figure. The
+    arrival match and the copy's renewal check have since been restructured
+    to shorten that path, and the new RTL has not been synthesized or laid
+    out.
+  - The sequencer missed hold at BC by 18.8 ps (total -821.8 ps) at one
+    replay macro's inputs on its fifth attempt. `run.sh` now sets a hold
+    repair margin of 50 ps for it. The sixth attempt, with the margin and
+    this release's RTL, was stopped in detailed routing for lack of time and
+    memory, so the margin is untried.
+  - The aligner routed every net with no DRC violation on its second
+    attempt, with 4 um macro halos, but the flow's final report found 600
+    cells in a 3.9 um row gap between deskew macros unconnected to VSS,
+    because no M5 strap crosses the gap at the platform's 5.4 um pitch.
+    `run.sh` now gives it M5 straps at 2.7 um. ALIGNER_THIRD_ATTEMPT
+  - The packer's grant (`cll_tx_pack_grant`), the decode core
+    (`cll_rx_decode_core`) and the top's synchronizers (`cll_link_sync`)
+    now hold the logic that the split parents and `cll_link` kept to
+    themselves, and have not been synthesized or laid out. Nor has the
+    transmit adapter's core part (28,936 cells). The decode section's
+    unseeded CRC checker differs from the laid-out one only in a constant
+    and is not laid out separately.
+  - The unpacker (NUM_VC 2) has not been laid out here on its current
+    settings. A full `make pnr` of the previous commit on eight cores was
+    reported to pass it, at a peak of 27.8 GB, more memory than a 24 GiB
+    machine has, so on such a machine it may not finish.
+  A full `make pnr` takes about eight hours on eight cores, one unit at a
+  time. Detail routing of a unit of 15,000 to 35,000 cells takes half an
+  hour to two and a half hours and 8 to 20 GB here.
 - A receiver with REORDER_DEPTH 32 facing a 128-flit window falls back to
   go-back-N at every reorder overflow. Nothing is lost or repeated and the
   NAKs of each number stay within the specification's bound, but the errors

@@ -265,7 +265,9 @@ for that table and for the check value assertion.
 
 Every port is timed against the clock of the logic that drives or receives
 it. The PHY data ports (`phy_tx_*`, `phy_rx_*`), the reset request
-(`phy_rst_req_o`) and the lane reset are on the lane clock. Lock, signal
+(`phy_rst_req_o`) and the lane reset are on the lane clock, and so is the
+released lane reset (`lane_rst_no`) of the top's synchronizers laid out
+alone. Lock, signal
 detect and the reset acknowledge enter core synchronizers, so they are on the
 core clock with every other port. A unit without `lane_clk_i` (the link
 training) has every port on the core clock. The lane FIFO laid out alone (`cll_async_fifo`, see
@@ -350,7 +352,7 @@ Paths from the reset ports (`rst_ni` and `lane_rst_ni`, or `wrst_ni` and
 `rrst_ni` of the lane FIFO laid out alone) to asynchronous reset pins are
 false paths, because resets assert asynchronously and release through
 `cll_rst_sync`. Any other path from a reset port is timed. The lane reset
-also enters a core synchronizer as data (`u_lane_rst_core_sync`), and that
+also enters a core synchronizer as data (`u_sync.u_lane_rst_core_sync`), and that
 path is timed as a crossing under the one-period bound, from the lane clock's
 input delay. In the whole-design run above it has +1,947.8 ps.
 
@@ -377,8 +379,8 @@ named.
 |---|---|---|---|
 | Receive lane adapter (`cll_lane_adapter_rx`) | 46,570 | MAX_LANES 2, 23,156 cells | four lane FIFOs of 11,086 cells |
 | Unpacker (`cll_rx_unpacker`) | about 66,100 | NUM_VC 2, 36,614 cells and 32 macros | four channel buffers of 13,373 cells and 12,588 cells of its own |
-| Packer (`cll_tx_packer`) | 137,637 | `cll_tx_pack_lane`, one channel lane, 34,134 cells | at NUM_VC 2 its two lanes alone are about 67,700 cells |
-| Decode section (`cll_rx_decode`) | about 82,600 | `cll_fec_dec` (TAG_W 67, about 28,700 cells) and `cll_crc64_chk` (16,037 cells) | the four codeword decoders (21,640 cells) do not shrink with MAX_LANES |
+| Packer (`cll_tx_packer`) | 137,637 | `cll_tx_pack_lane`, one channel lane, 34,465 cells, and `cll_tx_pack_grant`, the grant and flit selection, about 14,200 cells | at NUM_VC 2 its two lanes alone are about 67,700 cells |
+| Decode section (`cll_rx_decode`) | about 82,600 | `cll_fec_dec` (TAG_W 67, about 28,700 cells), `cll_crc64_chk` (16,037 cells) and `cll_rx_decode_core` (TAG_W 67), everything else, about 22,100 cells and 23 macros | the four codeword decoders (21,640 cells) do not shrink with MAX_LANES |
 | Transmit lane adapter (`cll_lane_adapter_tx`) | 120,532 | `cll_async_fifo`, one lane FIFO (WIDTH 257, DEPTH 16), 19,986 cells, `cll_lane_tx_core` (28,936 cells) and `cll_lane_tx_phy` (3,315 cells) | at MAX_LANES 2 it is still 72,562 cells |
 | Reorder engine (`cll_rx_reorder`) | 48,666 | REORDER_DEPTH 32 (the depth32 build), 33,907 cells and 18 macros | at MAX_LANES 2 it was still 41,203 cells, with 40 macros, before this release's NAK tracker and copy queue fixes |
 
@@ -408,14 +410,21 @@ the default build has 31,304 cells of the engine's own logic, 11,688 in the
 NAK tracker with its copy queue and head finder, and 2,502 in the RAM, so a
 split into its submodules would leave most of the engine out.
 
-A split leaves the parent's own logic out of the layout. That is 14,166 cells
-of channel arbitration and flit assembly in the packer, and 16,606 cells, the
-two error-beat modules (2,751 cells each) and the 23-macro beat buffer in the
-decode section. The transmit lane adapter has no logic of its own left
-beside its parts. The paths between the parent's logic and a part are timed
-on the part's side only, against the port delays of the SDC. The packer's four
-lanes are the same module, as are the decode section's two CRC checkers apart
-from the seed (`SEEDED`) and the transmit adapter's lane FIFOs.
+A split unit has no logic of its own beside its parts, so its parts together
+hold all of it. The packer's grant, round robin and flit selection are in
+`cll_tx_pack_grant`, and the decode section's flit records, correction
+check, beat buffer and output stage are in `cll_rx_decode_core`, which
+leaves the decode section with its two CRC checkers, its FEC decoder and the
+core. The reset synchronizers and PHY status synchronizers of `cll_link`
+itself are in `cll_link_sync`, which `run.sh` lays out as a unit of its own,
+so every flop of the design belongs to a unit that `make pnr` takes. The
+paths between two parts are timed on each part's side only, against the
+port delays of the SDC. The packer's four lanes are the same module, as are
+the transmit adapter's lane FIFOs. The decode section's two CRC checkers
+differ only in the seed (`SEEDED`), a constant of the first state, and only
+the seeded one is laid out. The cell counts of the grant and the decode core
+are the kept modules of the last `make synth` that held that logic in the
+parent. Neither has been synthesized or laid out as a module of its own.
 
 The transmit lane adapter is laid out as its three parts, which together
 hold all of its logic. `cll_lane_tx_core` contains the beat buffer, the lane
@@ -493,6 +502,7 @@ sign-off report.
 | Transmit adapter lane part (`cll_lane_tx_phy`) | default | this release, every port on the lane clock | 3,315 | 19.3% | 0.55 | 0 | 0 | +2,084.1 ps | +104.4 ps | +2,242.8 ps | +51.7 ps | lane 79.3 ps | 9 min | `NUM_CORES=3 bash syn/run.sh pnr DIR cll_lane_tx_phy` |
 | FEC decoder (`cll_fec_dec`, the decode section's split part) | TAG_W 67 | this release | 30,122 | 25% | 0.40 | 0 | 0 | +1,413.5 ps | +79.0 ps | +1,817.3 ps | +35.9 ps | 121.5 ps | 24 min | `NUM_CORES=8 bash syn/run.sh pnr DIR cll_fec_dec` |
 | CRC-64 checker (`cll_crc64_chk`, the decode section's split part) | default | this release | 15,992 | 25% | 0.40 | 0 | 0 | +1,103.5 ps | +103.8 ps | +1,681.2 ps | +47.8 ps | 43.8 ps | 19 min | `NUM_CORES=8 bash syn/run.sh pnr DIR cll_crc64_chk` |
+| Packer channel lane (`cll_tx_pack_lane`, the packer's split part) | default | this release | 34,465 | 40% | 0.55 | 0 | 0 | +633.4 ps | +80.6 ps | +1,178.3 ps | +36.2 ps | 122.0 ps | 142 min | `NUM_CORES=4 bash syn/run.sh pnr DIR cll_tx_pack_lane` |
 
 The rows marked "this release" ran on this release's RTL with its SDC: the
 core clock at 2,777.777 ps, every port on the clock of its logic with its
@@ -506,6 +516,11 @@ de-striper's from its training-only mark, and the lane FIFO's and the
 receive lane adapter's from the FIFO's pointer reset through a reset
 synchronizer. Those two ran alone on the machine beside test runs, with
 eight router threads, at peaks of 8.3 GB and 9.7 GB.
+
+The packer's channel lane passed on its first attempt, at a peak of 12.7 GB
+with four router threads, beside the aligner's layout. Its detailed router
+went from 16,308 violations after the first pass to 3,690, 2,814, 141, 14
+and 0.
 
 On this release's SDC the CRC-64 generator passed again in 55 minutes with
 eight router threads, its detailed router going from 3,909 violations after
@@ -553,8 +568,13 @@ the repair that follows global routing, so its figures are those after CTS.
 | Sequencer (`cll_tx_seq`) | default | third attempt, reference flop, hold met at CTS, stopped in detail routing after 27 min 8 s, to free memory for a netlist simulation and because it could not finish in the time left | 15,557 cells. The hold repair at CTS fixed all 287 failing endpoints (worst -30.4 ps, at RAM macro write data) with 543 buffers, and the one after global routing added 1,407. Global routing left no overflow. The detailed router had reached 40% of its first iteration with 986 violations, at 8.3 GB. After global routing: setup WC +111.9 ps, hold WC +53.4 ps, setup BC +1,057.1 ps, hold BC +6.2 ps. The worst input hold path (`flit_i[1262]` to `flit_q[1262]`) had +54.6 ps at BC, with the reference flop's clock at 312.1 ps. Least clock latency 273.1 ps at BC (371.1 ps at WC) |
 | Sequencer (`cll_tx_seq`) | default | fourth attempt, current RTL and SDC, 30%, 0.45 and 4 um halos, `NUM_CORES=4`, stopped in detail routing in its second pass, with the session that ran it | 15,557 cells. The hold repair at CTS fixed its one failing endpoint with one buffer, and the one after global routing fixed 321 with 458 buffers. Global routing left no overflow. The detailed router ended its first pass with 4,427 violations after about 21 minutes and had started the second, at 12.6 GB. After global routing: setup WC +169.0 ps (at `gbn_q`), hold WC +67.2 ps, setup BC +1,107.0 ps, hold BC +22.1 ps (at replay macro write data), no negative slack. Least clock latency 239.8 ps at BC (343.7 ps at WC) |
 | Sequencer (`cll_tx_seq`) | default | fifth attempt, RTL with the resend filter and current SDC, 30%, 0.45 and 4 um halos, `NUM_CORES=4`, finished in 81 min at a peak of 14.1 GB and failed only hold at BC | 16,605 cells. Every net routed with no DRC violation. Setup WC +179.0 ps, hold WC +66.8 ps, setup BC +1,273.2 ps, hold BC -18.8 ps (total -821.8 ps), at the address and write data inputs of one replay macro (`g_col[1]`), whose clock pin the tree reaches at 249.6 ps at WC against 366.4 ps for the latest flop, 116.7 ps of skew. Least clock latency 169.9 ps at BC, at a macro |
-| Packer channel lane (`cll_tx_pack_lane`) | default | not run | |
+| Packer grant (`cll_tx_pack_grant`) | default | not run | |
+| Decode core (`cll_rx_decode_core`) | TAG_W 67 | not run | |
+| Top-level synchronizers (`cll_link_sync`) | default | not run | |
 | Transmit lane adapter (`cll_lane_adapter_tx`) | core part | not run | 28,936 cells after synthesis (see above). The lane FIFO and the lane part pass (table above) |
+| Sequencer (`cll_tx_seq`) | default | sixth attempt, this release's RTL, 30%, 0.45, 4 um halos and a hold repair margin of 50 ps, `NUM_CORES=4`, stopped at 70% of the detailed router's first pass with 2,000 violations, to free memory for a CI run | 16,878 cells. No figure after routing |
+| Aligner (`cll_rx_aligner`) | default | second attempt, 4 um halos, `NUM_CORES=4`, routed with every net and no DRC violation in 80 minutes at a peak of 10.0 GB, and failed the flow's final report on power connectivity | 20,804 cells and 24 macros. The detailed router went from its first pass to 0 violations. The final report stopped with PSM-0069 (VSS connectivity) after listing 600 cells in row segments between x = 55.4 um and 59.3 um, a 3.9 um gap between deskew macros that no M5 strap crosses at the platform's 5.4 um pitch. `run.sh` now gives the aligner M5 straps at a 2.7 um pitch (`UNIT_M5_PITCH`), and the third attempt with it is in the next row |
+| Aligner (`cll_rx_aligner`) | default | third attempt, M5 straps at 2.7 um, `NUM_CORES=3` | still in detailed routing when these notes were written, with 2,832 violations at 70% of the router's first pass. Its result is in the README's known issues if it finished |
 | Aligner (`cll_rx_aligner`) | default | first attempt, release RTL and current SDC, 40%, 0.55, 2 um halos, `NUM_CORES=4`, still in detail routing at the release, with 6,010 violations after the router's first pass and 982 after its second | 20,561 cells and 24 macros. The hold repair at CTS fixed 43 failing endpoints with 61 buffers. Global routing left no overflow (27% of the routing resources used). The hold repair after global routing found 186 failing endpoints and stopped with 83 buffers and "unable to repair all hold violations" (RSZ-0066), leaving -71.3 ps and a total of -1,266.9 ps, all at the write data of lane 2's deskew macros. The global route report then gives hold BC -61.7 ps, from `word_i[695]` through seven buffers to a macro's `wdata_in`: the macro's clock pin is reached at 414.7 ps through a leaf buffer that drives four macro clock pins with a 628 ps slew and 264 ps of wire. No setup violation at either repair |
 
 The reorder engine and the unpacker missed after two attempts. With the fixed
@@ -573,13 +593,28 @@ from `in_i` through the NAK output's arrival match to `nak_o`. Alone, that
 path is a feed-through that carries both port delays and the reference
 flop's latency, and in the whole design it runs from the decode section's
 output register to the copy queue and meets by +265.0 ps before placement.
-We did not change the RTL for it, and the reorder engine stays a listed
-miss with this attempt as its best figure. The unpacker has not been laid
-out with the new settings.
+Since that attempt the NAK tracker compares the arriving seq from the
+beat and from the copy held since the flit's first beat side by side, and
+the first flag only picks one of the results. The copy's renewal check now
+takes the copy's offset from E, which is ready from registers, in place of
+an offset from the range start that the renewal itself selects, so the
+beat's seq reaches the NAK output through one subtraction and one compare
+instead of two of each. The reorder unit tests (the review, probe and
+unit entries of `make test`) pass on this RTL. It has not been synthesized
+or laid out since, so the reorder engine stays a listed miss with the third
+attempt as its best figure. The unpacker at NUM_VC 2 has not been laid out
+here with the new settings. A full `make pnr` of the previous commit on
+eight cores was reported to pass it, in 75 minutes at a peak of
+27.8 GB, which is more memory than a 24 GiB machine has.
 
-The sequencer passed global routing and has not finished detail routing,
-where its router takes 8 to 13 GB, so it can run only alone beside other
-work. Its fourth attempt
+The sequencer's fifth attempt failed only hold at BC, by 18.8 ps at one
+replay macro's inputs, where the repair after global routing had left
+about +22 ps in the fourth. Nothing repairs hold after detailed routing, so
+`run.sh` now has the repairs at CTS and after global routing aim for 50 ps
+of hold slack (`UNIT_HOLD_MARGIN`, the flow's `HOLD_SLACK_MARGIN`). That
+tightens the repair target only and leaves every check of the sign-off as
+it was. The sixth attempt with it was stopped in detailed routing (table
+above), so the margin has not yet been seen to close the hold. Its fourth attempt
 was stopped in the router's second pass, so after four attempts the
 sequencer is listed as a miss, with the figures of that attempt as its
 best. Like the CRC-64 generator and the FEC decoder, whose routers went

@@ -325,8 +325,8 @@ Not run, or run only in part:
     match to nak_o, which carries the port delays on both sides and the
     reference flop's 399 ps of clock latency. This is its best figure. The
     arrival match and the copy's renewal check have since been restructured
-    to shorten that path, and the new RTL has not been synthesized or laid
-    out.
+    to shorten that path. Synthesized alone, the new RTL meets setup at WC by
+    616.3 ps against 446.7 ps before, and it has not been laid out.
   - The sequencer missed hold at BC by 18.8 ps (total -821.8 ps) at one
     replay macro's inputs on its fifth attempt. `run.sh` now sets a hold
     repair margin of 50 ps for it. The sixth attempt, with the margin and
@@ -340,7 +340,8 @@ Not run, or run only in part:
   - The packer's grant (`cll_tx_pack_grant`), the decode core
     (`cll_rx_decode_core`) and the top's synchronizers (`cll_link_sync`)
     now hold the logic that the split parents and `cll_link` kept to
-    themselves, and have not been synthesized or laid out. Nor has the
+    themselves. They have been synthesized alone (14,166, 20,341 and 76
+    cells, setup met at WC) but not laid out. Nor has the
     transmit adapter's core part (28,936 cells). The decode section's
     unseeded CRC checker differs from the laid-out one only in a constant
     and is not laid out separately.

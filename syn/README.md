@@ -379,8 +379,8 @@ named.
 |---|---|---|---|
 | Receive lane adapter (`cll_lane_adapter_rx`) | 46,570 | MAX_LANES 2, 23,156 cells | four lane FIFOs of 11,086 cells |
 | Unpacker (`cll_rx_unpacker`) | about 66,100 | NUM_VC 2, 36,614 cells and 32 macros | four channel buffers of 13,373 cells and 12,588 cells of its own |
-| Packer (`cll_tx_packer`) | 137,637 | `cll_tx_pack_lane`, one channel lane, 34,465 cells, and `cll_tx_pack_grant`, the grant and flit selection, about 14,200 cells | at NUM_VC 2 its two lanes alone are about 67,700 cells |
-| Decode section (`cll_rx_decode`) | about 82,600 | `cll_fec_dec` (TAG_W 67, about 28,700 cells), `cll_crc64_chk` (16,037 cells) and `cll_rx_decode_core` (TAG_W 67), everything else, about 22,100 cells and 23 macros | the four codeword decoders (21,640 cells) do not shrink with MAX_LANES |
+| Packer (`cll_tx_packer`) | 137,637 | `cll_tx_pack_lane`, one channel lane, 34,465 cells, and `cll_tx_pack_grant`, the grant and flit selection, 14,166 cells | at NUM_VC 2 its two lanes alone are about 67,700 cells |
+| Decode section (`cll_rx_decode`) | about 82,600 | `cll_fec_dec` (TAG_W 67, about 28,700 cells), `cll_crc64_chk` (16,037 cells) and `cll_rx_decode_core` (TAG_W 67), everything else, 20,341 cells and 23 macros | the four codeword decoders (21,640 cells) do not shrink with MAX_LANES |
 | Transmit lane adapter (`cll_lane_adapter_tx`) | 120,532 | `cll_async_fifo`, one lane FIFO (WIDTH 257, DEPTH 16), 19,986 cells, `cll_lane_tx_core` (28,936 cells) and `cll_lane_tx_phy` (3,315 cells) | at MAX_LANES 2 it is still 72,562 cells |
 | Reorder engine (`cll_rx_reorder`) | 48,666 | REORDER_DEPTH 32 (the depth32 build), 33,907 cells and 18 macros | at MAX_LANES 2 it was still 41,203 cells, with 40 macros, before this release's NAK tracker and copy queue fixes |
 
@@ -422,9 +422,11 @@ paths between two parts are timed on each part's side only, against the
 port delays of the SDC. The packer's four lanes are the same module, as are
 the transmit adapter's lane FIFOs. The decode section's two CRC checkers
 differ only in the seed (`SEEDED`), a constant of the first state, and only
-the seeded one is laid out. The cell counts of the grant and the decode core
-are the kept modules of the last `make synth` that held that logic in the
-parent. Neither has been synthesized or laid out as a module of its own.
+the seeded one is laid out. Synthesized alone (`bash syn/run.sh synth DIR UNIT`, with
+`CLL_TOP_PARAMS="TAG_W 67"` for the decode core), the grant meets setup at WC
+by 1,337.1 ps (`head_count_i[10]` to `flit_o[785]`), the decode core by
+889.4 ps (`flush_i` to `buf_count_q[3]`) and the top's synchronizers (76
+cells) by 1,947.8 ps on the core clock and 2,192.2 ps on the lane clock.
 
 The transmit lane adapter is laid out as its three parts, which together
 hold all of its logic. `cll_lane_tx_core` contains the beat buffer, the lane
@@ -600,9 +602,11 @@ takes the copy's offset from E, which is ready from registers, in place of
 an offset from the range start that the renewal itself selects, so the
 beat's seq reaches the NAK output through one subtraction and one compare
 instead of two of each. The reorder unit tests (the review, probe and
-unit entries of `make test`) pass on this RTL. It has not been synthesized
-or laid out since, so the reorder engine stays a listed miss with the third
-attempt as its best figure. The unpacker at NUM_VC 2 has not been laid out
+unit entries of `make test`) pass on this RTL. Synthesized alone at
+REORDER_DEPTH 32 it now meets setup at WC by 616.3 ps (34,544 cells,
+`in_i[1038]` to `nak_o[10]`) against 446.7 ps before. It has not been laid
+out since, so the reorder engine stays a listed miss with the third attempt
+as its best figure. The unpacker at NUM_VC 2 has not been laid out
 here with the new settings. A full `make pnr` of the previous commit on
 eight cores was reported to pass it, in 75 minutes at a peak of
 27.8 GB, which is more memory than a 24 GiB machine has.

@@ -505,6 +505,7 @@ sign-off report.
 | FEC decoder (`cll_fec_dec`, the decode section's split part) | TAG_W 67 | this release | 30,122 | 25% | 0.40 | 0 | 0 | +1,413.5 ps | +79.0 ps | +1,817.3 ps | +35.9 ps | 121.5 ps | 24 min | `NUM_CORES=8 bash syn/run.sh pnr DIR cll_fec_dec` |
 | CRC-64 checker (`cll_crc64_chk`, the decode section's split part) | default | this release | 15,992 | 25% | 0.40 | 0 | 0 | +1,103.5 ps | +103.8 ps | +1,681.2 ps | +47.8 ps | 43.8 ps | 19 min | `NUM_CORES=8 bash syn/run.sh pnr DIR cll_crc64_chk` |
 | Packer channel lane (`cll_tx_pack_lane`, the packer's split part) | default | this release | 34,465 | 40% | 0.55 | 0 | 0 | +633.4 ps | +80.6 ps | +1,178.3 ps | +36.2 ps | 122.0 ps | 142 min | `NUM_CORES=4 bash syn/run.sh pnr DIR cll_tx_pack_lane` |
+| Top-level synchronizers (`cll_link_sync`) | default | this release | 76 | 40% | 0.55 | 0 | 0 | +1,878.2 ps | +46.0 ps | +1,928.0 ps | +30.7 ps | core 30.8 ps, lane 25.5 ps | 4 min | `NUM_CORES=1 bash syn/run.sh pnr DIR cll_link_sync` |
 
 The rows marked "this release" ran on this release's RTL with its SDC: the
 core clock at 2,777.777 ps, every port on the clock of its logic with its
@@ -572,7 +573,6 @@ the repair that follows global routing, so its figures are those after CTS.
 | Sequencer (`cll_tx_seq`) | default | fifth attempt, RTL with the resend filter and current SDC, 30%, 0.45 and 4 um halos, `NUM_CORES=4`, finished in 81 min at a peak of 14.1 GB and failed only hold at BC | 16,605 cells. Every net routed with no DRC violation. Setup WC +179.0 ps, hold WC +66.8 ps, setup BC +1,273.2 ps, hold BC -18.8 ps (total -821.8 ps), at the address and write data inputs of one replay macro (`g_col[1]`), whose clock pin the tree reaches at 249.6 ps at WC against 366.4 ps for the latest flop, 116.7 ps of skew. Least clock latency 169.9 ps at BC, at a macro |
 | Packer grant (`cll_tx_pack_grant`) | default | not run | |
 | Decode core (`cll_rx_decode_core`) | TAG_W 67 | not run | |
-| Top-level synchronizers (`cll_link_sync`) | default | not run | |
 | Transmit lane adapter (`cll_lane_adapter_tx`) | core part | not run | 28,936 cells after synthesis (see above). The lane FIFO and the lane part pass (table above) |
 | Sequencer (`cll_tx_seq`) | default | sixth attempt, this release's RTL, 30%, 0.45, 4 um halos and a hold repair margin of 50 ps, `NUM_CORES=4`, stopped at 70% of the detailed router's first pass with 2,000 violations, to free memory for a CI run | 16,878 cells. No figure after routing |
 | Aligner (`cll_rx_aligner`) | default | second attempt, 4 um halos, `NUM_CORES=4`, routed with every net and no DRC violation in 80 minutes at a peak of 10.0 GB, and failed the flow's final report on power connectivity | 20,804 cells and 24 macros. The detailed router went from its first pass to 0 violations. The final report stopped with PSM-0069 (VSS connectivity) after listing 600 cells in row segments between x = 55.4 um and 59.3 um, a 3.9 um gap between deskew macros that no M5 strap crosses at the platform's 5.4 um pitch. `run.sh` now gives the aligner M5 straps at a 2.7 um pitch (`UNIT_M5_PITCH`), and the third attempt with it is in the next row |

@@ -171,7 +171,7 @@ counted in core cycles, with a part cycle counted as a whole one.
 | One-line RTL faults (29 in control logic, 23 in data paths; m19 and m48 gone with their lines) | 49 killed, 3 proved equivalent in use (m10, m16, m32, by the mutant proofs of `make formal`), none waived | `make mutants` |
 | Protocol model at 3-bit sequence numbers, with the once-only NAK renewal, the NAK copy and the resend filter | no error, 6,293,938 states in 101 s on this release's model, which counts no resend while the go-back-N of a resume is under way | `make model` |
 | Netlist of the whole default build in Icarus, two instances facing each other | every control output known after a reset from X (0 of 32 control samples unknown in reset and none in the 200 cycles after it); 96 of 96 messages delivered intact at x4 in 317 core cycles, on this release's netlist | `make netlist` |
-| Layout, every net routed, no DRC violation, no negative setup or hold slack at WC and BC, every port constrained at 360 MHz | pass on this release's RTL and SDC for the credit manager, registers, de-striper, link training, control fill, FEC encoder, CRC-64 generator, CRC-64 checker, FEC decoder, the packer's channel lane, the top's synchronizers, the receive lane adapter (MAX_LANES 2) and the transmit adapter's lane FIFO and lane part. The sequencer (hold at BC -18.8 ps on its fifth attempt), reorder engine (setup at WC -109.1 ps on its third, at REORDER_DEPTH 32) and aligner (power connectivity on its second) are listed misses. The packer's grant, the decode core and the transmit adapter's core part have not been laid out, and the unpacker (NUM_VC 2) not here (see Known issues) | `make pnr` |
+| Layout, every net routed, no DRC violation, no negative setup or hold slack at WC and BC, every port constrained at 360 MHz | pass on this release's RTL and SDC for the credit manager, registers, de-striper, link training, control fill, FEC encoder, CRC-64 generator, CRC-64 checker, FEC decoder, the aligner, the packer's channel lane, the top's synchronizers, the receive lane adapter (MAX_LANES 2) and the transmit adapter's lane FIFO and lane part. The sequencer (hold at BC -18.8 ps on its fifth attempt) and the reorder engine (setup at WC -109.1 ps on its third, at REORDER_DEPTH 32) are listed misses. The packer's grant, the decode core and the transmit adapter's core part have not been laid out, and the unpacker (NUM_VC 2) not here (see Known issues) | `make pnr` |
 
 A rate above 100% means that the test counted one more new data flit than
 whole flit times in its window.
@@ -198,7 +198,7 @@ unit.
 
 Not run, or run only in part:
 
-- `make pnr` has met every check on twelve units and the transmit adapter's
+- `make pnr` has met every check on thirteen units and the transmit adapter's
   lane FIFO and lane part on this release's RTL and SDC. The other units
   are listed under Known issues, and a plain `make pnr` still fails.
 - `make netlist` runs two netlists facing
@@ -316,9 +316,13 @@ Not run, or run only in part:
 - Layout is not closed, and `make pnr` fails (`syn/README.md`, Layout). On
   this release's SDC (360 MHz, every port constrained) the credit manager,
   registers, de-striper, link training, control fill, FEC encoder, CRC-64
-  generator, CRC-64 checker, FEC decoder, the packer's channel lane, the
-  top's synchronizers (`cll_link_sync`), the receive lane adapter (MAX_LANES 2) and the transmit adapter's lane FIFO
-  and lane part pass it. The misses and the units without a result are:
+  generator, CRC-64 checker, FEC decoder, the aligner, the packer's channel
+  lane, the top's synchronizers (`cll_link_sync`), the receive lane adapter
+  (MAX_LANES 2) and the transmit adapter's lane FIFO and lane part pass it.
+  The aligner passed on its third attempt, once its M5 power straps were
+  set at 2.7 um (`UNIT_M5_PITCH` in `syn/run.sh`): its second had routed
+  cleanly but left 600 cells in a 3.9 um row gap between deskew macros
+  unconnected to VSS. The misses and the units without a result are:
   - The reorder engine, laid out at the reorder depth of the depth32 build,
     missed setup at WC by 109.1 ps (total -1,071.7 ps) on its third attempt,
     on the feed-through from in_i[1102] through the NAK output's arrival
@@ -332,17 +336,12 @@ Not run, or run only in part:
     repair margin of 50 ps for it. The sixth attempt, with the margin and
     this release's RTL, was stopped in detailed routing for lack of time and
     memory, so the margin is untried.
-  - The aligner routed every net with no DRC violation on its second
-    attempt, with 4 um macro halos, but the flow's final report found 600
-    cells in a 3.9 um row gap between deskew macros unconnected to VSS,
-    because no M5 strap crosses the gap at the platform's 5.4 um pitch.
-    `run.sh` now gives it M5 straps at 2.7 um. ALIGNER_THIRD_ATTEMPT
   - The packer's grant (`cll_tx_pack_grant`) and the decode core
     (`cll_rx_decode_core`) now hold the logic that the split parents kept
     to themselves, as `cll_link_sync` does for `cll_link`, which passes.
     They have been synthesized alone (14,166 and 20,341 cells, setup met at
-    WC) but not laid out. Nor has the
-    transmit adapter's core part (28,936 cells). The decode section's
+    WC) but not laid out. Nor has the transmit adapter's core part (28,936
+    cells). The decode section's
     unseeded CRC checker differs from the laid-out one only in a constant
     and is not laid out separately.
   - The unpacker (NUM_VC 2) has not been laid out here on its current

@@ -506,6 +506,7 @@ sign-off report.
 | CRC-64 checker (`cll_crc64_chk`, the decode section's split part) | default | this release | 15,992 | 25% | 0.40 | 0 | 0 | +1,103.5 ps | +103.8 ps | +1,681.2 ps | +47.8 ps | 43.8 ps | 19 min | `NUM_CORES=8 bash syn/run.sh pnr DIR cll_crc64_chk` |
 | Packer channel lane (`cll_tx_pack_lane`, the packer's split part) | default | this release | 34,465 | 40% | 0.55 | 0 | 0 | +633.4 ps | +80.6 ps | +1,178.3 ps | +36.2 ps | 122.0 ps | 142 min | `NUM_CORES=4 bash syn/run.sh pnr DIR cll_tx_pack_lane` |
 | Top-level synchronizers (`cll_link_sync`) | default | this release | 76 | 40% | 0.55 | 0 | 0 | +1,878.2 ps | +46.0 ps | +1,928.0 ps | +30.7 ps | core 30.8 ps, lane 25.5 ps | 4 min | `NUM_CORES=1 bash syn/run.sh pnr DIR cll_link_sync` |
+| Aligner (`cll_rx_aligner`) | default | this release | 20,804 | 40% | 0.55, 4 um macro halos, M5 straps at 2.7 um | 0 | 0 | +422.8 ps | +76.9 ps | +1,373.9 ps | +13.5 ps | 110.6 ps, at a deskew macro | 171 min | `NUM_CORES=3 bash syn/run.sh pnr DIR cll_rx_aligner` |
 
 The rows marked "this release" ran on this release's RTL with its SDC: the
 core clock at 2,777.777 ps, every port on the clock of its logic with its
@@ -519,6 +520,13 @@ de-striper's from its training-only mark, and the lane FIFO's and the
 receive lane adapter's from the FIFO's pointer reset through a reset
 synchronizer. Those two ran alone on the machine beside test runs, with
 eight router threads, at peaks of 8.3 GB and 9.7 GB.
+
+The aligner passed on its third attempt, the first with its M5 straps at
+2.7 um, in 171 minutes at a peak of 14.2 GB with three router threads,
+beside another layout and a CI run. Its detailed router went from 6,892
+violations after the first pass to 1,367, 978, 38, 4, 4 and 0, and the
+final report found every cell connected to both supply nets. Its hold at
+BC of +13.5 ps is the least margin of any unit that passed.
 
 The packer's channel lane passed on its first attempt, at a peak of 12.7 GB
 with four router threads, beside the aligner's layout. Its detailed router
@@ -575,8 +583,7 @@ the repair that follows global routing, so its figures are those after CTS.
 | Decode core (`cll_rx_decode_core`) | TAG_W 67 | not run | |
 | Transmit lane adapter (`cll_lane_adapter_tx`) | core part | not run | 28,936 cells after synthesis (see above). The lane FIFO and the lane part pass (table above) |
 | Sequencer (`cll_tx_seq`) | default | sixth attempt, this release's RTL, 30%, 0.45, 4 um halos and a hold repair margin of 50 ps, `NUM_CORES=4`, stopped at 70% of the detailed router's first pass with 2,000 violations, to free memory for a CI run | 16,878 cells. No figure after routing |
-| Aligner (`cll_rx_aligner`) | default | second attempt, 4 um halos, `NUM_CORES=4`, routed with every net and no DRC violation in 80 minutes at a peak of 10.0 GB, and failed the flow's final report on power connectivity | 20,804 cells and 24 macros. The detailed router went from its first pass to 0 violations. The final report stopped with PSM-0069 (VSS connectivity) after listing 600 cells in row segments between x = 55.4 um and 59.3 um, a 3.9 um gap between deskew macros that no M5 strap crosses at the platform's 5.4 um pitch. `run.sh` now gives the aligner M5 straps at a 2.7 um pitch (`UNIT_M5_PITCH`), and the third attempt with it is in the next row |
-| Aligner (`cll_rx_aligner`) | default | third attempt, M5 straps at 2.7 um, `NUM_CORES=3` | still in detailed routing when these notes were written, with 2,832 violations at 70% of the router's first pass. Its result is in the README's known issues if it finished |
+| Aligner (`cll_rx_aligner`) | default | second attempt, 4 um halos, `NUM_CORES=4`, routed with every net and no DRC violation in 80 minutes at a peak of 10.0 GB, and failed the flow's final report on power connectivity | 20,804 cells and 24 macros. The detailed router went from its first pass to 0 violations. The final report stopped with PSM-0069 (VSS connectivity) after listing 600 cells in row segments between x = 55.4 um and 59.3 um, a 3.9 um gap between deskew macros that no M5 strap crosses at the platform's 5.4 um pitch. `run.sh` now gives the aligner M5 straps at a 2.7 um pitch (`UNIT_M5_PITCH`), and the third attempt with it passed (table above) |
 | Aligner (`cll_rx_aligner`) | default | first attempt, release RTL and current SDC, 40%, 0.55, 2 um halos, `NUM_CORES=4`, still in detail routing at the release, with 6,010 violations after the router's first pass and 982 after its second | 20,561 cells and 24 macros. The hold repair at CTS fixed 43 failing endpoints with 61 buffers. Global routing left no overflow (27% of the routing resources used). The hold repair after global routing found 186 failing endpoints and stopped with 83 buffers and "unable to repair all hold violations" (RSZ-0066), leaving -71.3 ps and a total of -1,266.9 ps, all at the write data of lane 2's deskew macros. The global route report then gives hold BC -61.7 ps, from `word_i[695]` through seven buffers to a macro's `wdata_in`: the macro's clock pin is reached at 414.7 ps through a leaf buffer that drives four macro clock pins with a 628 ps slew and 264 ps of wire. No setup violation at either repair |
 
 The reorder engine and the unpacker missed after two attempts. With the fixed

@@ -180,21 +180,23 @@ whole flit times in its window.
 
 The test, coverage, formal and mutant figures, and the targets table, come
 from `bash .ci/run` on a clean clone of this release's RTL and tests, with an
-empty HOME, on an eight-core machine. It passed in 4,488 s (74 min 48 s),
-with two unit layouts beside it. `make lint` found every shipped build clean
-under Verilator and slang, `make elab` found no latch, loop, undriven or
-multiply driven net, the 24 proof tasks and 9 SVA runs of `make formal`
+empty HOME, on an eight-core machine. It passed in about 4,820 s (80 min),
+with one or two unit layouts beside it. `make lint` found every shipped build
+clean under Verilator and slang, `make elab` found no latch, loop, undriven
+or multiply driven net, the 24 proof tasks and 9 SVA runs of `make formal`
 passed, `make test` passed 203 of its 206 entries with the three listed
-known failures failing as listed, `make coverage` gave 98.72% of lines and
-branches (1,316 of 1,333, 26 excluded) and 43 of 43 cover points over 496
+known failures failing as listed, `make coverage` gave 98.73% of lines and
+branches (1,320 of 1,337, 26 excluded) and 43 of 43 cover points over 499
 runs, and `make mutants` killed 49 rows and found 3 proved. Only the
 documents changed after it. The rate, duplex, loss recovery and latency
-figures of the second table were read again from this run. `make synth`,
-`make netlist` and `make soak` ran on this release's RTL, and `make pnr` on
-the units named in the layout row. `make model` ran on this release's
-protocol model. The verification plan lists every test with its status and
-`make test` entry, and `syn/README.md` gives the timing and layout of each
-unit.
+figures of the second table come from the previous release's run and were
+not read again from this one. `make synth`, `make netlist`, `make soak` and
+`make model` were not run again on this release's RTL, whose changes since
+their runs are the reorder engine's NAK path and the move of the packer's
+grant, the decode section's own logic and the top's synchronizers into
+modules of their own. `make pnr` ran on the units named in the layout row,
+and `syn/README.md` gives the timing and layout of each unit. The verification
+plan lists every test with its status and `make test` entry.
 
 Not run, or run only in part:
 

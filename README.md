@@ -162,7 +162,7 @@ counted in core cycles, with a part cycle counted as a whole one.
 | Setup slack at MAX_LANES 8 of every unit whose width grows with MAX_LANES, synthesized alone, before placement | every one met the core and lane clocks, the least margins +298.9 ps (reorder engine) and +380.3 ps (decode section), on earlier RTL of the reorder engine, sequencer, decode section, de-striper, lane adapters and packer than this release's, and not run again | `bash syn/run.sh synth DIR UNIT` with `CLL_DEFINES="-D CLL_MAX_LANES=8"`, the flow of `make synth` (`syn/README.md`, Units) |
 | Receive latency at MAX_LANES 8 (the target is stated at x4) | at most 13 core cycles, mean 9.02, over 2,537 flits | `make test` (link_lanes8_rate, latency) |
 | Both directions loaded at once: goodput with 1% of flits uncorrectable in bursts (A to B / B to A, the shorter of the two round trips at 400 to 408 ns), slot fill, receive latency | goodput 98.39%/98.73%, 98.89%/98.89% and 98.81%/98.32% at seeds 1 to 3, fill 100.00% both ways, latency at most 12 cycles at A under light traffic and at most 9 at A and B under backlog | `make test` (link_duplex and link_duplex_s2 to s3, the link_soak_duplex entries, duplex_goodput, duplex_latency) |
-| Seed soak: every sweep of `dv/soak.list` (goodput, duplex_goodput, errors, latency, duplex_latency, reorder overflow, lane loss, lane loss sweep, resets, degrade, replay) at seeds 2 to 40 | 397 of 397 entries pass; goodput 97.94% to 99.20% with every errored run's least round trip at 401.2 to 405.8 ns, duplex_goodput 97.54% to 99.20% A to B and 97.78% to 99.04% B to A with the shorter least round trip at 401.3 to 405.8 ns, latency at most 12 cycles (12 at 9 of 29 seeds), duplex latency at most 12 cycles at A under light traffic and 9 at A and B under backlog. Run two at a time in 4,046 s on this release's RTL | `make soak` |
+| Seed soak: every sweep of `dv/soak.list` (goodput, duplex_goodput, errors, latency, duplex_latency, reorder overflow, lane loss, lane loss sweep, resets, degrade, replay) at seeds 2 to 40 | 397 of 397 entries pass; goodput 97.94% to 99.20% with every errored run's least round trip at 401.2 to 405.8 ns, duplex_goodput 97.54% to 99.20% A to B and 97.78% to 99.04% B to A with the shorter least round trip at 401.3 to 405.8 ns, latency at most 12 cycles (12 at 9 of 29 seeds), duplex latency at most 12 cycles at A under light traffic and 9 at A and B under backlog. Run two at a time in 4,046 s on this release's RTL (on the previous commit's RTL, not run again after this release's RTL changes) | `make soak` |
 | Mean time from a loss to the ack that frees its replay entry, against the 128-flit window | 117.4 to 127.6 flit times over seeds 1 to 5, both directions | `make test` (link_goodput to link_goodput_s5) |
 | Selective NAKs of one missing number against the specification's bound of 3 + floor(T / I), with I the RENAK_INTERVAL plus three flit times of the trained width | within the bound for every number in the errors, go-back-N, unequal-depth and loss recovery tests | `make test` (link, link_gbn, link_unequal, link_recovery) |
 | Lost NAKs and lost resends at the default registers: the NAK copy, the re-NAK after a lost copy, and the loss to the freeing ack | copy 9 outgoing flits after the first NAK, lost_first_nak freed 1,044 ns after the loss (bound 1,090 ns), lost_both re-NAKed 222 cycles after its NAK (allowed 207 to 279), a NAK train whose copies were lost re-NAKed 259 cycles after the copies at x4, 271 at x2 and 248 to 250 at x8; every case at x4, x2 and x1 within the specification's bounds | `make test` (link_recovery, link_lanes2_recovery, link_plan nak_train_copies_lost) |
@@ -170,7 +170,7 @@ counted in core cycles, with a part cycle counted as a whole one.
 | Formal proofs | 7 proved by k-induction (credit manager: the sender's credit never exceeds the receiver's free space, at two sizes; the m32 mutant proofs of the transmit lane adapter; the m16 mutant proof of the sequencer at MAX_LANES 4, 2 and 8) and 1 by PDR (the m10 mutant proof of the de-striper), 3 cover tasks reached (m10, m16 and the reorder engine's arrival), 13 bounded proofs pass (lane FIFO traffic at depth 40, flush and reset at 44, a reset deep in traffic and the metastable synchronizer model at 52, each reset held over two edges of either clock; credit manager fresh field at 16; reorder engine in-order exactly-once release at 12, NAK progress after a loss at 10, the re-NAK within 5Q + 1 cycles at RENAK_INTERVAL 1 and x8 at 17, its own assertions at 8, the NAK output's arrival match at x8 at 13 and at x4 at 12; sequencer, with the resend filter modeled, no replay entry freed without a covering ack and a NAKed flit replayed within four flit slots, at 14), and the 9 SVA runs of the same properties in Verilator pass, the reorder runs at x1, x8 and changing widths | `make formal` |
 | One-line RTL faults (29 in control logic, 23 in data paths; m19 and m48 gone with their lines) | 49 killed, 3 proved equivalent in use (m10, m16, m32, by the mutant proofs of `make formal`), none waived | `make mutants` |
 | Protocol model at 3-bit sequence numbers, with the once-only NAK renewal, the NAK copy and the resend filter | no error, 6,293,938 states in 101 s on this release's model, which counts no resend while the go-back-N of a resume is under way | `make model` |
-| Netlist of the whole default build in Icarus, two instances facing each other | every control output known after a reset from X (0 of 32 control samples unknown in reset and none in the 200 cycles after it); 96 of 96 messages delivered intact at x4 in 317 core cycles, on this release's netlist | `make netlist` |
+| Netlist of the whole default build in Icarus, two instances facing each other | every control output known after a reset from X (0 of 32 control samples unknown in reset and none in the 200 cycles after it); 96 of 96 messages delivered intact at x4 in 317 core cycles, on the netlist of the previous commit's RTL (not run again after this release's RTL changes) | `make netlist` |
 | Layout, every net routed, no DRC violation, no negative setup or hold slack at WC and BC, every port constrained at 360 MHz | pass on this release's RTL and SDC for the credit manager, registers, de-striper, link training, control fill, FEC encoder, CRC-64 generator, CRC-64 checker, FEC decoder, the aligner, the packer's channel lane, the top's synchronizers, the receive lane adapter (MAX_LANES 2) and the transmit adapter's lane FIFO and lane part. The sequencer (hold at BC -18.8 ps on its fifth attempt) and the reorder engine (setup at WC -109.1 ps on its third, at REORDER_DEPTH 32) are listed misses. The packer's grant, the decode core and the transmit adapter's core part have not been laid out, and the unpacker (NUM_VC 2) not here (see Known issues) | `make pnr` |
 
 A rate above 100% means that the test counted one more new data flit than

@@ -81,7 +81,10 @@ The timing report after synthesis (`syn/timing.tcl`) gives the cell and macro
 counts, the area from the LEF outlines, the worst setup slack at WC of each
 capturing clock, and for the whole design the worst endpoint in each kept unit.
 Clocks are ideal and the reset pins are not timed (see Constraints). These
-figures come from `make synth` on this release's RTL at the default build,
+figures come from `make synth` on the previous commit's RTL at the default
+build, before the reorder engine's NAK path change and the move of the
+packer's grant, the decode section's own logic and the top's synchronizers
+into modules of their own, and it was not run again after them,
 at 2,777.777 ps with every port constrained. The run took about 21 minutes on
 an eight-core machine shared with test runs. Its SDC still timed
 `phy_rst_req_o` on the core clock, because the lane port pattern named the
@@ -571,7 +574,7 @@ the repair that follows global routing, so its figures are those after CTS.
 |---|---|---|---|
 | Reorder engine (`cll_rx_reorder`) | default | first attempt, release RTL with the allowance, stopped at CTS | 23,066 cells and 36 macros. The hold repair reached the buffer limit (RSZ-0060) after 6,219 buffers on 5,139 failing endpoints, with the worst hold at WC moved from -348.4 ps to -275.8 ps. The worst endpoints were bits of `out_o`, the output register that takes the incoming beat from the ports on the pass-through path |
 | Reorder engine (`cll_rx_reorder`) | default | second attempt, reference flop, hold met at CTS, stopped in global routing with congestion (GRT-0116) after 81 min 47 s | 23,066 cells and 36 macros. The hold repair fixed all 1,996 failing endpoints (worst -138.6 ps, at RAM macro write data) with 5,885 buffers. After 30 congestion iterations global routing still had a total overflow of 245, in 227 congested regions of which 141 were vertical. After CTS: setup WC +185.2 ps, hold WC +54.6 ps, setup BC +1,226.2 ps, hold BC -15.8 ps. The worst input hold path (`in_i[110]` to `out_o[110]`) had +40.8 ps at BC, with the reference flop's clock at 313.7 ps. Least clock latency 258.2 ps at BC (354.1 ps at WC), at a macro |
-| Reorder engine (`cll_rx_reorder`) | REORDER_DEPTH 32 | third attempt, this release's RTL and SDC, 20%, 0.45 and 6 um halos, `NUM_CORES=6`, finished in 46 min at a peak of 20.1 GB and failed only setup at WC | 33,827 cells. Every net routed with no DRC violation, the detailed router going from 8,811 violations after its first pass to 1,030, 501, 2, 1, 1 and 0. Setup WC -109.1 ps (total -1,071.7 ps), hold WC +81.3 ps, setup BC +763.8 ps, hold BC +17.5 ps (at a macro's write data). The failing endpoints are `nak_o` bits, on the feed-through from `in_i[1102]` (the arriving beat's first flag) through the NAK output's arrival match, which starts 955.0 ps into the cycle (the reference flop's clock at 399.4 ps plus the 555.6 ps input delay) and must leave 555.6 ps of output delay. Least clock latency 142.0 ps at BC, at a macro |
+| Reorder engine (`cll_rx_reorder`) | REORDER_DEPTH 32 | third attempt, the RTL before the NAK path change and this release's SDC, 20%, 0.45 and 6 um halos, `NUM_CORES=6`, finished in 46 min at a peak of 20.1 GB and failed only setup at WC | 33,827 cells. Every net routed with no DRC violation, the detailed router going from 8,811 violations after its first pass to 1,030, 501, 2, 1, 1 and 0. Setup WC -109.1 ps (total -1,071.7 ps), hold WC +81.3 ps, setup BC +763.8 ps, hold BC +17.5 ps (at a macro's write data). The failing endpoints are `nak_o` bits, on the feed-through from `in_i[1102]` (the arriving beat's first flag) through the NAK output's arrival match, which starts 955.0 ps into the cycle (the reference flop's clock at 399.4 ps plus the 555.6 ps input delay) and must leave 555.6 ps of output delay. Least clock latency 142.0 ps at BC, at a macro |
 | Unpacker (`cll_rx_unpacker`) | NUM_VC 2 | first attempt, release RTL with the allowance, stopped at CTS | 36,614 cells and 32 macros. The hold repair reached the buffer limit after 8,557 buffers, with the worst hold at WC moved from -346.7 ps to -158.6 ps. Every worst endpoint was a bit of `extract_slot_q`, which takes the slots of the incoming beat from the ports |
 | Unpacker (`cll_rx_unpacker`) | NUM_VC 2 | second attempt, reference flop, hold met at CTS, stopped in global routing with congestion (GRT-0116) after 76 min 36 s | 36,614 cells and 32 macros. The hold repair fixed all 685 failing endpoints (worst -159.4 ps, at RAM macro write data) with 3,043 buffers. After 30 congestion iterations global routing still had a total overflow of 65, in 59 congested regions of which 47 were vertical. After CTS: setup WC +938.4 ps, hold WC +23.6 ps, setup BC +1,204.7 ps, hold BC -0.2 ps. The worst input hold path (`in_i[928]` to `extract_slot_q[928]`) had +10.2 ps at BC. Least clock latency 262.2 ps at BC (354.5 ps at WC), at a macro |
 | Sequencer (`cll_tx_seq`) | default | first attempt stopped at CTS | 15,529 cells. The hold repair reached the resizer's buffer limit after 4,060 buffers, with the worst hold at WC moved from -381.2 ps to -320.0 ps. Every worst endpoint was a bit of `flit_q`, the input flit register that the ports feed directly |

@@ -162,7 +162,7 @@ counted in core cycles, with a part cycle counted as a whole one.
 | Setup slack at MAX_LANES 8 of every unit whose width grows with MAX_LANES, synthesized alone, before placement | every one met the core and lane clocks, the least margins +298.9 ps (reorder engine) and +380.3 ps (decode section), on earlier RTL of the reorder engine, sequencer, decode section, de-striper, lane adapters and packer than this release's, and not run again | `bash syn/run.sh synth DIR UNIT` with `CLL_DEFINES="-D CLL_MAX_LANES=8"`, the flow of `make synth` (`syn/README.md`, Units) |
 | Receive latency at MAX_LANES 8 (the target is stated at x4) | at most 13 core cycles, mean 9.02, over 2,537 flits | `make test` (link_lanes8_rate, latency) |
 | Both directions loaded at once: goodput with 1% of flits uncorrectable in bursts (A to B / B to A, the shorter of the two round trips at 400 to 408 ns), slot fill, receive latency | goodput 98.39%/98.73%, 98.89%/98.89% and 98.81%/98.32% at seeds 1 to 3, fill 100.00% both ways, latency at most 12 cycles at A under light traffic and at most 9 at A and B under backlog | `make test` (link_duplex and link_duplex_s2 to s3, the link_soak_duplex entries, duplex_goodput, duplex_latency) |
-| Seed soak: every sweep of `dv/soak.list` (goodput, duplex_goodput, errors, latency, duplex_latency, reorder overflow, lane loss, lane loss sweep, resets, degrade, replay) at seeds 2 to 40 | 397 of 397 entries pass; goodput 97.94% to 99.20% with every errored run's least round trip at 401.2 to 405.8 ns, duplex_goodput 97.54% to 99.20% A to B and 97.78% to 99.04% B to A with the shorter least round trip at 401.3 to 405.8 ns, latency at most 12 cycles (12 at 9 of 29 seeds), duplex latency at most 12 cycles at A under light traffic and 9 at A and B under backlog. Run two at a time in 4,046 s on this release's RTL (on the previous commit's RTL, not run again after this release's RTL changes) | `make soak` |
+| Seed soak: every sweep of `dv/soak.list` (goodput, duplex_goodput, errors, latency, duplex_latency, reorder overflow, lane loss, lane loss sweep, resets, degrade, replay) at seeds 2 to 40 | 397 of 397 entries pass; goodput 97.94% to 99.20% with every errored run's least round trip at 401.2 to 405.8 ns, duplex_goodput 97.54% to 99.20% A to B and 97.78% to 99.04% B to A with the shorter least round trip at 401.3 to 405.8 ns, latency at most 12 cycles (12 at 9 of 29 seeds), duplex latency at most 12 cycles at A under light traffic and 9 at A and B under backlog. Run two at a time in 4,046 s on the previous commit's RTL, and not run again after this release's RTL changes | `make soak` |
 | Mean time from a loss to the ack that frees its replay entry, against the 128-flit window | 117.4 to 127.6 flit times over seeds 1 to 5, both directions | `make test` (link_goodput to link_goodput_s5) |
 | Selective NAKs of one missing number against the specification's bound of 3 + floor(T / I), with I the RENAK_INTERVAL plus three flit times of the trained width | within the bound for every number in the errors, go-back-N, unequal-depth and loss recovery tests | `make test` (link, link_gbn, link_unequal, link_recovery) |
 | Lost NAKs and lost resends at the default registers: the NAK copy, the re-NAK after a lost copy, and the loss to the freeing ack | copy 9 outgoing flits after the first NAK, lost_first_nak freed 1,044 ns after the loss (bound 1,090 ns), lost_both re-NAKed 222 cycles after its NAK (allowed 207 to 279), a NAK train whose copies were lost re-NAKed 259 cycles after the copies at x4, 271 at x2 and 248 to 250 at x8; every case at x4, x2 and x1 within the specification's bounds | `make test` (link_recovery, link_lanes2_recovery, link_plan nak_train_copies_lost) |

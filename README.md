@@ -332,7 +332,9 @@ Not run, or run only in part:
     reference flop's 399 ps of clock latency. This is its best figure. The
     arrival match and the copy's renewal check have since been restructured
     to shorten that path. Synthesized alone, the new RTL meets setup at WC by
-    616.3 ps against 446.7 ps before, and it has not been laid out.
+    616.3 ps against 446.7 ps before. Its fourth layout attempt found no
+    setup or hold violation after global routing but had not finished
+    detailed routing when this release was written.
   - The sequencer missed hold at BC by 18.8 ps (total -821.8 ps) at one
     replay macro's inputs on its fifth attempt. `run.sh` now sets a hold
     repair margin of 50 ps for it. The sixth attempt, with the margin and

@@ -614,9 +614,12 @@ beat's seq reaches the NAK output through one subtraction and one compare
 instead of two of each. The reorder unit tests (the review, probe and
 unit entries of `make test`) pass on this RTL. Synthesized alone at
 REORDER_DEPTH 32 it now meets setup at WC by 616.3 ps (34,544 cells,
-`in_i[1038]` to `nak_o[10]`) against 446.7 ps before. It has not been laid
-out since, so the reorder engine stays a listed miss with the third attempt
-as its best figure. The unpacker at NUM_VC 2 has not been laid out
+`in_i[1038]` to `nak_o[10]`) against 446.7 ps before. Its fourth layout attempt, on this
+RTL with the same settings and `NUM_CORES=6`, found no setup or hold
+violation to repair after global routing and was still in detailed routing
+(9,114 violations after the router's first pass) when these notes were
+written, so the reorder engine stays a listed miss with the third attempt as
+its best figure. The unpacker at NUM_VC 2 has not been laid out
 here with the new settings. A full `make pnr` of the previous commit on
 eight cores was reported to pass it, in 75 minutes at a peak of
 27.8 GB, which is more memory than a 24 GiB machine has.
